@@ -1,0 +1,52 @@
+#!/usr/bin/env bash
+# usage: run_suite.sh BUILD_DIR SIMULATORS [TEST_NAMES...]
+# Runs every test in dv/suite on each simulator, four at a time, and ends with
+# a line "N passed, N failed". A test whose file names xfail= is a known issue:
+# its failure is listed but not counted, and a pass is reported as fixed.
+set -u
+root=$(cd "$(dirname "$0")/.." && pwd)
+build=$1
+sims=$2
+shift 2
+mkdir -p "$build"
+cd "$root" || exit 2
+
+tests=()
+if [ $# -gt 0 ]; then
+  for t in "$@"; do tests+=("dv/suite/$t.test"); done
+else
+  for t in dv/suite/*.test; do tests+=("$t"); done
+fi
+
+jobs=()
+for sim in $sims; do
+  for t in "${tests[@]}"; do jobs+=("$t $sim"); done
+done
+
+printf '%s\n' "${jobs[@]}" |
+  xargs -P "${SUITE_JOBS:-4}" -L 1 sh -c 'tools/sim_run.sh "$0" "$1" "'"$build"'" > "'"$build"'/$(basename "$0" .test).$1.result" 2>&1; true'
+
+passed=0
+failed=0
+known=0
+for job in "${jobs[@]}"; do
+  set -- $job
+  name=$(basename "$1" .test)
+  result="$build/$name.$2.result"
+  reason=$(sed -n 's/^xfail=//p' "$1" | head -n 1)
+  if tail -n 1 "$result" | grep -q "^PASS"; then
+    passed=$((passed + 1))
+    [ -n "$reason" ] && echo "FIXED $name $2 (listed as a known issue)"
+    echo "PASS $name $2"
+  elif [ -n "$reason" ]; then
+    known=$((known + 1))
+    echo "KNOWN $name $2: $reason"
+  else
+    failed=$((failed + 1))
+    sed 's/^/    /' "$result" | tail -n 12
+    echo "FAIL $name $2"
+  fi
+done
+echo "$known known issues"
+echo "$passed passed, $failed failed"
+[ $failed -eq 0 ]

@@ -1,0 +1,2 @@
+rtl/bridge/ptd_axi_sub.sv
+rtl/bridge/ptd_axi_mgr.sv

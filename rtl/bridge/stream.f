@@ -1,0 +1,2 @@
+rtl/bridge/ptd_axis_tx.sv
+rtl/bridge/ptd_axis_rx.sv

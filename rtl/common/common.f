@@ -1,0 +1,3 @@
+rtl/common/ptd_pkg.sv
+rtl/common/ptd_tmr_voter.sv
+rtl/common/ptd_tmr_reg.sv

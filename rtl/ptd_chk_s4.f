@@ -1,0 +1,1 @@
+-f rtl/ptd_chk_link.f

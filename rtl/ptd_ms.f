@@ -1,0 +1,3 @@
+-f rtl/ptd_link.f
+-f rtl/bridge/axi.f
+rtl/top/ptd_top_ms.sv

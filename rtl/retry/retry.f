@@ -1,0 +1,2 @@
+rtl/retry/ptd_retry_tx.sv
+rtl/retry/ptd_retry_rx.sv
