@@ -1,0 +1,79 @@
+#!/usr/bin/env bash
+# usage: sim_run.sh TEST_FILE poppy|verilator BUILD_DIR
+# A test passes only when the simulator exits 0 and the log holds "TEST PASSED"
+# and no error line.
+set -u
+test_file=$1
+sim=$2
+build=$3
+name=$(basename "$test_file" .test)
+root=$(cd "$(dirname "$0")/.." && pwd)
+
+get() { sed -n "s/^$1=//p" "$test_file" | head -n 1; }
+top=$(get top)
+files=$(get files)
+csrc=$(get csrc)
+libs=$(get libs)
+seed=$(get seed)
+args=$(get args)
+dut=$(get dut)
+defines=$(get defines)
+seed=${seed:-1}
+
+out="$build/$sim/$name"
+rm -rf "$out"
+mkdir -p "$out"
+log="$out/run.log"
+
+cd "$root" || exit 2
+c_files=""
+for c in $csrc; do c_files="$c_files $root/$c"; done
+def_args=""
+for d in $defines; do def_args="$def_args +define+$d"; done
+
+case "$sim" in
+poppy)
+  lib_args=""
+  if [ -n "$c_files$libs" ]; then
+    link=""
+    for l in $libs; do link="$link -l$l"; done
+    # dpi code goes into one shared object so that system libraries link in
+    gcc -O2 -shared -fPIC -I"$(verilator --getenv VERILATOR_ROOT)/include/vltstd" -o "$out/libdpi.so" $c_files $link >"$out/cc.log" 2>&1 ||
+      { cat "$out/cc.log"; echo "FAIL $name $sim (dpi compile)"; exit 1; }
+    lib_args="-sv_lib $out/libdpi"
+  fi
+  two_state=""
+  [ -n "$dut" ] && two_state="--two-state=random:$seed --two-state-module $dut"
+  timeout 1200 poppy sim -f "$files" $def_args --top "$top" --seed "$seed" $lib_args $two_state +seed=$seed $args >"$log" 2>&1
+  rc=$?
+  ;;
+verilator)
+  link=""
+  for l in $libs; do link="$link -l$l"; done
+  objs=""
+  for c in $c_files; do
+    obj="$out/$(basename "$c" .c).o"
+    gcc -O2 -c -I"$(verilator --getenv VERILATOR_ROOT)/include/vltstd" -o "$obj" "$c" >>"$out/cc.log" 2>&1 ||
+      { cat "$out/cc.log"; echo "FAIL $name $sim (dpi compile)"; exit 1; }
+    objs="$objs $obj"
+  done
+  timeout 1200 verilator --binary --timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style \
+      --x-assign unique --x-initial unique -j 0 --top-module "$top" --Mdir "$out/obj_dir" \
+      -f "$files" $def_args $objs ${link:+-LDFLAGS "$link"} -CFLAGS -O2 -o sim_bin >"$out/build.log" 2>&1 ||
+    { tail -n 30 "$out/build.log"; echo "FAIL $name $sim (build)"; exit 1; }
+  timeout 1200 "$out/obj_dir/sim_bin" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed=$seed $args >"$log" 2>&1
+  rc=$?
+  ;;
+*)
+  echo "unknown simulator $sim"
+  exit 2
+  ;;
+esac
+
+if [ $rc -eq 0 ] && grep -q "TEST PASSED" "$log" && ! grep -qiE "TEST FAILED|%Error|Assertion failed|^Error" "$log"; then
+  echo "PASS $name $sim"
+  exit 0
+fi
+tail -n 20 "$log"
+echo "FAIL $name $sim (exit $rc)"
+exit 1
