@@ -302,10 +302,11 @@ package ptd_pkg;
     CNT_REPLAY_CORRECT = 5'd16,
     CNT_TRAIN_ATTEMPT  = 5'd17,
     CNT_FLIT_SENT      = 5'd18,
-    CNT_FLIT_RECEIVED  = 5'd19
+    CNT_FLIT_RECEIVED  = 5'd19,
+    CNT_BUFFER_CORRECT = 5'd20
   } count_e;
 
-  localparam int unsigned NUM_COUNTERS = 20;
+  localparam int unsigned NUM_COUNTERS = 21;
 
   // sticky error bits, W1C, also the interrupt sources
   localparam int unsigned ERR_LOSS = 0;
