@@ -1,0 +1,5 @@
+# simulator, synthesis lint and their options
+
+SIM_RUN := tools/sim_run.sh
+SIMULATORS ?= poppy verilator
+ELAB_CMD = gatesyn lint --rules chip --no-latches --top $(1) -f $(2)
