@@ -1,0 +1,30 @@
+BUILD ?= build
+BUILDS := ms s4
+TESTS ?=
+
+include tools/tools.mk
+
+.PHONY: check lint test elab model clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+
+check:
+	@bash scripts/check.sh
+
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	verilator --lint-only -Wall --top-module ptd_top_$* -f rtl/ptd_$*.f rtl/lint.vlt
+	slang --top ptd_top_$* -f rtl/ptd_$*.f --error-limit 20 -Werror
+
+test:
+	bash dv/run_suite.sh $(BUILD)/test "$(SIMULATORS)" $(TESTS)
+
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	$(call ELAB_CMD,ptd_top_$*,rtl/ptd_$*.f)
+
+model:
+	bash model/run.sh $(BUILD)/model
+
+clean:
+	rm -rf $(BUILD)
