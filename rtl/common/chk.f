@@ -1,0 +1,1 @@
+rtl/common/ptd_fifo_chk.sv
