@@ -1,0 +1,4 @@
+-f rtl/common/common.f
+-f rtl/bridge/stream.f
+-f rtl/bridge/stream_chk.f
+dv/unit/stream/tb_stream.sv

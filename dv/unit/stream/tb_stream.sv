@@ -1,0 +1,681 @@
+module tb_stream;
+  import ptd_pkg::*;
+
+  localparam int unsigned NCH = 2;
+  localparam int unsigned FIFO_DEPTH = RX_DEPTH;
+  localparam int unsigned CYCLE_LIMIT = 3_000_000;
+
+  typedef struct {
+    logic [BEAT_W-1:0]     data;
+    logic [BEAT_BYTES-1:0] keep;
+    logic                  last;
+  } in_beat_t;
+
+  typedef struct {
+    logic [BEAT_W-1:0]     data;
+    logic [BEAT_BYTES-1:0] keep;
+    logic                  last;
+    logic                  user;
+    logic                  any_data;
+  } out_beat_t;
+
+  logic                        clk = 1'b0;
+  logic                        rst_n = 1'b0;
+  logic                        fsm_cut = 1'b0;
+  logic                        fsm_failed = 1'b0;
+
+  // per-channel wiring
+  logic       [    BEAT_W-1:0] s_tdata           [NCH];
+  logic       [BEAT_BYTES-1:0] s_tkeep           [NCH];
+  logic                        s_tlast           [NCH];
+  logic                        s_tvalid          [NCH];
+  logic                        s_tready          [NCH];
+  txc_offer_t                  offer             [NCH];
+  txc_beat_t                   pk_beat           [NCH];
+  logic                        grant             [NCH];
+  logic       [ SEG_LEN_W-1:0] grant_len;
+  logic                        pop               [NCH];
+  logic                        keep_error        [NCH];
+  logic                        corrected         [NCH];
+  logic                        uncorrectable     [NCH];
+  rx_entry_t                   vb_entry          [NCH];
+  logic                        vb_valid          [NCH];
+  logic                        vb_ready          [NCH];
+  logic       [    BEAT_W-1:0] m_tdata           [NCH];
+  logic       [BEAT_BYTES-1:0] m_tkeep           [NCH];
+  logic                        m_tlast           [NCH];
+  logic                        m_tuser           [NCH];
+  logic                        m_tvalid          [NCH];
+  logic                        m_tready          [NCH];
+
+  for (genvar c = 0; c < NCH; c++) begin : g_ch
+    ptd_axis_tx u_tx (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .s_axis_tdata     (s_tdata[c]),
+        .s_axis_tkeep     (s_tkeep[c]),
+        .s_axis_tlast     (s_tlast[c]),
+        .s_axis_tvalid    (s_tvalid[c]),
+        .s_axis_tready    (s_tready[c]),
+        .br_ta_offer      (offer[c]),
+        .br_pk_beat       (pk_beat[c]),
+        .ta_br_grant      (grant[c]),
+        .ta_br_grant_len  (grant_len),
+        .pk_br_pop        (pop[c]),
+        .fsm_cut          (fsm_cut),
+        .fsm_failed       (fsm_failed),
+        .br_reg_keep_error(keep_error[c])
+    );
+
+    ptd_axis_rx u_rx (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .vb_br_entry  (vb_entry[c]),
+        .vb_br_valid  (vb_valid[c]),
+        .br_vb_ready  (vb_ready[c]),
+        .m_axis_tdata (m_tdata[c]),
+        .m_axis_tkeep (m_tkeep[c]),
+        .m_axis_tlast (m_tlast[c]),
+        .m_axis_tuser (m_tuser[c]),
+        .m_axis_tvalid(m_tvalid[c]),
+        .m_axis_tready(m_tready[c])
+    );
+
+    assign corrected[c]     = u_tx.br_reg_corrected;
+    assign uncorrectable[c] = u_tx.br_reg_uncorrectable;
+  end
+
+  always #5 clk = ~clk;
+
+  // test state
+  in_beat_t                     src_q            [NCH] [$];
+  out_beat_t                    exp_q            [NCH] [$];
+  rx_entry_t                    fifo_q           [NCH] [$];
+  int                           src_rate         [NCH];
+  int                           out_rate         [NCH];
+  int                           src_pause        [NCH];
+  int                           pause_percent;
+  int                           link_gap_percent;
+  int                           budget           [NCH];
+  int                           max_seg;
+  bit                           link_hold;
+  int                           errors;
+  int                           checks;
+  int                           cycles;
+  int                           keep_errors      [NCH];
+  int                           corrections      [NCH];
+  int                           uncorrectables   [NCH];
+  int                           link_pops;
+  int                           beats_out        [NCH];
+  int unsigned                  seed;
+
+  // link segment in progress
+  int                           seg_ch;
+  int                           seg_left;
+  bit                           seg_sop;
+  bit                           seg_eop;
+  bit                           seg_first;
+  logic        [BYTE_CNT_W-1:0] seg_bytes;
+  int                           rr_next;
+  bit                           last_pushed_eop  [NCH];
+  bit                           granted_mid      [NCH];
+
+  // handshakes of the current cycle, taken at the next edge
+  bit                           src_hs           [NCH];
+  bit                           vb_hs            [NCH];
+  bit                           out_hs           [NCH];
+  out_beat_t                    out_seen         [NCH];
+  bit                           tready_reset_ok;
+
+  function automatic logic [BEAT_W-1:0] random_beat();
+    logic [BEAT_W-1:0] value;
+    for (int w = 0; w < BEAT_W / 32; w++) begin
+      value[w*32+:32] = $urandom();
+    end
+    return value;
+  endfunction
+
+  function automatic logic [BEAT_BYTES-1:0] low_bytes(int count);
+    logic [BEAT_BYTES-1:0] mask = '0;
+    for (int b = 0; b < count; b++) begin
+      mask[b] = 1'b1;
+    end
+    return mask;
+  endfunction
+
+  // kept bytes as the stream rule defines them
+  function automatic int kept_bytes(logic [BEAT_BYTES-1:0] keep);
+    int count = 1;
+    for (int b = 0; b < BEAT_BYTES; b++) begin
+      if (keep[b]) begin
+        count = b + 1;
+      end
+    end
+    return count;
+  endfunction
+
+  task automatic fail(string text);
+    errors++;
+    $error("%s", text);
+  endtask
+
+  // queue one packet with its expected output
+  task automatic send_packet(int ch, int bytes, bit expect_out = 1'b1);
+    int beats = (bytes + BEAT_BYTES - 1) / BEAT_BYTES;
+    for (int i = 0; i < beats; i++) begin
+      in_beat_t  in_beat;
+      out_beat_t out_beat;
+      in_beat.data = random_beat();
+      in_beat.last = (i == beats - 1);
+      in_beat.keep = in_beat.last ? low_bytes(bytes - i * BEAT_BYTES) : '1;
+      src_q[ch].push_back(in_beat);
+      out_beat.data     = in_beat.data;
+      out_beat.keep     = in_beat.keep;
+      out_beat.last     = in_beat.last;
+      out_beat.user     = 1'b0;
+      out_beat.any_data = 1'b0;
+      if (expect_out) begin
+        exp_q[ch].push_back(out_beat);
+      end
+    end
+  endtask
+
+  task automatic send_raw(int ch, logic [BEAT_BYTES-1:0] keep, bit last);
+    in_beat_t  in_beat;
+    out_beat_t out_beat;
+    in_beat.data = random_beat();
+    in_beat.keep = keep;
+    in_beat.last = last;
+    src_q[ch].push_back(in_beat);
+    out_beat.data     = in_beat.data;
+    out_beat.keep     = last ? low_bytes(kept_bytes(keep)) : '1;
+    out_beat.last     = last;
+    out_beat.user     = 1'b0;
+    out_beat.any_data = 1'b0;
+    exp_q[ch].push_back(out_beat);
+  endtask
+
+  function automatic int random_length();
+    int pick = $urandom_range(0, 9);
+    case (pick)
+      0: return 1;
+      1: return $urandom_range(1, 32);
+      2: return 32 * $urandom_range(1, 16);
+      3: return 32 * $urandom_range(1, 16) + 1;
+      4: return 4096;
+      default: return $urandom_range(1, 4096);
+    endcase
+  endfunction
+
+  function automatic bit idle();
+    for (int c = 0; c < NCH; c++) begin
+      if (src_q[c].size() != 0 || s_tvalid[c] || fifo_q[c].size() != 0 || exp_q[c].size() != 0 ||
+          vb_valid[c] || m_tvalid[c]) begin
+        return 1'b0;
+      end
+    end
+    return seg_left == 0;
+  endfunction
+
+  task automatic wait_idle(string phase, int limit = 400_000);
+    int waited = 0;
+    while (!idle()) begin
+      @(negedge clk);
+      waited++;
+      if (waited > limit) begin
+        fail($sformatf(
+             "%s: traffic did not drain (%0d/%0d beats left)",
+             phase,
+             exp_q[0].size(),
+             exp_q[1].size()
+             ));
+        return;
+      end
+    end
+    repeat (4) @(negedge clk);
+  endtask
+
+  // change knobs just after a rising edge, so the whole cycle sees them
+  task automatic sync();
+    @(posedge clk);
+    #1;
+  endtask
+
+  function automatic int credits(int ch);
+    int free = FIFO_DEPTH - fifo_q[ch].size();
+    return (budget[ch] < free) ? budget[ch] : free;
+  endfunction
+
+  // cycle model, run at the falling edge where every input of this cycle is known
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      for (int c = 0; c < NCH; c++) begin
+        s_tvalid[c] = 1'b0;
+        grant[c]    = 1'b0;
+        pop[c]      = 1'b0;
+        vb_valid[c] = 1'b0;
+        m_tready[c] = 1'b0;
+        src_hs[c]   = 1'b0;
+        vb_hs[c]    = 1'b0;
+        out_hs[c]   = 1'b0;
+        if (s_tready[c]) begin
+          tready_reset_ok = 1'b0;
+        end
+      end
+    end else begin
+      cycles++;
+
+      // handshakes of the cycle before
+      for (int c = 0; c < NCH; c++) begin
+        if (src_hs[c]) begin
+          void'(src_q[c].pop_front());
+          if ($urandom_range(0, 99) < pause_percent) begin
+            src_pause[c] = $urandom_range(10, 60);
+          end
+        end
+        if (vb_hs[c]) begin
+          void'(fifo_q[c].pop_front());
+        end
+        if (out_hs[c]) begin
+          check_output(c);
+        end
+        if (keep_error[c]) keep_errors[c]++;
+        if (corrected[c]) corrections[c]++;
+        if (uncorrectable[c]) uncorrectables[c]++;
+      end
+
+      // sources
+      for (int c = 0; c < NCH; c++) begin
+        if (!(s_tvalid[c] && !src_hs[c])) begin
+          if (src_pause[c] > 0) begin
+            src_pause[c]--;
+            s_tvalid[c] = 1'b0;
+          end else begin
+            s_tvalid[c] = (src_q[c].size() != 0) && ($urandom_range(0, 99) < src_rate[c]);
+          end
+          if (src_q[c].size() != 0) begin
+            s_tdata[c] = src_q[c][0].data;
+            s_tkeep[c] = src_q[c][0].keep;
+            s_tlast[c] = src_q[c][0].last;
+          end
+        end
+      end
+
+      // receive buffers, first word fall through
+      for (int c = 0; c < NCH; c++) begin
+        vb_valid[c] = fifo_q[c].size() != 0;
+        if (vb_valid[c]) begin
+          vb_entry[c] = fifo_q[c][0];
+        end
+      end
+
+      // link: one beat per cycle, whole segments only
+      for (int c = 0; c < NCH; c++) begin
+        grant[c] = 1'b0;
+        pop[c]   = 1'b0;
+      end
+      if (!fsm_cut && seg_left > 0 && $urandom_range(0, 99) >= link_gap_percent) begin
+        rx_entry_t entry;
+        pop[seg_ch]      = 1'b1;
+        entry            = '0;
+        entry.data       = pk_beat[seg_ch].data;
+        entry.sop        = seg_sop && seg_first;
+        entry.eop        = seg_eop && (seg_left == 1);
+        entry.last_bytes = entry.eop ? seg_bytes : '0;
+        fifo_q[seg_ch].push_back(entry);
+        last_pushed_eop[seg_ch] = entry.eop;
+        budget[seg_ch]--;
+        seg_first = 1'b0;
+        seg_left--;
+        link_pops++;
+      end
+      if (!fsm_cut && !link_hold && seg_left == 0) begin
+        for (int k = 0; k < NCH; k++) begin
+          int c;
+          int held;
+          int room;
+          int len;
+          c = (rr_next + k) % NCH;
+          held = int'(offer[c].held);
+          room = credits(c);
+          len = held;
+          if (room < len) len = room;
+          if (max_seg < len) len = max_seg;
+          if (len >= 1 && (len == max_seg || (offer[c].eop_held && len == held) || len == room)) begin
+            checks++;
+            if (offer[c].sop !== !granted_mid[c] || offer[c].flag_mask !== '0 || offer[c].id !== '0 ||
+                offer[c].kind !== KIND_WRITE) begin
+              fail($sformatf(
+                   "channel %0d: offer sop %b flags %h id %h kind %b, expected sop %b",
+                   c,
+                   offer[c].sop,
+                   offer[c].flag_mask,
+                   offer[c].id,
+                   offer[c].kind,
+                   !granted_mid[c]
+                   ));
+            end
+            granted_mid[c] = !(offer[c].eop_held && (len == held));
+            grant[c]  = 1'b1;
+            grant_len = SEG_LEN_W'(len);
+            seg_ch    = c;
+            seg_left  = len;
+            seg_sop   = offer[c].sop;
+            seg_eop   = offer[c].eop_held && (len == held);
+            seg_bytes = offer[c].last_bytes;
+            seg_first = 1'b1;
+            rr_next   = (c + 1) % NCH;
+            break;
+          end
+        end
+      end
+
+      // stream outputs
+      for (int c = 0; c < NCH; c++) begin
+        m_tready[c] = $urandom_range(0, 99) < out_rate[c];
+      end
+
+      // handshakes of this cycle
+      for (int c = 0; c < NCH; c++) begin
+        src_hs[c] = s_tvalid[c] && s_tready[c];
+        vb_hs[c] = vb_valid[c] && vb_ready[c];
+        out_hs[c] = m_tvalid[c] && m_tready[c];
+        out_seen[c].data = m_tdata[c];
+        out_seen[c].keep = m_tkeep[c];
+        out_seen[c].last = m_tlast[c];
+        out_seen[c].user = m_tuser[c];
+        if (fsm_failed && s_tready[c]) begin
+          fail($sformatf("channel %0d: TREADY high while failed", c));
+        end
+      end
+
+      if (cycles > CYCLE_LIMIT) begin
+        $error("watchdog: %0d cycles", cycles);
+        $display("TEST FAILED");
+        $finish;
+      end
+    end
+  end
+
+  task automatic check_output(int ch);
+    out_beat_t expected;
+    out_beat_t seen;
+    checks++;
+    beats_out[ch]++;
+    if (exp_q[ch].size() == 0) begin
+      fail($sformatf("channel %0d: unexpected output beat", ch));
+      return;
+    end
+    expected = exp_q[ch].pop_front();
+    seen = out_seen[ch];
+    if (seen.keep !== expected.keep || seen.last !== expected.last || seen.user !== expected.user ||
+        (!expected.any_data && seen.data !== expected.data)) begin
+      fail($sformatf(
+           "channel %0d beat %0d: keep %h last %b user %b, expected keep %h last %b user %b%s",
+           ch,
+           beats_out[ch],
+           seen.keep,
+           seen.last,
+           seen.user,
+           expected.keep,
+           expected.last,
+           expected.user,
+           (seen.data !== expected.data) ? " (data differs)" : ""
+           ));
+    end
+  endtask
+
+  task automatic set_rates(int src0, int src1, int out0, int out1, int pause, int gap, int seg);
+    src_rate[0] = src0;
+    src_rate[1] = src1;
+    out_rate[0] = out0;
+    out_rate[1] = out1;
+    pause_percent = pause;
+    link_gap_percent = gap;
+    max_seg = seg;
+  endtask
+
+  task automatic random_traffic(string phase, int packets);
+    for (int p = 0; p < packets; p++) begin
+      for (int c = 0; c < NCH; c++) begin
+        send_packet(c, random_length());
+      end
+    end
+    wait_idle(phase);
+    $display("%s: done after %0d cycles, %0d beats checked", phase, cycles, checks);
+  endtask
+
+  // flip bits of a stored beat
+  task automatic upset(int ch, int address, int qword, int bits);
+    for (int b = 0; b < bits; b++) begin
+      int position = qword * CODE_W + 3 + 17 * b;
+      if (ch == 0) begin
+        g_ch[0].u_tx.u_ram.g_model.memory_q[address][position] =
+            ~g_ch[0].u_tx.u_ram.g_model.memory_q[address][position];
+      end else begin
+        g_ch[1].u_tx.u_ram.g_model.memory_q[address][position] =
+            ~g_ch[1].u_tx.u_ram.g_model.memory_q[address][position];
+      end
+    end
+  endtask
+
+  initial begin
+    int  cut_cycle;
+    int  start_cycle;
+    int  start_pops;
+    int  address;
+    real rate;
+
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    errors = 0;
+    checks = 0;
+    cycles = 0;
+    link_pops = 0;
+    seg_left = 0;
+    rr_next = 0;
+    link_hold = 1'b0;
+    tready_reset_ok = 1'b1;
+    for (int c = 0; c < NCH; c++) begin
+      budget[c] = 1 << 30;
+      src_pause[c] = 0;
+      keep_errors[c] = 0;
+      corrections[c] = 0;
+      uncorrectables[c] = 0;
+      beats_out[c] = 0;
+      last_pushed_eop[c] = 1'b1;
+      granted_mid[c] = 1'b0;
+      s_tvalid[c] = 1'b0;
+      s_tdata[c] = '0;
+      s_tkeep[c] = '0;
+      s_tlast[c] = 1'b0;
+      grant[c] = 1'b0;
+      pop[c] = 1'b0;
+      vb_valid[c] = 1'b0;
+      vb_entry[c] = '0;
+      m_tready[c] = 1'b0;
+    end
+    grant_len = '0;
+    set_rates(100, 100, 100, 100, 0, 0, MAX_SEG_BEATS);
+
+    // reset, then the first cycle after it
+    repeat (5) @(negedge clk);
+    @(posedge clk);
+    #1 rst_n = 1'b1;
+    @(negedge clk);
+    for (int c = 0; c < NCH; c++) begin
+      if (s_tready[c]) tready_reset_ok = 1'b0;
+    end
+    if (!tready_reset_ok) fail("TREADY high in reset or in the first cycle after it");
+    checks++;
+
+    // full rate both ways
+    random_traffic("full rate", 12);
+
+    // random valid and ready, gaps on the link, shorter segments
+    set_rates(50, 50, 50, 70, 3, 20, 8);
+    random_traffic("half rate", 16);
+    set_rates(30, 90, 100, 30, 2, 10, 3);
+    random_traffic("mixed rate, segments of 3", 12);
+    set_rates(100, 60, 40, 100, 5, 30, 1);
+    random_traffic("segments of 1", 6);
+    for (int round = 0; round < 4; round++) begin
+      set_rates($urandom_range(20, 100), $urandom_range(20, 100), $urandom_range(20, 100),
+                $urandom_range(20, 100), $urandom_range(0, 5), $urandom_range(0, 40),
+                $urandom_range(1, 8));
+      random_traffic($sformatf("random round %0d", round), 8);
+    end
+
+    // a slow source must not hold up the link
+    set_rates(100, 50, 100, 100, 0, 0, 8);
+    for (int p = 0; p < 8; p++) begin
+      send_packet(0, 4096);
+      send_packet(1, 4096);
+    end
+    repeat (50) @(negedge clk);
+    start_cycle = cycles;
+    start_pops  = link_pops;
+    while (src_q[0].size() > 64) @(negedge clk);
+    rate = real'(link_pops - start_pops) / real'(cycles - start_cycle);
+    $display("link rate with a half-rate source beside a full-rate one: %0.3f beats per cycle",
+             rate);
+    checks++;
+    if (rate < 0.9) fail($sformatf("link rate %0.3f with a slow source", rate));
+    wait_idle("slow source");
+
+    // tkeep rule
+    set_rates(100, 100, 100, 100, 0, 0, 8);
+    send_raw(0, '1, 1'b0);
+    send_raw(0, 32'h0000_FFFF, 1'b0);
+    send_raw(0, 32'h0000_000B, 1'b1);
+    send_raw(0, '0, 1'b1);
+    send_raw(0, 32'h8000_0000, 1'b0);
+    send_raw(0, 32'h8000_0001, 1'b1);
+    send_raw(0, 32'h0000_00FF, 1'b1);
+    send_raw(0, '1, 1'b1);
+    wait_idle("keep rule");
+    checks++;
+    if (keep_errors[0] != 5 || keep_errors[1] != 0) begin
+      fail($sformatf("keep errors %0d/%0d, expected 5/0", keep_errors[0], keep_errors[1]));
+    end
+
+    // cut with a packet half sent: ten beats cross, the rest is dropped
+    sync();
+    budget[0] = 10;
+    send_packet(0, 40 * BEAT_BYTES, 1'b0);
+    for (int i = 0; i < 10; i++) begin
+      out_beat_t beat;
+      beat.data = src_q[0][i].data;
+      beat.keep = '1;
+      beat.last = 1'b0;
+      beat.user = 1'b0;
+      beat.any_data = 1'b0;
+      exp_q[0].push_back(beat);
+    end
+    begin
+      out_beat_t beat;
+      beat.data = '0;
+      beat.keep = '0;
+      beat.last = 1'b1;
+      beat.user = 1'b1;
+      beat.any_data = 1'b0;
+      exp_q[0].push_back(beat);
+    end
+    while (budget[0] > 0 || seg_left > 0) @(negedge clk);
+    repeat (30) @(negedge clk);
+    checks++;
+    if (src_q[0].size() == 0) fail("cut: source finished although the link was held");
+    sync();
+    fsm_cut = 1'b1;
+    granted_mid = '{default: 1'b0};
+    seg_left = 0;
+    if (!last_pushed_eop[0]) begin
+      rx_entry_t marker;
+      marker = '0;
+      marker.abort = 1'b1;
+      marker.eop = 1'b1;
+      fifo_q[0].push_back(marker);
+      last_pushed_eop[0] = 1'b1;
+    end
+    sync();
+    fsm_cut   = 1'b0;
+    budget[0] = 1 << 30;
+    cut_cycle = cycles;
+    while (src_q[0].size() != 0 && cycles - cut_cycle < 200) @(negedge clk);
+    checks++;
+    if (src_q[0].size() != 0) fail("cut: rest of the packet not taken");
+    send_packet(0, 5 * BEAT_BYTES - 7);
+    send_packet(1, 100);
+    wait_idle("cut mid-packet");
+
+    // cut with whole packets waiting: they are dropped, no marker
+    sync();
+    link_hold = 1'b1;
+    send_packet(0, 3 * BEAT_BYTES, 1'b0);
+    send_packet(0, 17, 1'b0);
+    while (src_q[0].size() != 0) @(negedge clk);
+    repeat (10) @(negedge clk);
+    sync();
+    fsm_cut = 1'b1;
+    granted_mid = '{default: 1'b0};
+    sync();
+    fsm_cut   = 1'b0;
+    link_hold = 1'b0;
+    send_packet(0, 2 * BEAT_BYTES + 1);
+    wait_idle("cut with whole packets");
+
+    // failed: inputs held off
+    sync();
+    fsm_failed = 1'b1;
+    send_packet(0, 64);
+    send_packet(1, 1);
+    repeat (60) @(negedge clk);
+    checks++;
+    if (src_q[0].size() != 2 || src_q[1].size() != 1) fail("failed: input taken");
+    sync();
+    fsm_failed = 1'b0;
+    wait_idle("failed");
+
+    // single upset corrected, double upset reported
+    sync();
+    link_hold = 1'b1;
+    send_packet(0, 6 * BEAT_BYTES);
+    while (src_q[0].size() != 0) @(negedge clk);
+    repeat (5) @(negedge clk);
+    address = int'(g_ch[0].u_tx.write_ptr_q[$clog2(INGRESS_DEPTH)-1:0]);
+    upset(0, (address + INGRESS_DEPTH - 2) % INGRESS_DEPTH, 1, 1);
+    upset(0, (address + INGRESS_DEPTH - 1) % INGRESS_DEPTH, 3, 1);
+    sync();
+    link_hold = 1'b0;
+    wait_idle("single upset");
+    checks++;
+    if (corrections[0] != 2 || uncorrectables[0] != 0) begin
+      fail($sformatf(
+           "single upsets: %0d corrected, %0d uncorrectable", corrections[0], uncorrectables[0]));
+    end
+    sync();
+    link_hold = 1'b1;
+    send_packet(0, 4 * BEAT_BYTES);
+    exp_q[0][exp_q[0].size()-1].any_data = 1'b1;
+    while (src_q[0].size() != 0) @(negedge clk);
+    repeat (5) @(negedge clk);
+    address = int'(g_ch[0].u_tx.write_ptr_q[$clog2(INGRESS_DEPTH)-1:0]);
+    upset(0, (address + INGRESS_DEPTH - 1) % INGRESS_DEPTH, 2, 2);
+    sync();
+    link_hold = 1'b0;
+    wait_idle("double upset");
+    checks++;
+    if (uncorrectables[0] != 1) fail($sformatf("double upset: %0d reported", uncorrectables[0]));
+
+    // one more random round after the special cases
+    set_rates(70, 70, 80, 80, 2, 10, 8);
+    random_traffic("after special cases", 6);
+
+    if (checks < 1000) fail($sformatf("only %0d checks", checks));
+    $display("%0d checks, %0d beats out, %0d errors", checks, beats_out[0] + beats_out[1], errors);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

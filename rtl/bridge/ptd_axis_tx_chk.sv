@@ -1,0 +1,134 @@
+module ptd_axis_tx_chk
+  import ptd_pkg::*;
+#(
+    parameter int unsigned DEPTH = INGRESS_DEPTH,
+    parameter int unsigned PTR_W = $clog2(DEPTH) + 1
+) (
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic       [    BEAT_W-1:0] s_axis_tdata,
+    input logic       [BEAT_BYTES-1:0] s_axis_tkeep,
+    input logic                        s_axis_tlast,
+    input logic                        s_axis_tvalid,
+    input logic                        s_axis_tready,
+    input txc_offer_t                  br_ta_offer,
+    input logic                        ta_br_grant,
+    input logic       [ SEG_LEN_W-1:0] ta_br_grant_len,
+    input logic                        pk_br_pop,
+    input logic                        fsm_failed,
+    input logic       [     PTR_W-1:0] write_ptr_q,
+    input logic       [     PTR_W-1:0] visible_ptr_q,
+    input logic       [     PTR_W-1:0] grant_ptr_q,
+    input logic       [     PTR_W-1:0] fetch_ptr_q,
+    input logic       [     PTR_W-1:0] pop_ptr_q,
+    input logic       [           1:0] stage_count_q,
+    input logic                        ram_rd_valid_q,
+    input logic                        in_store
+);
+
+  // verilator lint_off SYNCASYNCNET // disable iff samples the asynchronous reset
+  logic [PTR_W-1:0] committed;
+  logic [PTR_W-1:0] fill;
+  logic             tready_seen;
+
+  assign committed = grant_ptr_q - pop_ptr_q;
+  assign fill = write_ptr_q - pop_ptr_q;
+
+  // input stream rules
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axis_tvalid && !s_axis_tready |=> s_axis_tvalid)
+  else $error("ptd_axis_tx: TVALID dropped before TREADY");
+
+  assert property (@(posedge clk) disable iff (!rst_n) s_axis_tvalid && !s_axis_tready |=> $stable(
+      {s_axis_tdata, s_axis_tkeep, s_axis_tlast}
+  ))
+  else $error("ptd_axis_tx: input beat changed before TREADY");
+
+  assert property (@(posedge clk) disable iff (!rst_n) fsm_failed |-> !s_axis_tready)
+  else $error("ptd_axis_tx: TREADY high while failed");
+
+  // tready is low in the first cycle after reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tready_seen <= 1'b0;
+    end else begin
+      tready_seen <= 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) !tready_seen |-> !s_axis_tready)
+  else $error("ptd_axis_tx: TREADY high in the first cycle after reset");
+
+  // channel port
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ta_br_grant |-> ta_br_grant_len >= 1 && ta_br_grant_len <= br_ta_offer.held)
+  else $error("ptd_axis_tx: grant of %0d beats with %0d held", ta_br_grant_len, br_ta_offer.held);
+
+  assert property (@(posedge clk) disable iff (!rst_n) pk_br_pop |-> committed != '0)
+  else $error("ptd_axis_tx: pop with no committed beat");
+
+  assert property (@(posedge clk) disable iff (!rst_n) br_ta_offer.held <= SEG_LEN_W'(MAX_SEG_BEATS))
+  else $error("ptd_axis_tx: held above the maximum segment");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      br_ta_offer.eop_held |-> br_ta_offer.held != '0)
+  else $error("ptd_axis_tx: eop offered with nothing held");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      br_ta_offer.flag_mask == '0 && br_ta_offer.id == '0 && br_ta_offer.kind == KIND_WRITE)
+  else $error("ptd_axis_tx: stream offer with flags, id or read kind");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !br_ta_offer.eop_held |-> br_ta_offer.last_bytes == '0)
+  else $error("ptd_axis_tx: last bytes offered without the packet end");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ta_br_grant && br_ta_offer.eop_held && ta_br_grant_len == br_ta_offer.held |=>
+      br_ta_offer.sop)
+  else $error("ptd_axis_tx: packet after a finished one offered without sop");
+
+  // buffer invariants
+  assert property (@(posedge clk) disable iff (!rst_n) committed != '0 |-> stage_count_q != '0)
+  else $error("ptd_axis_tx: committed beat not ready in the output stage");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill <= PTR_W'(DEPTH) && committed <= fill &&
+      (visible_ptr_q - grant_ptr_q) <= (write_ptr_q - grant_ptr_q) &&
+      (fetch_ptr_q - pop_ptr_q) <= fill)
+  else $error("ptd_axis_tx: buffer pointers out of order");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (fetch_ptr_q - pop_ptr_q) == PTR_W'(stage_count_q) + PTR_W'(ram_rd_valid_q))
+  else $error("ptd_axis_tx: output stage count lost");
+
+  assert property (@(posedge clk) disable iff (!rst_n) in_store |-> fill < PTR_W'(DEPTH))
+  else $error("ptd_axis_tx: write into a full buffer");
+
+  // verilator lint_on SYNCASYNCNET
+
+endmodule
+
+bind ptd_axis_tx ptd_axis_tx_chk #(
+    .DEPTH(DEPTH)
+) u_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .s_axis_tdata   (s_axis_tdata),
+    .s_axis_tkeep   (s_axis_tkeep),
+    .s_axis_tlast   (s_axis_tlast),
+    .s_axis_tvalid  (s_axis_tvalid),
+    .s_axis_tready  (s_axis_tready),
+    .br_ta_offer    (br_ta_offer),
+    .ta_br_grant    (ta_br_grant),
+    .ta_br_grant_len(ta_br_grant_len),
+    .pk_br_pop      (pk_br_pop),
+    .fsm_failed     (fsm_failed),
+    .write_ptr_q    (write_ptr_q),
+    .visible_ptr_q  (visible_ptr_q),
+    .grant_ptr_q    (grant_ptr_q),
+    .fetch_ptr_q    (fetch_ptr_q),
+    .pop_ptr_q      (pop_ptr_q),
+    .stage_count_q  (stage_count_q),
+    .ram_rd_valid_q (ram_rd_valid_q),
+    .in_store       (in_store)
+);
