@@ -1,15 +1,161 @@
 module ptd_lane_tx
   import ptd_pkg::*;
 (
-  input  logic                                  clk,
-  input  logic                                  rst_n,
-  input  lane_tx_mode_e                         fsm_lt_mode,
-  input  logic          [PHY_LANES-1:0]         fsm_lt_lane_mask,
-  output lane_tx_mode_e                         lt_fsm_mode,
-  input  logic          [BEAT_W-1:0]            rt_lt_beat,
-  input  logic                                  rt_lt_last,
-  output logic                                  lt_rt_ready,
-  output logic          [PHY_LANES-1:0][LANE_W-1:0] phy_tx_data,
-  output logic                                  phy_tx_valid
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  lane_tx_mode_e                             fsm_lt_mode,
+    input  logic          [PHY_LANES-1:0]             fsm_lt_lane_mask,
+    output lane_tx_mode_e                             lt_fsm_mode,
+    input  logic          [   BEAT_W-1:0]             rt_lt_beat,
+    input  logic                                      rt_lt_last,
+    output logic                                      lt_rt_ready,
+    output logic          [PHY_LANES-1:0][LANE_W-1:0] phy_tx_data,
+    output logic                                      phy_tx_valid
 );
+
+  localparam int unsigned LEAD_W = $clog2(DESKEW_LEAD_WORDS + 2);
+  localparam logic [LEAD_W-1:0] LEAD_MARKER = LEAD_W'(DESKEW_LEAD_WORDS);
+  localparam logic [LEAD_W-1:0] LEAD_DATA = LEAD_W'(DESKEW_LEAD_WORDS + 1);
+  localparam int unsigned RANK_W = $clog2(PHY_LANES + 1);
+
+  // one-hot source of a physical lane: logical lane p, p-1 or p-2
+  typedef logic [SPARE_LANES:0] lane_sel_t;
+
+  lane_tx_mode_e mode_q;
+  lane_tx_mode_e mode_next;
+  logic [LEAD_W-1:0] lead_q;
+  logic in_link;
+  logic in_data;
+  logic flit_boundary;
+
+  lane_sel_t [PHY_LANES-1:0] map_sel_q;
+  logic [PHY_LANES-1:0] map_used_q;
+
+  logic [PHY_LANES-1:0][LANE_W-1:0] prbs_word;
+  logic [PHY_LANES-1:0] prbs_advance;
+  logic prbs_load;
+  logic [DATA_LANES-1:0][LANE_W-1:0] scramble_key;
+  logic [DATA_LANES-1:0][LANE_W-1:0] lt_beat_s0;
+
+  logic [PHY_LANES-1:0][LANE_W-1:0] phy_data_next;
+  logic [PHY_LANES-1:0][LANE_W-1:0] phy_data_q;
+  logic phy_valid_q;
+
+  // mode in force
+  assign in_link = mode_q == LANE_TX_LINK;
+  assign in_data = in_link && (lead_q == LEAD_DATA);
+  assign lt_rt_ready = in_data;
+
+  // leaving link waits for the end of a flit; before the first beat no flit is open
+  assign flit_boundary = !in_data || (rt_lt_last && lt_rt_ready);
+
+  always_comb begin
+    mode_next = mode_q;
+    if (fsm_lt_mode != mode_q && (!in_link || flit_boundary)) mode_next = fsm_lt_mode;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mode_q <= LANE_TX_OFF;
+      lead_q <= '0;
+    end else begin
+      mode_q <= mode_next;
+      if (mode_next != mode_q) begin
+        lead_q <= '0;
+      end else if (in_link && lead_q != LEAD_DATA) begin
+        lead_q <= lead_q + 1'b1;
+      end
+    end
+  end
+
+  assign lt_fsm_mode = mode_q;
+
+  // transmit remap
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      map_sel_q  <= '0;
+      map_used_q <= '0;
+    end else begin
+      logic [RANK_W-1:0] rank;
+      rank = '0;
+      for (int p = 0; p < PHY_LANES; p++) begin
+        map_sel_q[p]  <= '0;
+        map_used_q[p] <= 1'b0;
+        if (fsm_lt_lane_mask[p] && rank < RANK_W'(DATA_LANES)) begin
+          for (int k = 0; k <= SPARE_LANES; k++) begin
+            if (RANK_W'(p) == rank + RANK_W'(k)) map_sel_q[p][k] <= 1'b1;
+          end
+          map_used_q[p] <= 1'b1;
+        end
+        rank = rank + RANK_W'(fsm_lt_lane_mask[p]);
+      end
+    end
+  end
+
+  // lane test pattern generators
+  assign prbs_load = mode_q == LANE_TX_OFF || mode_q == LANE_TX_ALIGN;
+
+  for (genvar p = 0; p < PHY_LANES; p++) begin : g_prbs
+    assign prbs_advance[p] = mode_q == LANE_TX_PRBS || (in_link && !map_used_q[p]);
+
+    ptd_prbs #(
+        .SEED(prbs_seed(p))
+    ) u_prbs (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .load   (prbs_load),
+        .advance(prbs_advance[p]),
+        .word   (prbs_word[p])
+    );
+  end
+
+  // scramblers
+  for (genvar i = 0; i < DATA_LANES; i++) begin : g_scramble
+    ptd_scrambler #(
+        .SEED(scramble_seed(i))
+    ) u_scrambler (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .load   (!in_data),
+        .advance(lt_rt_ready),
+        .key    (scramble_key[i])
+    );
+
+    assign lt_beat_s0[i] = rt_lt_beat[LANE_W*i+:LANE_W] ^ scramble_key[i];
+  end
+
+  // lane words
+  always_comb begin
+    for (int p = 0; p < PHY_LANES; p++) begin
+      logic [LANE_W-1:0] link_word;
+      link_word = '0;
+      for (int k = 0; k <= SPARE_LANES; k++) begin
+        if (p >= k && p - k < DATA_LANES && map_sel_q[p][k]) link_word = lt_beat_s0[p-k];
+      end
+      if (lead_q == LEAD_MARKER) link_word = MARKER_WORD;
+      else if (lead_q != LEAD_DATA) link_word = ALIGN_WORD;
+
+      unique case (mode_q)
+        LANE_TX_OFF:   phy_data_next[p] = '0;
+        LANE_TX_ALIGN: phy_data_next[p] = ALIGN_WORD;
+        LANE_TX_PRBS:  phy_data_next[p] = prbs_word[p];
+        default:       phy_data_next[p] = map_used_q[p] ? link_word : prbs_word[p];
+      endcase
+    end
+  end
+
+  // phy outputs
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phy_data_q  <= '0;
+      phy_valid_q <= 1'b0;
+    end else begin
+      phy_data_q  <= phy_data_next;
+      phy_valid_q <= mode_q != LANE_TX_OFF;
+    end
+  end
+
+  assign phy_tx_data  = phy_data_q;
+  assign phy_tx_valid = phy_valid_q;
+
 endmodule

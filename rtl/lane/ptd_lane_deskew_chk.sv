@@ -1,0 +1,39 @@
+module ptd_lane_deskew_chk
+  import ptd_pkg::*;
+(
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              lg_valid,
+    input logic                              marker_q,
+    input logic                              full,
+    input logic                              pop,
+    input logic                              head_valid,
+    input logic [$clog2(DESKEW_DEPTH+1)-1:0] count_q
+);
+
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) lg_valid && marker_q |-> !full)
+  else $error("lane deskew: fifo overflow, skew beyond the fifo depth");
+
+  a_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> head_valid)
+  else $error("lane deskew: read from an empty fifo");
+
+  a_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n) count_q <= ($clog2(
+      DESKEW_DEPTH + 1
+  ))'(DESKEW_DEPTH))
+  else $error("lane deskew: fill count out of range");
+
+endmodule
+
+bind ptd_lane_deskew ptd_lane_deskew_chk u_lane_deskew_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .lg_valid  (lg_valid),
+    .marker_q  (marker_q),
+    .full      (full),
+    .pop       (pop),
+    .head_valid(head_valid),
+    .count_q   (count_q)
+);
