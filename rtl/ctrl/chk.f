@@ -1,0 +1,1 @@
+rtl/ctrl/ptd_regs_chk.sv

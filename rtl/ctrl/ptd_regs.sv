@@ -1,37 +1,254 @@
 module ptd_regs
   import ptd_pkg::*;
 #(
-  parameter bit BUILD_S4 = 1'b0
+    parameter bit BUILD_S4 = 1'b0
 ) (
-  input  logic                        clk,
-  input  logic                        rst_n,
-  // apb
-  input  logic                        apb_psel,
-  input  logic                        apb_penable,
-  input  logic                        apb_pwrite,
-  input  logic [APB_ADDR_W-1:0]       apb_paddr,
-  input  logic [APB_DATA_W-1:0]       apb_pwdata,
-  input  logic [APB_DATA_W/8-1:0]     apb_pstrb,
-  output logic [APB_DATA_W-1:0]       apb_prdata,
-  output logic                        apb_pready,
-  output logic                        apb_pslverr,
-  // control
-  output logic                        reg_enable,
-  output logic                        reg_retrain,
-  output logic                        reg_scrub_en,
-  output logic [TIMER_W-1:0]          reg_watchdog,
-  output logic [TIMER_W-1:0]          reg_nak_timeout,
-  output logic [TIMER_W-1:0]          reg_replay_timeout,
-  output logic [SEG_LEN_W-1:0]        reg_max_seg,
-  // status
-  input  link_state_e                 fsm_reg_state,
-  input  logic                        fsm_reg_session,
-  input  logic [PHY_LANES-1:0]        fsm_reg_tx_mask,
-  input  logic [PHY_LANES-1:0]        fsm_reg_rx_mask,
-  input  logic [ATTEMPT_W-1:0]        fsm_reg_attempt,
-  // events
-  input  logic [NUM_COUNTERS-1:0]     ev_reg_count,
-  input  logic [NUM_ERR-1:0]          ev_reg_err,
-  output logic                        irq
+    input  logic                           clk,
+    input  logic                           rst_n,
+    // apb
+    input  logic                           apb_psel,
+    input  logic                           apb_penable,
+    input  logic                           apb_pwrite,
+    input  logic        [  APB_ADDR_W-1:0] apb_paddr,
+    // verilator lint_off UNUSEDSIGNAL // no register has writable bits above bit 15
+    input  logic        [  APB_DATA_W-1:0] apb_pwdata,
+    input  logic        [APB_DATA_W/8-1:0] apb_pstrb,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic        [  APB_DATA_W-1:0] apb_prdata,
+    output logic                           apb_pready,
+    output logic                           apb_pslverr,
+    // control
+    output logic                           reg_enable,
+    output logic                           reg_retrain,
+    output logic                           reg_scrub_en,
+    output logic        [     TIMER_W-1:0] reg_watchdog,
+    output logic        [     TIMER_W-1:0] reg_nak_timeout,
+    output logic        [     TIMER_W-1:0] reg_replay_timeout,
+    output logic        [   SEG_LEN_W-1:0] reg_max_seg,
+    // status
+    input  link_state_e                    fsm_reg_state,
+    input  logic                           fsm_reg_session,
+    input  logic        [   PHY_LANES-1:0] fsm_reg_tx_mask,
+    input  logic        [   PHY_LANES-1:0] fsm_reg_rx_mask,
+    input  logic        [   ATTEMPT_W-1:0] fsm_reg_attempt,
+    // events
+    input  logic        [NUM_COUNTERS-1:0] ev_reg_count,
+    input  logic        [     NUM_ERR-1:0] ev_reg_err,
+    output logic                           irq
 );
+
+  localparam int unsigned WRITE_W = 16;
+  localparam int unsigned COUNT_IDX_W = $clog2(NUM_COUNTERS);
+  localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
+  localparam logic [SEG_LEN_W-1:0] SEG_MAX = SEG_LEN_W'(MAX_SEG_BEATS);
+
+  typedef logic [APB_DATA_W-1:0] word_t;
+
+  // apb phases
+  logic                    ready_q;
+  logic                    access;
+  logic                    write_en;
+  logic                    read_en;
+  logic  [    WRITE_W-1:0] strobe_mask;
+
+  // address decode
+  logic                    hit_id;
+  logic                    hit_version;
+  logic                    hit_ctrl;
+  logic                    hit_watchdog;
+  logic                    hit_nak_timeout;
+  logic                    hit_replay_timeout;
+  logic                    hit_max_segment;
+  logic                    hit_status;
+  logic                    hit_tx_lanes;
+  logic                    hit_rx_lanes;
+  logic                    hit_err_status;
+  logic                    hit_int_enable;
+  logic                    hit_count;
+  logic  [COUNT_IDX_W-1:0] count_index;
+  logic                    mapped;
+
+  // registers
+  logic                    enable_q;
+  logic                    scrub_en_q;
+  logic                    retrain_q;
+  logic  [    TIMER_W-1:0] watchdog_q;
+  logic  [    TIMER_W-1:0] nak_timeout_q;
+  logic  [    TIMER_W-1:0] replay_timeout_q;
+  logic  [  SEG_LEN_W-1:0] max_segment_q;
+  logic  [    NUM_ERR-1:0] err_status_q;
+  logic  [    NUM_ERR-1:0] int_enable_q;
+  logic  [    COUNT_W-1:0] count_q             [NUM_COUNTERS];
+  logic                    irq_q;
+  logic  [            2:0] ctrl_next;
+  logic  [    TIMER_W-1:0] watchdog_next;
+  logic  [    TIMER_W-1:0] nak_timeout_next;
+  logic  [    TIMER_W-1:0] replay_timeout_next;
+  logic  [  SEG_LEN_W-1:0] max_segment_next;
+  logic  [    NUM_ERR-1:0] int_enable_next;
+  word_t                   read_data;
+
+  // zero wait states once out of reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
+  assign access   = apb_psel && apb_penable && ready_q;
+  assign write_en = access && apb_pwrite && mapped;
+  assign read_en  = access && !apb_pwrite && mapped;
+
+  always_comb begin
+    for (int b = 0; b < WRITE_W / 8; b++) begin
+      strobe_mask[b*8+:8] = {8{apb_pstrb[b]}};
+    end
+  end
+
+  // address decode
+  assign hit_id = apb_paddr == REG_ID;
+  assign hit_version = apb_paddr == REG_VERSION;
+  assign hit_ctrl = apb_paddr == REG_CTRL;
+  assign hit_watchdog = apb_paddr == REG_WATCHDOG;
+  assign hit_nak_timeout = apb_paddr == REG_NAK_TIMEOUT;
+  assign hit_replay_timeout = apb_paddr == REG_REPLAY_TIMEOUT;
+  assign hit_max_segment = apb_paddr == REG_MAX_SEGMENT;
+  assign hit_status = apb_paddr == REG_STATUS;
+  assign hit_tx_lanes = apb_paddr == REG_TX_LANES;
+  assign hit_rx_lanes = apb_paddr == REG_RX_LANES;
+  assign hit_err_status = apb_paddr == REG_ERR_STATUS;
+  assign hit_int_enable = apb_paddr == REG_INT_ENABLE;
+
+  assign count_index = COUNT_IDX_W'(apb_paddr[APB_ADDR_W-1:2] - REG_COUNT_BASE[APB_ADDR_W-1:2]);
+  assign hit_count = (apb_paddr >= REG_COUNT_BASE) && (apb_paddr[1:0] == 2'b00) &&
+      (apb_paddr < REG_COUNT_BASE + APB_ADDR_W'(4 * NUM_COUNTERS));
+
+  assign mapped = hit_id || hit_version || hit_ctrl || hit_watchdog || hit_nak_timeout ||
+      hit_replay_timeout || hit_max_segment || hit_status || hit_tx_lanes || hit_rx_lanes ||
+      hit_err_status || hit_int_enable || hit_count;
+
+  // byte-lane merge of writable fields
+  assign ctrl_next = ({scrub_en_q, 1'b0, enable_q} & ~strobe_mask[2:0]) |
+      (apb_pwdata[2:0] & strobe_mask[2:0]);
+  assign watchdog_next = (watchdog_q & ~strobe_mask[TIMER_W-1:0]) |
+      (apb_pwdata[TIMER_W-1:0] & strobe_mask[TIMER_W-1:0]);
+  assign nak_timeout_next = (nak_timeout_q & ~strobe_mask[TIMER_W-1:0]) |
+      (apb_pwdata[TIMER_W-1:0] & strobe_mask[TIMER_W-1:0]);
+  assign replay_timeout_next = (replay_timeout_q & ~strobe_mask[TIMER_W-1:0]) |
+      (apb_pwdata[TIMER_W-1:0] & strobe_mask[TIMER_W-1:0]);
+  assign max_segment_next = (max_segment_q & ~strobe_mask[SEG_LEN_W-1:0]) |
+      (apb_pwdata[SEG_LEN_W-1:0] & strobe_mask[SEG_LEN_W-1:0]);
+  assign int_enable_next = (int_enable_q & ~strobe_mask[NUM_ERR-1:0]) |
+      (apb_pwdata[NUM_ERR-1:0] & strobe_mask[NUM_ERR-1:0]);
+
+  // control registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enable_q         <= 1'b1;
+      scrub_en_q       <= 1'b1;
+      retrain_q        <= 1'b0;
+      watchdog_q       <= TIMER_W'(WATCHDOG_DEFAULT);
+      nak_timeout_q    <= TIMER_W'(NAK_TIMEOUT_DEFAULT);
+      replay_timeout_q <= TIMER_W'(REPLAY_TIMEOUT_DEFAULT);
+      max_segment_q    <= SEG_MAX;
+      int_enable_q     <= '0;
+    end else begin
+      retrain_q <= write_en && hit_ctrl && ctrl_next[1];
+      if (write_en && hit_ctrl) begin
+        enable_q   <= ctrl_next[0];
+        scrub_en_q <= ctrl_next[2];
+      end
+      if (write_en && hit_watchdog) begin
+        watchdog_q <= watchdog_next;
+      end
+      if (write_en && hit_nak_timeout) begin
+        nak_timeout_q <= nak_timeout_next;
+      end
+      if (write_en && hit_replay_timeout) begin
+        replay_timeout_q <= replay_timeout_next;
+      end
+      if (write_en && hit_max_segment) begin
+        max_segment_q <= max_segment_next;
+      end
+      if (write_en && hit_int_enable) begin
+        int_enable_q <= int_enable_next;
+      end
+    end
+  end
+
+  // sticky errors, a new event wins over its clear
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_status_q <= '0;
+    end else if (write_en && hit_err_status) begin
+      err_status_q <= (err_status_q & ~(apb_pwdata[NUM_ERR-1:0] & strobe_mask[NUM_ERR-1:0])) |
+          ev_reg_err;
+    end else begin
+      err_status_q <= err_status_q | ev_reg_err;
+    end
+  end
+
+  // counters, a write of any value clears and an event in that cycle counts
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < NUM_COUNTERS; i++) begin
+        count_q[i] <= '0;
+      end
+    end else begin
+      for (int i = 0; i < NUM_COUNTERS; i++) begin
+        if (write_en && hit_count && count_index == COUNT_IDX_W'(i)) begin
+          count_q[i] <= COUNT_W'(ev_reg_count[i]);
+        end else if (ev_reg_count[i] && count_q[i] != COUNT_MAX) begin
+          count_q[i] <= count_q[i] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_q <= 1'b0;
+    end else begin
+      irq_q <= |(err_status_q & int_enable_q);
+    end
+  end
+
+  // read mux
+  always_comb begin
+    read_data = '0;
+    unique case (1'b1)
+      hit_id: read_data = ID_VALUE;
+      hit_version: read_data = word_t'({BUILD_S4, VERSION_VALUE});
+      hit_ctrl: read_data = word_t'({scrub_en_q, 1'b0, enable_q});
+      hit_watchdog: read_data = word_t'(watchdog_q);
+      hit_nak_timeout: read_data = word_t'(nak_timeout_q);
+      hit_replay_timeout: read_data = word_t'(replay_timeout_q);
+      hit_max_segment: read_data = word_t'(max_segment_q);
+      hit_status: read_data = word_t'({fsm_reg_attempt, 3'b000, fsm_reg_session, fsm_reg_state});
+      hit_tx_lanes: read_data = word_t'(fsm_reg_tx_mask);
+      hit_rx_lanes: read_data = word_t'(fsm_reg_rx_mask);
+      hit_err_status: read_data = word_t'(err_status_q);
+      hit_int_enable: read_data = word_t'(int_enable_q);
+      hit_count: read_data = count_q[count_index];
+      default: read_data = '0;
+    endcase
+  end
+
+  assign apb_prdata = read_en ? read_data : '0;
+  assign apb_pready = ready_q;
+  assign apb_pslverr = access && !mapped;
+
+  // outputs
+  assign reg_enable = enable_q;
+  assign reg_retrain = retrain_q;
+  assign reg_scrub_en = scrub_en_q;
+  assign reg_watchdog = watchdog_q;
+  assign reg_nak_timeout = nak_timeout_q;
+  assign reg_replay_timeout = replay_timeout_q;
+  assign reg_max_seg        = (max_segment_q == '0) ? SEG_LEN_W'(1) :
+      (max_segment_q > SEG_MAX) ? SEG_MAX : max_segment_q;
+  assign irq = irq_q;
+
 endmodule

@@ -1,0 +1,4 @@
+-f rtl/common/common.f
+-f rtl/ctrl/ctrl.f
+-f rtl/ctrl/chk.f
+dv/unit/regs/tb_regs.sv
