@@ -1,0 +1,596 @@
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "svdpi.h"
+
+#define DIES 2
+#define STREAMS 4
+#define MEM_BYTES (1u << 20)
+#define MAX_REPORTS 20
+
+enum { RESP_OKAY = 0, RESP_SLVERR = 2, RESP_DECERR = 3 };
+
+/* stream scoreboard */
+
+typedef struct packet {
+  uint8_t *bytes;
+  int len;
+  int maybe_lost;
+  struct packet *next;
+} packet_t;
+
+typedef struct {
+  packet_t *head, *tail;
+  uint8_t *build;
+  int build_len, build_cap;
+  int in_packet, offset;
+  long long sent_packets, recv_packets, recv_beats, aborted, dropped, errors;
+} stream_t;
+
+/* memory-mapped scoreboard, indexed by the die of the manager model */
+
+typedef struct txn {
+  int id, len, size, burst, attr, is_read, resp, beat, maybe_err, maybe_absent;
+  uint64_t addr, lo, hi;
+  uint8_t *expect;  /* read: predicted bytes per beat, 32 each */
+  uint32_t *mask;   /* read: compared lanes per beat */
+  struct txn *next;
+} txn_t;
+
+typedef struct wbeat {
+  uint8_t data[32];
+  uint32_t strb;
+  int last, maybe_lost;
+  struct wbeat *next;
+} wbeat_t;
+
+typedef struct {
+  txn_t *outstanding;            /* registered, response not complete */
+  txn_t *far_aw, *far_aw_tail;   /* writes not yet seen at the far port */
+  txn_t *far_ar, *far_ar_tail;
+  wbeat_t *far_w, *far_w_tail;
+  txn_t *open_write;             /* write still taking W beats */
+  int open_beat;
+  long long writes, reads, b_checked, r_checked, far_checked, errors;
+} mm_t;
+
+static stream_t streams[DIES][STREAMS];
+static mm_t mm[DIES];
+static uint8_t *memory[DIES];  /* environment memory behind the m_axi port of the die */
+static uint8_t *image[DIES];   /* predicted content of the far memory of the manager die */
+static uint8_t *known[DIES];
+static int loss_window;
+static long long total_errors;
+
+static int report(void) {
+  total_errors++;
+  return total_errors <= MAX_REPORTS;
+}
+
+static uint8_t pattern(uint64_t addr) {
+  uint32_t x = (uint32_t)addr * 2654435761u;
+  return (uint8_t)((x >> 24) ^ (addr >> 8));
+}
+
+void tbm_init(void) {
+  int d;
+  uint32_t a;
+  memset(streams, 0, sizeof(streams));
+  memset(mm, 0, sizeof(mm));
+  for (d = 0; d < DIES; d++) {
+    memory[d] = (uint8_t *)malloc(MEM_BYTES);
+    image[d] = (uint8_t *)malloc(MEM_BYTES);
+    known[d] = (uint8_t *)malloc(MEM_BYTES);
+    for (a = 0; a < MEM_BYTES; a++) memory[d][a] = image[d][a] = pattern(a);
+    memset(known[d], 1, MEM_BYTES);
+  }
+}
+
+/* loss windows */
+
+void tbm_loss_begin(void) {
+  int d, c;
+  txn_t *t;
+  wbeat_t *w;
+  loss_window = 1;
+  for (d = 0; d < DIES; d++) {
+    packet_t *p;
+    for (c = 0; c < STREAMS; c++)
+      for (p = streams[d][c].head; p; p = p->next) p->maybe_lost = 1;
+    for (t = mm[d].outstanding; t; t = t->next) t->maybe_err = 1;
+    for (w = mm[d].far_w; w; w = w->next) w->maybe_lost = 1;
+  }
+}
+
+void tbm_loss_end(void) { loss_window = 0; }
+
+/* streams: die is the sending die on tbm_axis_sent, the receiving die on tbm_axis_recv */
+
+void tbm_axis_sent(int die, int ch, const svBitVecVal *data, int keep, int last) {
+  stream_t *s = &streams[die][ch];
+  const uint8_t *bytes = (const uint8_t *)data;
+  int k;
+  if (s->build_len + 32 > s->build_cap) {
+    s->build_cap = s->build_cap ? 2 * s->build_cap : 8192;
+    s->build = (uint8_t *)realloc(s->build, s->build_cap);
+  }
+  for (k = 0; k < 32; k++)
+    if ((uint32_t)keep >> k & 1) s->build[s->build_len++] = bytes[k];
+  if (last) {
+    packet_t *p = (packet_t *)calloc(1, sizeof(packet_t));
+    p->len = s->build_len;
+    p->bytes = (uint8_t *)malloc(p->len ? p->len : 1);
+    memcpy(p->bytes, s->build, p->len);
+    p->maybe_lost = loss_window;
+    if (s->tail)
+      s->tail->next = p;
+    else
+      s->head = p;
+    s->tail = p;
+    s->build_len = 0;
+    s->sent_packets++;
+  }
+}
+
+static void stream_pop(stream_t *s) {
+  packet_t *p = s->head;
+  s->head = p->next;
+  if (!s->head) s->tail = NULL;
+  free(p->bytes);
+  free(p);
+  s->in_packet = 0;
+  s->offset = 0;
+}
+
+static int beat_matches(const packet_t *p, int offset, const uint8_t *bytes) {
+  int n = p->len - offset, k;
+  if (n > 32) n = 32;
+  for (k = 0; k < n; k++)
+    if (p->bytes[offset + k] != bytes[k]) return 0;
+  return 1;
+}
+
+int tbm_axis_recv(int die, int ch, const svBitVecVal *data, int keep, int last, int user) {
+  stream_t *s = &streams[1 - die][ch];
+  const uint8_t *bytes = (const uint8_t *)data;
+  packet_t *p;
+  int n, k, bad = 0;
+  uint32_t want_keep;
+
+  s->recv_beats++;
+  if (user) {
+    if (!s->in_packet || !s->head || !s->head->maybe_lost || !last || keep != 0) {
+      if (report())
+        printf("Error: stream %d to die %d: TUSER beat (last %d keep %08x) without a loss of an open packet\n", ch,
+               die, last, keep);
+      s->errors++;
+      return 1;
+    }
+    for (k = 0; k < 32; k++)
+      if (bytes[k]) bad = 1;
+    if (bad) {
+      if (report()) printf("Error: stream %d to die %d: abort beat with non-zero TDATA\n", ch, die);
+      s->errors++;
+    }
+    s->aborted++;
+    stream_pop(s);
+    return bad;
+  }
+
+  if (!s->in_packet) {
+    while (s->head && s->head->maybe_lost && !beat_matches(s->head, 0, bytes)) {
+      s->dropped++;
+      stream_pop(s);
+    }
+    if (!s->head) {
+      if (report()) printf("Error: stream %d to die %d: beat with no packet outstanding\n", ch, die);
+      s->errors++;
+      return 1;
+    }
+    s->in_packet = 1;
+    s->offset = 0;
+  }
+
+  p = s->head;
+  n = p->len - s->offset;
+  if (n > 32) n = 32;
+  want_keep = n == 32 ? 0xffffffffu : ((1u << n) - 1);
+  if (!beat_matches(p, s->offset, bytes) || (uint32_t)keep != want_keep || last != (s->offset + 32 >= p->len)) {
+    if (report()) {
+      printf("Error: stream %d to die %d: packet %lld (length %d) byte %d: keep %08x want %08x, last %d want %d\n", ch,
+             die, s->recv_packets, p->len, s->offset, keep, want_keep, last, s->offset + 32 >= p->len);
+      for (k = 0; k < n; k++)
+        if (p->bytes[s->offset + k] != bytes[k]) {
+          printf("  first wrong byte %d: got %02x want %02x\n", k, bytes[k], p->bytes[s->offset + k]);
+          break;
+        }
+    }
+    s->errors++;
+    bad = 1;
+  }
+  s->offset += 32;
+  if (last) {
+    s->recv_packets++;
+    stream_pop(s);
+  }
+  return bad;
+}
+
+int tbm_axis_pending(int die, int ch) {
+  int n = 0;
+  packet_t *p;
+  for (p = streams[die][ch].head; p; p = p->next) n++;
+  return n;
+}
+
+/* axi address arithmetic */
+
+static uint64_t beat_address(uint64_t addr, int len, int size, int burst, int beat) {
+  uint64_t nbytes = 1ull << size, aligned = addr & ~(nbytes - 1), total, bound;
+  if (burst == 0 || beat == 0) return addr;
+  if (burst == 2) {
+    total = nbytes * (uint64_t)(len + 1);
+    bound = addr & ~(total - 1);
+    return bound + ((aligned - bound + nbytes * beat) & (total - 1));
+  }
+  return aligned + nbytes * beat;
+}
+
+static uint32_t lane_mask(uint64_t addr, int len, int size, int burst, int beat) {
+  uint64_t a = beat_address(addr, len, size, burst, beat), nbytes = 1ull << size;
+  int lo = (int)(a & 31), hi = (int)((a & ~(nbytes - 1)) & 31) + (int)nbytes - 1, k;
+  uint32_t m = 0;
+  for (k = lo; k <= hi; k++) m |= 1u << k;
+  return m;
+}
+
+int tbm_lanes(long long addr, int len, int size, int burst, int beat) {
+  return (int)lane_mask((uint64_t)addr, len, size, burst, beat);
+}
+
+int tbm_mem_resp(long long addr) {
+  switch ((addr >> 20) & 3) {
+    case 1: return RESP_SLVERR;
+    case 2: return RESP_DECERR;
+    default: return RESP_OKAY;
+  }
+}
+
+static void txn_range(txn_t *t) {
+  uint64_t nbytes = 1ull << t->size, aligned = t->addr & ~(nbytes - 1), total = nbytes * (uint64_t)(t->len + 1);
+  if (t->burst == 0) {
+    t->lo = t->addr;
+    t->hi = aligned + nbytes;
+  } else if (t->burst == 2) {
+    t->lo = t->addr & ~(total - 1);
+    t->hi = t->lo + total;
+  } else {
+    t->lo = t->addr;
+    t->hi = aligned + total;
+  }
+}
+
+int tbm_axi_conflict(int die, int is_write, long long addr, int len, int size, int burst) {
+  txn_t probe, *t;
+  memset(&probe, 0, sizeof(probe));
+  probe.addr = (uint64_t)addr;
+  probe.len = len;
+  probe.size = size;
+  probe.burst = burst;
+  txn_range(&probe);
+  for (t = mm[die].outstanding; t; t = t->next)
+    if ((is_write || !t->is_read) && probe.lo < t->hi && t->lo < probe.hi) return 1;
+  return 0;
+}
+
+static txn_t *txn_new(int die, int is_read, int id, long long addr, int len, int size, int burst, int attr) {
+  txn_t *t = (txn_t *)calloc(1, sizeof(txn_t)), **link;
+  t->attr = attr;
+  t->is_read = is_read;
+  t->id = id;
+  t->addr = (uint64_t)addr;
+  t->len = len;
+  t->size = size;
+  t->burst = burst;
+  t->resp = tbm_mem_resp(addr);
+  t->maybe_err = loss_window;
+  txn_range(t);
+  for (link = &mm[die].outstanding; *link; link = &(*link)->next) {
+  }
+  *link = t;
+  return t;
+}
+
+static void far_push(txn_t **head, txn_t **tail, txn_t *t) {
+  txn_t *c = (txn_t *)malloc(sizeof(txn_t));
+  *c = *t;
+  c->next = NULL;
+  c->expect = NULL;
+  c->mask = NULL;
+  c->maybe_absent = t->maybe_err;
+  if (*tail)
+    (*tail)->next = c;
+  else
+    *head = c;
+  *tail = c;
+}
+
+void tbm_axi_write(int die, int id, long long addr, int len, int size, int burst, int attr) {
+  txn_t *t = txn_new(die, 0, id, addr, len, size, burst, attr);
+  far_push(&mm[die].far_aw, &mm[die].far_aw_tail, t);
+  mm[die].open_write = t;
+  mm[die].open_beat = 0;
+  mm[die].writes++;
+}
+
+void tbm_axi_wbeat(int die, const svBitVecVal *data, int strb, int last) {
+  txn_t *t = mm[die].open_write;
+  const uint8_t *bytes = (const uint8_t *)data;
+  wbeat_t *w = (wbeat_t *)calloc(1, sizeof(wbeat_t));
+  uint64_t a;
+  uint32_t lanes;
+  int k;
+  memcpy(w->data, bytes, 32);
+  w->strb = (uint32_t)strb;
+  w->last = last;
+  w->maybe_lost = loss_window;
+  if (mm[die].far_w_tail)
+    mm[die].far_w_tail->next = w;
+  else
+    mm[die].far_w = w;
+  mm[die].far_w_tail = w;
+  if (!t) return;
+  lanes = lane_mask(t->addr, t->len, t->size, t->burst, mm[die].open_beat);
+  a = beat_address(t->addr, t->len, t->size, t->burst, mm[die].open_beat) & ~31ull;
+  if (t->resp == RESP_OKAY)
+    for (k = 0; k < 32; k++)
+      if ((lanes & (uint32_t)strb) >> k & 1) image[die][(a + k) & (MEM_BYTES - 1)] = bytes[k];
+  mm[die].open_beat++;
+  if (last) mm[die].open_write = NULL;
+}
+
+void tbm_axi_read(int die, int id, long long addr, int len, int size, int burst, int attr) {
+  txn_t *t = txn_new(die, 1, id, addr, len, size, burst, attr);
+  int b, k;
+  t->expect = (uint8_t *)malloc(32 * (len + 1));
+  t->mask = (uint32_t *)malloc(sizeof(uint32_t) * (len + 1));
+  for (b = 0; b <= len; b++) {
+    uint64_t a = beat_address(t->addr, len, size, burst, b) & ~31ull;
+    uint32_t lanes = lane_mask(t->addr, len, size, burst, b);
+    for (k = 0; k < 32; k++) {
+      uint32_t at = (uint32_t)((a + k) & (MEM_BYTES - 1));
+      t->expect[32 * b + k] = image[die][at];
+      if (!known[die][at]) lanes &= ~(1u << k);
+    }
+    t->mask[b] = lanes;
+  }
+  far_push(&mm[die].far_ar, &mm[die].far_ar_tail, t);
+  mm[die].reads++;
+}
+
+static txn_t *oldest(int die, int is_read, int id) {
+  txn_t *t;
+  for (t = mm[die].outstanding; t; t = t->next)
+    if (t->is_read == is_read && t->id == id) return t;
+  return NULL;
+}
+
+static void retire(int die, txn_t *t) {
+  txn_t **link;
+  for (link = &mm[die].outstanding; *link != t; link = &(*link)->next) {
+  }
+  *link = t->next;
+  free(t->expect);
+  free(t->mask);
+  free(t);
+}
+
+static void forget_write(int die, txn_t *t) {
+  uint64_t a;
+  for (a = t->lo; a < t->hi; a++) known[die][a & (MEM_BYTES - 1)] = 0;
+}
+
+int tbm_axi_b(int die, int id, int resp) {
+  txn_t *t = oldest(die, 0, id);
+  int bad = 0;
+  if (!t) {
+    if (report()) printf("Error: die %d: B id %d with no write outstanding\n", die, id);
+    mm[die].errors++;
+    return 1;
+  }
+  if (resp != t->resp) {
+    if (t->maybe_err && resp == RESP_SLVERR) {
+      forget_write(die, t);
+    } else {
+      if (report())
+        printf("Error: die %d: B id %d addr %llx resp %d want %d\n", die, id, (unsigned long long)t->addr, resp,
+               t->resp);
+      mm[die].errors++;
+      bad = 1;
+    }
+  }
+  mm[die].b_checked++;
+  retire(die, t);
+  return bad;
+}
+
+int tbm_axi_r(int die, int id, const svBitVecVal *data, int resp, int last) {
+  txn_t *t = oldest(die, 1, id);
+  const uint8_t *bytes = (const uint8_t *)data;
+  int bad = 0, k;
+  if (!t) {
+    if (report()) printf("Error: die %d: R id %d with no read outstanding\n", die, id);
+    mm[die].errors++;
+    return 1;
+  }
+  if (last != (t->beat == t->len)) bad = 1;
+  if (!(t->maybe_err && resp == RESP_SLVERR)) {
+    if (resp != t->resp) bad = 1;
+    for (k = 0; k < 32; k++)
+      if ((t->mask[t->beat] >> k & 1) && bytes[k] != t->expect[32 * t->beat + k]) {
+        if (!bad && report())
+          printf("Error: die %d: R id %d addr %llx beat %d byte %d got %02x want %02x\n", die, id,
+                 (unsigned long long)t->addr, t->beat, k, bytes[k], t->expect[32 * t->beat + k]);
+        bad = 2;
+        break;
+      }
+  }
+  if (bad == 1 && report())
+    printf("Error: die %d: R id %d addr %llx len %d beat %d resp %d want %d last %d\n", die, id,
+           (unsigned long long)t->addr, t->len, t->beat, resp, t->resp, last);
+  if (bad) mm[die].errors++;
+  mm[die].r_checked++;
+  t->beat++;
+  if (last || t->beat > t->len) retire(die, t);
+  return bad != 0;
+}
+
+int tbm_axi_outstanding(int die) {
+  int n = 0;
+  txn_t *t;
+  for (t = mm[die].outstanding; t; t = t->next) n++;
+  return n;
+}
+
+/* far port: die is the die of the m_axi port, the requests came from the other die */
+
+static int far_match(int die, txn_t **head, txn_t **tail, int id, long long addr, int len, int size, int burst,
+                     int attr, const char *what) {
+  mm_t *m = &mm[1 - die];
+  txn_t *t;
+  while (*head) {
+    t = *head;
+    if (t->id == id && t->addr == (uint64_t)addr && t->len == len && t->size == size && t->burst == burst &&
+        t->attr == attr)
+      break;
+    if (!t->maybe_absent) {
+      if (report())
+        printf("Error: die %d far %s: id %d addr %llx len %d size %d burst %d attr %04x, want id %d addr %llx len %d "
+               "size %d burst %d attr %04x\n",
+               die, what, id, (unsigned long long)addr, len, size, burst, attr, t->id, (unsigned long long)t->addr,
+               t->len, t->size, t->burst, t->attr);
+      m->errors++;
+      return 1;
+    }
+    *head = t->next;
+    free(t);
+  }
+  if (!*head) {
+    if (report()) printf("Error: die %d far %s: id %d addr %llx not requested\n", die, what, id, (unsigned long long)addr);
+    m->errors++;
+    return 1;
+  }
+  t = *head;
+  *head = t->next;
+  if (!*head) *tail = NULL;
+  free(t);
+  m->far_checked++;
+  return 0;
+}
+
+int tbm_mem_aw(int die, int id, long long addr, int len, int size, int burst, int attr) {
+  return far_match(die, &mm[1 - die].far_aw, &mm[1 - die].far_aw_tail, id, addr, len, size, burst, attr, "AW");
+}
+
+int tbm_mem_ar(int die, int id, long long addr, int len, int size, int burst, int attr) {
+  return far_match(die, &mm[1 - die].far_ar, &mm[1 - die].far_ar_tail, id, addr, len, size, burst, attr, "AR");
+}
+
+int tbm_mem_w(int die, const svBitVecVal *data, int strb, int last) {
+  mm_t *m = &mm[1 - die];
+  wbeat_t *w = m->far_w;
+  const uint8_t *bytes = (const uint8_t *)data;
+  int k, bad = 0;
+  if (!w) {
+    if (loss_window && strb == 0) return 0;
+    if (report()) printf("Error: die %d far W beat not sent\n", die);
+    m->errors++;
+    return 1;
+  }
+  if ((uint32_t)strb != w->strb || last != w->last) bad = 1;
+  for (k = 0; k < 32; k++)
+    if ((w->strb >> k & 1) && bytes[k] != w->data[k]) bad = 1;
+  if (bad && w->maybe_lost && strb == 0) bad = 0;
+  if (bad) {
+    if (report()) printf("Error: die %d far W beat: strb %08x want %08x, last %d want %d\n", die, strb, w->strb, last,
+                         w->last);
+    m->errors++;
+  }
+  m->far_w = w->next;
+  if (!m->far_w) m->far_w_tail = NULL;
+  free(w);
+  m->far_checked++;
+  return bad;
+}
+
+void tbm_mem_write(int die, long long addr, int len, int size, int burst, int beat, const svBitVecVal *data, int strb) {
+  uint64_t a = beat_address((uint64_t)addr, len, size, burst, beat) & ~31ull;
+  uint32_t lanes = lane_mask((uint64_t)addr, len, size, burst, beat) & (uint32_t)strb;
+  const uint8_t *bytes = (const uint8_t *)data;
+  int k;
+  if (tbm_mem_resp(addr) != RESP_OKAY) return;
+  for (k = 0; k < 32; k++)
+    if (lanes >> k & 1) memory[die][(a + k) & (MEM_BYTES - 1)] = bytes[k];
+}
+
+void tbm_mem_read(int die, long long addr, int len, int size, int burst, int beat, svBitVecVal *data) {
+  uint64_t a = beat_address((uint64_t)addr, len, size, burst, beat) & ~31ull;
+  uint32_t lanes = lane_mask((uint64_t)addr, len, size, burst, beat);
+  uint8_t bytes[32];
+  int k;
+  for (k = 0; k < 32; k++) bytes[k] = lanes >> k & 1 ? memory[die][(a + k) & (MEM_BYTES - 1)] : (uint8_t)(rand());
+  memcpy(data, bytes, 32);
+}
+
+/* totals */
+
+long long tbm_stream_count(int die, int ch, int what) {
+  stream_t *s = &streams[die][ch];
+  switch (what) {
+    case 0: return s->sent_packets;
+    case 1: return s->recv_packets;
+    case 2: return s->errors;
+    case 3: return s->aborted;
+    case 4: return s->dropped;
+    default: return s->recv_beats;
+  }
+}
+
+long long tbm_mm_count(int die, int what) {
+  mm_t *m = &mm[die];
+  switch (what) {
+    case 0: return m->writes + m->reads;
+    case 1: return m->b_checked + m->r_checked;
+    case 2: return m->errors;
+    default: return m->far_checked;
+  }
+}
+
+int tbm_final(void) {
+  int d, c, undelivered = 0;
+  for (d = 0; d < DIES; d++)
+    for (c = 0; c < STREAMS; c++) {
+      stream_t *s = &streams[d][c];
+      packet_t *p;
+      int left = 0;
+      for (p = s->head; p; p = p->next)
+        if (!p->maybe_lost) left++;
+      if (s->sent_packets)
+        printf("model: stream %d die %d to %d: sent %lld received %lld aborted %lld dropped %lld errors %lld, %d left\n",
+               c, d, 1 - d, s->sent_packets, s->recv_packets, s->aborted, s->dropped, s->errors, left);
+      undelivered += left;
+    }
+  for (d = 0; d < DIES; d++)
+    if (mm[d].writes + mm[d].reads)
+      printf("model: manager die %d: writes %lld reads %lld, B %lld R beats %lld far checks %lld errors %lld, %d "
+             "outstanding\n",
+             d, mm[d].writes, mm[d].reads, mm[d].b_checked, mm[d].r_checked, mm[d].far_checked, mm[d].errors,
+             tbm_axi_outstanding(d));
+  if (undelivered) {
+    printf("Error: %d packets were never delivered\n", undelivered);
+    total_errors++;
+  }
+  return (int)total_errors;
+}

@@ -1,0 +1,213 @@
+#include <stdint.h>
+#include <stdio.h>
+#include <string.h>
+#include <zlib.h>
+
+#include "svdpi.h"
+
+#define DIRS 2
+#define PHY_LANES 18
+#define LANES 16
+#define ALIGN_WORD 0xF628u
+#define MARKER_WORD 0xE41Bu
+#define LOCK_WORDS 8
+#define DESKEW_WINDOW 8
+#define LANE_FIFO 16
+
+enum { HUNT, LINK };
+enum {
+  STAT_GOOD, STAT_BAD, STAT_POISONED, STAT_IDLE, STAT_DATA, STAT_NEW, STAT_REPLAYED, STAT_NAK, STAT_PROTOCOL,
+  STAT_TRAININGS, STAT_DESKEW_FAIL, STAT_PAYLOAD_QWORDS, STAT_COUNT
+};
+
+typedef struct {
+  uint16_t prev[PHY_LANES];
+  int candidate[PHY_LANES], run[PHY_LANES], offset[PHY_LANES], locked[PHY_LANES];
+  uint16_t last_word[PHY_LANES];
+  int align_run[PHY_LANES];
+  int state;
+  long long words;
+  long long marker_at[PHY_LANES];
+  long long first_marker;
+  uint16_t fifo[PHY_LANES][LANE_FIFO];
+  int fifo_count[PHY_LANES];
+  int map[LANES];
+  uint32_t scrambler[LANES];
+  uint8_t flit[128];
+  int beat;
+  int last_data_seq;
+  long long stats[STAT_COUNT];
+} wire_t;
+
+static wire_t wires[DIRS];
+
+static uint16_t scramble_word(uint32_t *state) {
+  uint16_t w = 0;
+  int j;
+  for (j = 0; j < 16; j++) {
+    uint32_t s = *state, b = (s >> 22 ^ s >> 17) & 1;
+    *state = ((s << 1) | b) & 0x7fffff;
+    w |= (uint16_t)(b << j);
+  }
+  return w;
+}
+
+static void restart(wire_t *w) {
+  int p;
+  w->state = HUNT;
+  w->first_marker = -1;
+  for (p = 0; p < PHY_LANES; p++) {
+    w->marker_at[p] = -1;
+    w->fifo_count[p] = 0;
+  }
+  w->beat = 0;
+}
+
+void tbw_init(void) {
+  int d;
+  memset(wires, 0, sizeof(wires));
+  for (d = 0; d < DIRS; d++) {
+    restart(&wires[d]);
+    wires[d].last_data_seq = -1;
+  }
+}
+
+static void check_flit(wire_t *w, int dir) {
+  uint32_t crc = (uint32_t)crc32(0L, w->flit, 124);
+  uint32_t got = w->flit[124] | w->flit[125] << 8 | w->flit[126] << 16 | (uint32_t)w->flit[127] << 24;
+  uint32_t hdr = w->flit[120] | w->flit[121] << 8 | w->flit[122] << 16 | (uint32_t)w->flit[123] << 24;
+  int type = hdr & 3, seq = hdr >> 3 & 0xff, k, zero = 1;
+  if (got != crc) {
+    w->stats[got == ~crc ? STAT_POISONED : STAT_BAD]++;
+    return;
+  }
+  w->stats[STAT_GOOD]++;
+  if (hdr >> 2 & 1) w->stats[STAT_NAK]++;
+  if (hdr >> 29) w->stats[STAT_PROTOCOL]++;
+  if (type == 0) {
+    w->stats[STAT_IDLE]++;
+    for (k = 0; k < 120; k++)
+      if (w->flit[k]) zero = 0;
+    if (!zero) {
+      w->stats[STAT_PROTOCOL]++;
+      if (w->stats[STAT_PROTOCOL] < 5) printf("Error: wire %d: IDLE flit with a non-zero payload\n", dir);
+    }
+  } else if (type == 1) {
+    w->stats[STAT_DATA]++;
+    for (k = 0; k < 15; k++) {
+      int q, nonzero = 0;
+      for (q = 0; q < 8; q++) nonzero |= w->flit[8 * k + q];
+      w->stats[STAT_PAYLOAD_QWORDS] += nonzero;
+    }
+    if (w->last_data_seq < 0 || seq == ((w->last_data_seq + 1) & 0xff)) {
+      w->stats[STAT_NEW]++;
+      w->last_data_seq = seq;
+    } else if (((w->last_data_seq - seq) & 0xff) < 32) {
+      w->stats[STAT_REPLAYED]++;
+    } else {
+      w->stats[STAT_NEW]++;
+      w->last_data_seq = seq;
+    }
+  } else {
+    w->stats[STAT_PROTOCOL]++;
+  }
+}
+
+static void take_beat(wire_t *w, int dir) {
+  int i;
+  for (i = 0; i < LANES; i++) {
+    int p = w->map[i];
+    uint16_t word = w->fifo[p][0] ^ scramble_word(&w->scrambler[i]);
+    memmove(&w->fifo[p][0], &w->fifo[p][1], sizeof(uint16_t) * (LANE_FIFO - 1));
+    w->fifo_count[p]--;
+    w->flit[32 * w->beat + 2 * i] = (uint8_t)word;
+    w->flit[32 * w->beat + 2 * i + 1] = (uint8_t)(word >> 8);
+  }
+  if (++w->beat == 4) {
+    check_flit(w, dir);
+    w->beat = 0;
+  }
+}
+
+static void deskew(wire_t *w) {
+  int p, i = 0;
+  for (p = 0; p < PHY_LANES; p++)
+    if (w->marker_at[p] >= 0 && i < LANES) w->map[i++] = p;
+  if (i < LANES) {
+    w->stats[STAT_DESKEW_FAIL]++;
+    restart(w);
+    return;
+  }
+  for (i = 0; i < LANES; i++) w->scrambler[i] = 0x7fffffu ^ ((uint32_t)i << 4);
+  w->state = LINK;
+  w->beat = 0;
+  w->last_data_seq = -1;
+  w->stats[STAT_TRAININGS]++;
+}
+
+void tbw_word(int dir, int valid, const svBitVecVal *data) {
+  wire_t *w = &wires[dir];
+  int p, o, aligning = 0;
+  if (!valid) return;
+  w->words++;
+
+  for (p = 0; p < PHY_LANES; p++) {
+    uint16_t raw = (uint16_t)(data[p / 2] >> (16 * (p % 2)));
+    uint32_t window = (uint32_t)raw << 16 | w->prev[p];
+    int match = -1;
+    uint16_t word;
+    w->prev[p] = raw;
+    for (o = 0; o < 16; o++)
+      if ((uint16_t)(window >> o) == ALIGN_WORD) match = o;
+    if (match >= 0 && match == w->candidate[p]) {
+      if (++w->run[p] >= LOCK_WORDS && (!w->locked[p] || w->offset[p] != match)) {
+        w->locked[p] = 1;
+        w->offset[p] = match;
+      }
+    } else {
+      w->candidate[p] = match;
+      w->run[p] = match >= 0;
+    }
+    if (!w->locked[p]) continue;
+
+    word = (uint16_t)(window >> w->offset[p]);
+    w->align_run[p] = word == ALIGN_WORD ? w->align_run[p] + 1 : 0;
+    if (w->align_run[p] >= 4) aligning++;
+
+    if (w->state == HUNT) {
+      if (w->marker_at[p] < 0 && word == MARKER_WORD && w->last_word[p] == ALIGN_WORD) {
+        w->marker_at[p] = w->words;
+        if (w->first_marker < 0) w->first_marker = w->words;
+      } else if (w->marker_at[p] >= 0 && w->fifo_count[p] < LANE_FIFO) {
+        w->fifo[p][w->fifo_count[p]++] = word;
+      }
+    } else if (w->fifo_count[p] < LANE_FIFO) {
+      w->fifo[p][w->fifo_count[p]++] = word;
+    }
+    w->last_word[p] = word;
+  }
+
+  if (w->state == HUNT && w->first_marker >= 0 && w->words - w->first_marker >= DESKEW_WINDOW) deskew(w);
+
+  if (w->state == LINK) {
+    int ready = 1, i;
+    if (aligning >= LANES / 2) {
+      restart(w);
+      return;
+    }
+    for (i = 0; i < LANES; i++)
+      if (w->fifo_count[w->map[i]] == 0) ready = 0;
+    if (ready) take_beat(w, dir);
+  }
+}
+
+long long tbw_stat(int dir, int what) { return what < STAT_COUNT ? wires[dir].stats[what] : 0; }
+
+void tbw_report(int dir) {
+  wire_t *w = &wires[dir];
+  printf("wire %d: trainings %lld, flits good %lld bad %lld inverted %lld, idle %lld data %lld (new %lld replayed "
+         "%lld), naks %lld, protocol errors %lld, deskew failures %lld\n",
+         dir, w->stats[STAT_TRAININGS], w->stats[STAT_GOOD], w->stats[STAT_BAD], w->stats[STAT_POISONED],
+         w->stats[STAT_IDLE], w->stats[STAT_DATA], w->stats[STAT_NEW], w->stats[STAT_REPLAYED], w->stats[STAT_NAK],
+         w->stats[STAT_PROTOCOL], w->stats[STAT_DESKEW_FAIL]);
+}

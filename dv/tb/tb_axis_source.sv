@@ -1,0 +1,73 @@
+`timescale 1ns / 1ps
+
+module tb_axis_source #(
+  parameter int Die = 0,
+  parameter int Channel = 0
+) (
+  input  logic                              clk,
+  input  logic                              rst_n,
+  input  tb_pkg::axis_source_cfg_t          cfg,
+  output tb_pkg::axis_source_stat_t         stat,
+  output logic [tb_pkg::BeatWidth-1:0]      tdata,
+  output logic [tb_pkg::BeatBytes-1:0]      tkeep,
+  output logic                              tlast,
+  output logic                              tvalid,
+  input  logic                              tready
+);
+  import tb_pkg::*;
+
+  logic offer;
+  int remaining;
+  int started;
+
+  // the beat is prepared during reset too, so it is offered from the cycle reset ends
+  assign tvalid = offer & rst_n;
+
+  initial begin
+    offer = 1'b0;
+    remaining = 0;
+    started = 0;
+    stat = '0;
+    tdata = '0;
+    tkeep = '0;
+    tlast = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    logic accepted;
+    accepted = tvalid === 1'b1 && tready === 1'b1;
+    if (accepted) begin
+      tbm_axis_sent(Die, Channel, tdata, int'(tkeep), int'(tlast));
+      stat.beats <= stat.beats + 1;
+      if (tlast) stat.packets <= stat.packets + 1;
+    end
+
+    if (!offer || accepted) begin
+      offer <= 1'b0;
+      if (!cfg.pause && (remaining != 0 || started < int'(cfg.packets)) && chance(int'(cfg.valid_percent))) begin
+        logic [BeatWidth-1:0] data;
+        if (remaining == 0) begin
+          int span;
+          span = int'(cfg.max_bytes) - int'(cfg.min_bytes) + 1;
+          remaining = int'(cfg.min_bytes) + (span > 1 ? int'($urandom % span) : 0);
+          if (remaining < 1) remaining = 1;
+          started++;
+        end
+        for (int k = 0; k < BeatWidth / 32; k++) data[32*k+:32] = $urandom;
+        tdata <= data;
+        tlast <= remaining <= BeatBytes;
+        tkeep <= keep_of(remaining);
+        remaining = remaining > BeatBytes ? remaining - BeatBytes : 0;
+        offer <= 1'b1;
+      end
+    end
+    stat.mid_packet <= remaining != 0;
+  end
+
+  function automatic logic [BeatBytes-1:0] keep_of(input int bytes);
+    logic [BeatBytes-1:0] keep;
+    for (int k = 0; k < BeatBytes; k++) keep[k] = k < bytes;
+    return keep;
+  endfunction
+
+endmodule

@@ -1,0 +1,117 @@
+`timescale 1ns / 1ps
+
+module tb_phy #(
+  parameter int Direction = 0
+) (
+  input  logic                                             tx_clk,
+  input  logic [tb_pkg::PhyLanes-1:0][tb_pkg::LaneWidth-1:0] tx_data,
+  input  logic                                             tx_valid,
+  input  logic                                             rx_clk,
+  output logic [tb_pkg::PhyLanes-1:0][tb_pkg::LaneWidth-1:0] rx_data,
+  output logic                                             rx_valid,
+  input  logic [tb_pkg::PhyLanes-1:0]                      stuck_zero,
+  input  logic [tb_pkg::PhyLanes-1:0]                      stuck_one,
+  input  int unsigned                                      error_ppm
+);
+  import tb_pkg::*;
+
+  typedef logic [PhyLanes-1:0][LaneWidth-1:0] lanes_t;
+
+  int slip[PhyLanes];
+  int skew[PhyLanes];
+  int latency = 2;
+  int gap_ppm = 0;
+  logic [LaneWidth-1:0] history[PhyLanes][4];
+  logic [LaneWidth-1:0] previous[PhyLanes];
+  lanes_t words[$];
+  realtime stamps[$];
+  int max_depth = 0;
+  longint errors_injected = 0;
+  longint gaps_injected = 0;
+
+  // knobs
+  initial begin
+    int slip_arg, skew_arg;
+    slip_arg = 0;
+    skew_arg = 0;
+    void'($value$plusargs("phy_slip=%d", slip_arg));
+    void'($value$plusargs("phy_skew=%d", skew_arg));
+    void'($value$plusargs("phy_latency=%d", latency));
+    void'($value$plusargs("phy_gap_ppm=%d", gap_ppm));
+    for (int p = 0; p < PhyLanes; p++) begin
+      slip[p] = slip_arg < 0 ? int'($urandom % 16) : slip_arg;
+      skew[p] = skew_arg > 0 ? int'($urandom % (skew_arg + 1)) : 0;
+      previous[p] = '0;
+      for (int k = 0; k < 4; k++) history[p][k] = '0;
+    end
+    $write("phy %0d: latency %0d, slip", Direction, latency);
+    for (int p = 0; p < PhyLanes; p++) $write(" %0d", slip[p]);
+    $write(", skew");
+    for (int p = 0; p < PhyLanes; p++) $write(" %0d", skew[p]);
+    $display("");
+  end
+
+  // transmit side
+  always @(posedge tx_clk) begin
+    if (tx_valid === 1'b1) begin
+      lanes_t out;
+      for (int p = 0; p < PhyLanes; p++) begin
+        logic [LaneWidth-1:0] word, delayed;
+        logic [2*LaneWidth-1:0] pair;
+        word = tx_data[p];
+        delayed = skew[p] == 0 ? word : history[p][skew[p]-1];
+        for (int k = 3; k > 0; k--) history[p][k] = history[p][k-1];
+        history[p][0] = word;
+        pair = {delayed, previous[p]} >> (LaneWidth - slip[p]);
+        previous[p] = delayed;
+        out[p] = pair[LaneWidth-1:0];
+        if (stuck_zero[p]) out[p] = '0;
+        else if (stuck_one[p]) out[p] = '1;
+      end
+      if (error_ppm != 0 && ($urandom % 1000000) < error_ppm) begin
+        int lane, bit_index;
+        lane = int'($urandom % PhyLanes);
+        bit_index = int'($urandom % LaneWidth);
+        out[lane][bit_index] = ~out[lane][bit_index];
+        errors_injected++;
+      end
+      words.push_back(out);
+      stamps.push_back($realtime);
+      if (words.size() > max_depth) max_depth = words.size();
+    end
+  end
+
+  // receive side
+  initial begin
+    rx_valid = 1'b0;
+    rx_data = '0;
+  end
+
+  always @(posedge rx_clk) begin
+    logic take;
+    take = words.size() > 0 && $realtime - stamps[0] >= (latency - 0.5) * ClockPeriod;
+    if (take && gap_ppm != 0 && ($urandom % 1000000) < gap_ppm) begin
+      take = 1'b0;
+      gaps_injected++;
+    end
+    if (take) begin
+      rx_data <= words[0];
+      rx_valid <= 1'b1;
+      tbw_word(Direction, 1, words[0]);
+      void'(words.pop_front());
+      void'(stamps.pop_front());
+    end else begin
+      rx_valid <= 1'b0;
+    end
+  end
+
+  final
+    $display(
+        "phy %0d: %0d bit errors injected, %0d gaps, deepest queue %0d",
+        Direction,
+        errors_injected,
+        gaps_injected,
+        max_depth
+    );
+
+endmodule

@@ -1,0 +1,254 @@
+`timescale 1ns / 1ps
+
+package tb_pkg;
+
+  // link
+  localparam int Dies = 2;
+  localparam int MaxStreams = 4;
+  localparam int PhyLanes = 18;
+  localparam int LogicalLanes = 16;
+  localparam int LaneWidth = 16;
+  localparam int BeatBytes = 32;
+  localparam int BeatWidth = 256;
+  localparam logic [15:0] AlignWord = 16'hF628;
+  localparam logic [15:0] MarkerWord = 16'hE41B;
+  localparam realtime ClockPeriod = 15.625ns;
+
+  // axi
+  localparam int IdWidth = 6;
+  localparam int AddrWidth = 64;
+  localparam logic [1:0] BurstFixed = 2'd0;
+  localparam logic [1:0] BurstIncr = 2'd1;
+  localparam logic [1:0] BurstWrap = 2'd2;
+  localparam logic [1:0] RespOkay = 2'd0;
+  localparam logic [1:0] RespSlverr = 2'd2;
+
+  // registers
+  localparam logic [11:0] RegId = 12'h000;
+  localparam logic [11:0] RegVersion = 12'h004;
+  localparam logic [11:0] RegCtrl = 12'h008;
+  localparam logic [11:0] RegWatchdog = 12'h00C;
+  localparam logic [11:0] RegMaxSegment = 12'h018;
+  localparam logic [11:0] RegStatus = 12'h020;
+  localparam logic [11:0] RegTxLanes = 12'h024;
+  localparam logic [11:0] RegRxLanes = 12'h028;
+  localparam logic [11:0] RegErrStatus = 12'h030;
+  localparam logic [11:0] RegCount = 12'h100;
+  localparam logic [31:0] IdValue = 32'h5054_4432;
+  localparam logic [3:0] StateActive = 4'd6;
+  localparam int ErrSessionLost = 0;
+  localparam int CountCrcErrors = 0;
+  localparam int CountReplays = 3;
+  localparam int CountRetrains = 4;
+  localparam int CountRepairs = 5;
+  localparam int CountGoodFlits = 19;
+
+  // stream source and sink control
+  typedef struct packed {
+    logic [31:0] packets;
+    logic [12:0] min_bytes;
+    logic [12:0] max_bytes;
+    logic [6:0]  valid_percent;
+    logic        pause;
+  } axis_source_cfg_t;
+
+  typedef struct packed {
+    logic [6:0] ready_percent;
+    logic       external;
+    logic       ready;
+  } axis_sink_cfg_t;
+
+  typedef struct packed {
+    logic [31:0] packets;
+    logic [31:0] beats;
+    logic        mid_packet;
+  } axis_source_stat_t;
+
+  typedef struct packed {
+    logic [63:0] bytes;
+    logic [31:0] packets;
+    logic [31:0] errors;
+  } axis_sink_stat_t;
+
+  // manager and memory control
+  typedef struct packed {
+    logic [31:0] transactions;
+    logic [5:0]  id_range;
+    logic [6:0]  valid_percent;
+    logic [6:0]  ready_percent;
+    logic [6:0]  partial_percent;
+    logic [4:0]  max_length_log;
+    logic        write_only;
+  } axi_manager_cfg_t;
+
+  typedef struct packed {
+    logic [31:0] issued;
+    logic [31:0] completed;
+    logic [31:0] errors;
+    logic [31:0] b_responses;
+  } axi_manager_stat_t;
+
+  typedef struct packed {
+    logic [6:0] ready_percent;
+    logic [6:0] valid_percent;
+    logic [7:0] max_delay;
+  } axi_memory_cfg_t;
+
+  // reference model
+  import "DPI-C" function void tbm_init();
+  import "DPI-C" function void tbm_loss_begin();
+  import "DPI-C" function void tbm_loss_end();
+  import "DPI-C" function void tbm_axis_sent(
+    input int die,
+    input int ch,
+    input bit [255:0] data,
+    input int keep,
+    input int last
+  );
+  import "DPI-C" function int tbm_axis_recv(
+    input int die,
+    input int ch,
+    input bit [255:0] data,
+    input int keep,
+    input int last,
+    input int user
+  );
+  import "DPI-C" function int tbm_axis_pending(
+    input int die,
+    input int ch
+  );
+  import "DPI-C" function int tbm_lanes(
+    input longint addr,
+    input int len,
+    input int size,
+    input int burst,
+    input int beat
+  );
+  import "DPI-C" function int tbm_mem_resp(input longint addr);
+  import "DPI-C" function int tbm_axi_conflict(
+    input int die,
+    input int is_write,
+    input longint addr,
+    input int len,
+    input int size,
+    input int burst
+  );
+  import "DPI-C" function void tbm_axi_write(
+    input int die,
+    input int id,
+    input longint addr,
+    input int len,
+    input int size,
+    input int burst,
+    input int attr
+  );
+  import "DPI-C" function void tbm_axi_wbeat(
+    input int die,
+    input bit [255:0] data,
+    input int strb,
+    input int last
+  );
+  import "DPI-C" function void tbm_axi_read(
+    input int die,
+    input int id,
+    input longint addr,
+    input int len,
+    input int size,
+    input int burst,
+    input int attr
+  );
+  import "DPI-C" function int tbm_axi_b(
+    input int die,
+    input int id,
+    input int resp
+  );
+  import "DPI-C" function int tbm_axi_r(
+    input int die,
+    input int id,
+    input bit [255:0] data,
+    input int resp,
+    input int last
+  );
+  import "DPI-C" function int tbm_axi_outstanding(input int die);
+  import "DPI-C" function int tbm_mem_aw(
+    input int die,
+    input int id,
+    input longint addr,
+    input int len,
+    input int size,
+    input int burst,
+    input int attr
+  );
+  import "DPI-C" function int tbm_mem_ar(
+    input int die,
+    input int id,
+    input longint addr,
+    input int len,
+    input int size,
+    input int burst,
+    input int attr
+  );
+  import "DPI-C" function int tbm_mem_w(
+    input int die,
+    input bit [255:0] data,
+    input int strb,
+    input int last
+  );
+  import "DPI-C" function void tbm_mem_write(
+    input int die,
+    input longint addr,
+    input int len,
+    input int size,
+    input int burst,
+    input int beat,
+    input bit [255:0] data,
+    input int strb
+  );
+  import "DPI-C" function void tbm_mem_read(
+    input int die,
+    input longint addr,
+    input int len,
+    input int size,
+    input int burst,
+    input int beat,
+    output bit [255:0] data
+  );
+  import "DPI-C" function longint tbm_stream_count(
+    input int die,
+    input int ch,
+    input int what
+  );
+  import "DPI-C" function longint tbm_mm_count(
+    input int die,
+    input int what
+  );
+  import "DPI-C" function int tbm_final();
+
+  // wire checker
+  import "DPI-C" function void tbw_init();
+  import "DPI-C" function void tbw_word(
+    input int dir,
+    input int valid,
+    input bit [287:0] data
+  );
+  import "DPI-C" function longint tbw_stat(
+    input int dir,
+    input int what
+  );
+  import "DPI-C" function void tbw_report(input int dir);
+  localparam int WireGood = 0;
+  localparam int WireBad = 1;
+  localparam int WireInverted = 2;
+  localparam int WireIdle = 3;
+  localparam int WireData = 4;
+  localparam int WireNew = 5;
+  localparam int WireReplayed = 6;
+  localparam int WireNak = 7;
+  localparam int WireProtocol = 8;
+  localparam int WireTrainings = 9;
+
+  function automatic bit chance(input int percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+endpackage

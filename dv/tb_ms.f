@@ -1,0 +1,11 @@
+-f rtl/ptd_ms.f
+-f rtl/ptd_chk_ms.f
+dv/tb/tb_pkg.sv
+dv/tb/tb_phy.sv
+dv/tb/tb_axis_source.sv
+dv/tb/tb_axis_sink.sv
+dv/tb/tb_axi_manager.sv
+dv/tb/tb_axi_memory.sv
+dv/tb/tb_reset_check.sv
+dv/tb/tb_test.sv
+dv/tb/tb_top_ms.sv

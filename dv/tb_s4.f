@@ -1,0 +1,9 @@
+-f rtl/ptd_s4.f
+-f rtl/ptd_chk_s4.f
+dv/tb/tb_pkg.sv
+dv/tb/tb_phy.sv
+dv/tb/tb_axis_source.sv
+dv/tb/tb_axis_sink.sv
+dv/tb/tb_reset_check.sv
+dv/tb/tb_test.sv
+dv/tb/tb_top_s4.sv
