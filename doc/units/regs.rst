@@ -1,0 +1,320 @@
+Register file
+=============
+
+``ptd_regs`` is the APB completer of the adapter. It holds the control registers, shows the link status,
+collects error events into a sticky status register with an interrupt, and keeps 21 event counters. The
+parameter ``BUILD_S4`` (0 for MS, 1 for S4) appears in ``VERSION``. Software uses the offsets, fields and
+counter indices of ``sw/ptd_regs.h``, which match ``ptd_pkg``.
+
+APB port
+--------
+
+The port is APB4 with 32-bit data, a 12-bit byte address and byte strobes. Every transfer completes in its
+first access cycle. PREADY is a flop that is low during reset and in the first cycle after it, and high from
+then on.
+
+An access is decoded on the full address, so an offset that is not listed below, including one that is not a
+multiple of four, is unmapped. An unmapped access completes with PSLVERR, a read of it returns zero and a write
+has no effect. PRDATA is zero except in the access cycle of a read of a mapped register. A write to a read-only
+register is ignored without an error.
+
+A write changes only the byte lanes whose PSTRB bit is set. This holds for the RW registers and for the
+write-one-to-clear bits of ``ERR_STATUS``. A counter is cleared by any write to its address, whatever the data
+and the strobes.
+
+Register map
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 10 10 44
+
+   * - Offset
+     - Register
+     - Bits
+     - Access
+     - Reset
+     - Field
+   * - 0x000
+     - ``ID``
+     - [31:0]
+     - RO
+     - 0x50544432
+     - identification
+   * - 0x004
+     - ``VERSION``
+     - [7:0]
+     - RO
+     - 0x01
+     - version
+   * -
+     -
+     - [8]
+     - RO
+     - ``BUILD_S4``
+     - build, 0 MS, 1 S4
+   * - 0x008
+     - ``CTRL``
+     - [0]
+     - RW
+     - 1
+     - link enable
+   * -
+     -
+     - [1]
+     - W
+     - 0
+     - retrain, a write of 1 gives one pulse on ``reg_retrain``, reads 0
+   * -
+     -
+     - [2]
+     - RW
+     - 1
+     - scrubber enable
+   * - 0x00C
+     - ``WATCHDOG``
+     - [15:0]
+     - RW
+     - 1024
+     - watchdog period in cycles
+   * - 0x010
+     - ``NAK_TIMEOUT``
+     - [15:0]
+     - RW
+     - 256
+     - NAK repeat time in cycles
+   * - 0x014
+     - ``REPLAY_TIMEOUT``
+     - [15:0]
+     - RW
+     - 384
+     - replay timeout in cycles
+   * - 0x018
+     - ``MAX_SEGMENT``
+     - [3:0]
+     - RW
+     - 8
+     - maximum segment length in beats
+   * - 0x020
+     - ``STATUS``
+     - [3:0]
+     - RO
+     - 0
+     - link state (``link_state_e``)
+   * -
+     -
+     - [4]
+     - RO
+     - 0
+     - session held
+   * -
+     -
+     - [11:8]
+     - RO
+     - 0
+     - training attempt
+   * - 0x024
+     - ``TX_LANES``
+     - [17:0]
+     - RO
+     - 0
+     - transmit lane mask
+   * - 0x028
+     - ``RX_LANES``
+     - [17:0]
+     - RO
+     - 0
+     - receive lane mask
+   * - 0x030
+     - ``ERR_STATUS``
+     - [9:0]
+     - W1C
+     - 0
+     - sticky error bits
+   * - 0x034
+     - ``INT_ENABLE``
+     - [9:0]
+     - RW
+     - 0
+     - interrupt enable per ``ERR_STATUS`` bit
+   * - 0x100 + 4n
+     - ``COUNT[n]``
+     - [31:0]
+     - RO, write clears
+     - 0
+     - counter ``n``, n = 0 to 20
+
+Bits not listed read as zero and ignore writes. The reset values of ``STATUS``, ``TX_LANES`` and
+``RX_LANES`` are those of the link state machine, which drives them directly.
+
+``MAX_SEGMENT`` reads back the value written, but ``reg_max_seg`` is clamped to 1 to 8: a value of 0 gives 1
+and a value above 8 gives 8.
+
+``reg_retrain`` is high for exactly the cycle after the access that writes 1 to bit 1 of ``CTRL``.
+
+Error status and interrupt
+--------------------------
+
+An ``ev_reg_err`` pulse sets its bit of ``ERR_STATUS``, and the bit stays set until software writes 1 to it.
+When a bit is cleared and its event arrives in the same cycle, the bit stays set. ``irq`` is a flop that holds
+the OR of the ``ERR_STATUS`` bits whose ``INT_ENABLE`` bit is set, so it follows a change of either register
+one cycle later.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 60
+
+   * - Bit
+     - Name
+     - Event
+   * - 0
+     - ``ERR_LOSS``
+     - session lost
+   * - 1
+     - ``ERR_LINK_FAILED``
+     - link failed
+   * - 2
+     - ``ERR_UNCORRECTABLE``
+     - uncorrectable memory word
+   * - 3
+     - ``ERR_CRC``
+     - flit CRC error
+   * - 4
+     - ``ERR_TMR``
+     - TMR copy mismatch
+   * - 5
+     - ``ERR_SIDEBAND``
+     - sideband error
+   * - 6
+     - ``ERR_KEEP``
+     - TKEEP rule broken on a stream input
+   * - 7
+     - ``ERR_LINK_UP``
+     - link up
+   * - 8
+     - ``ERR_RETRAIN``
+     - retrain
+   * - 9
+     - ``ERR_CORRECTED``
+     - corrected memory word
+
+Counters
+--------
+
+Each counter is 32 bits wide, counts one ``ev_reg_count`` pulse per cycle, and stops at 0xFFFFFFFF. A write
+to the counter clears it. An event in the cycle of the clearing write is counted, so the counter then reads 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 60
+
+   * - n
+     - Name
+     - Counts
+   * - 0
+     - ``CNT_CRC_ERROR``
+     - flits received with a CRC error
+   * - 1
+     - ``CNT_NAK_SENT``
+     - NAKs sent
+   * - 2
+     - ``CNT_NAK_RECEIVED``
+     - NAKs received
+   * - 3
+     - ``CNT_REPLAY``
+     - replays started
+   * - 4
+     - ``CNT_RETRAIN``
+     - retrains
+   * - 5
+     - ``CNT_LANE_REPAIR``
+     - trainings that repaired lanes onto spares
+   * - 6
+     - ``CNT_SCRUB_CORRECT``
+     - replay-buffer words corrected by the scrubber
+   * - 7
+     - ``CNT_UNCORRECTABLE``
+     - uncorrectable memory words
+   * - 8 to 10
+     - ``CNT_TMR_MISMATCH0`` to ``2``
+     - cycles in which TMR copy 0, 1 or 2 differed from the vote
+   * - 11
+     - ``CNT_SB_ERROR``
+     - sideband messages dropped
+   * - 12 to 15
+     - ``CNT_LOSS_VC0`` to ``3``
+     - cuts that found data of channel 0 to 3
+   * - 16
+     - ``CNT_REPLAY_CORRECT``
+     - replayed words corrected
+   * - 17
+     - ``CNT_TRAIN_ATTEMPT``
+     - training attempts
+   * - 18
+     - ``CNT_FLIT_SENT``
+     - flits sent
+   * - 19
+     - ``CNT_FLIT_RECEIVED``
+     - flits received with a good CRC
+   * - 20
+     - ``CNT_BUFFER_CORRECT``
+     - receive and ingress buffer words corrected
+
+C header
+--------
+
+``sw/ptd_regs.h`` defines ``PTD_REG_*`` offsets with ``PTD_REG_COUNT(n)``, a ``_SHIFT`` and ``_MASK`` pair for
+every field, the reset values, the link states ``PTD_LINK_*``, the error bits ``PTD_ERR_*`` and the counter
+indices ``PTD_CNT_*``. ``PTD_FIELD_GET`` and ``PTD_FIELD_SET`` extract and place a field by its name.
+
+Assertions
+----------
+
+``ptd_regs_chk`` is bound to the register file (``rtl/ctrl/chk.f``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 100
+
+   * - Property
+   * - a setup phase is followed by an access phase, and a transfer keeps its address, direction, data and
+       strobes until it completes
+   * - PREADY is high from the second cycle after reset
+   * - PSLVERR only in an access cycle, PRDATA zero outside a good read
+   * - ``reg_retrain`` lasts one cycle and ``reg_max_seg`` stays within 1 to 8
+   * - ``irq`` equals the OR of the enabled status bits of the cycle before
+
+Verification
+------------
+
+The unit test ``regs`` drives two instances (MS and S4) with an APB driver and compares every read with a
+register model written from the map above. The test ``regs_header`` compares every constant of
+``sw/ptd_regs.h`` with ``ptd_pkg``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Checked
+   * - reset
+     - PREADY low in reset, every register and every control output at its reset value, ``VERSION`` of both
+       builds
+   * - status
+     - ``STATUS``, ``TX_LANES`` and ``RX_LANES`` for random inputs
+   * - read and write
+     - every RW register with full and random strobes, the control outputs after each write, writes to RO
+       registers ignored
+   * - ``MAX_SEGMENT``
+     - the values 0 to 15 read back and clamp
+   * - ``CTRL``
+     - enable and scrub bits, the retrain pulse count, retrain reads 0
+   * - unmapped
+     - twelve addresses including unaligned ones, reads and writes give PSLVERR, reads give 0, writes change
+       nothing
+   * - ``ERR_STATUS``
+     - set by events, cleared by writes of 1 per byte lane
+   * - interrupt
+     - ``irq`` after random enables, events and clears
+   * - counters
+     - 200 cycles of random events, clear by write, saturation at 0xFFFFFFFF, clear and event in one cycle

@@ -1,0 +1,306 @@
+AXI4-Stream bridges
+===================
+
+Each stream channel has a transmit bridge ``ptd_axis_tx`` and a receive bridge ``ptd_axis_rx``. The transmit
+bridge takes the AXI4-Stream input into an ingress buffer protected by SECDED and offers the buffered beats to
+the arbiter as segments. The receive bridge reads the entries of its receive buffer and drives the AXI4-Stream
+output. A stream packet travels as one packet of kind 0 with ID 0 and no flag qwords, one beat per TDATA beat.
+
+Transmit bridge
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 14 56
+
+   * - Port
+     - Direction
+     - Type
+     - Description
+   * - ``s_axis_tdata``
+     - in
+     - 256
+     - input beat, byte 0 in bits [7:0]
+   * - ``s_axis_tkeep``
+     - in
+     - 32
+     - kept bytes
+   * - ``s_axis_tlast``
+     - in
+     - 1
+     - last beat of the packet
+   * - ``s_axis_tvalid``, ``s_axis_tready``
+     - in, out
+     - 1
+     - input handshake
+   * - ``br_ta_offer``
+     - out
+     - ``txc_offer_t``
+     - beats of the current packet held and not yet granted
+   * - ``br_pk_beat``
+     - out
+     - ``txc_beat_t``
+     - head committed beat, flag qword zero
+   * - ``ta_br_grant``, ``ta_br_grant_len``
+     - in
+     - 1, 4
+     - commits the first ``ta_br_grant_len`` held beats
+   * - ``pk_br_pop``
+     - in
+     - 1
+     - takes the head committed beat
+   * - ``fsm_cut``
+     - in
+     - 1
+     - one-cycle pulse at the end of a session
+   * - ``fsm_failed``
+     - in
+     - 1
+     - the link is failed
+   * - ``br_reg_keep_error``
+     - out
+     - 1
+     - one-cycle pulse for a beat that breaks the TKEEP rule
+
+Ingress buffer
+~~~~~~~~~~~~~~
+
+The buffer holds ``DEPTH`` beats (parameter, default ``INGRESS_DEPTH`` = 16, a power of two), which is two
+maximum segments. Each beat is stored in one ``ptd_ram_2p`` word as four SECDED code words of 72 bits, so the
+RAM is 16 words of 288 bits (4,608 bits) and maps to an SRAM macro. The end-of-packet flag and the index of the
+highest kept byte of every beat are kept in flops beside the RAM, because the offer needs them without a read.
+
+Four pointers of ``$clog2(DEPTH) + 1`` bits walk the buffer in order: write, grant, fetch and pop. Beats from
+pop to grant are committed, beats from grant to write are held. A beat leaves the buffer when it is popped.
+
+TREADY is a flop. It is set when the buffer has room for one more beat after the writes and pops of the
+current cycle, so the input runs at one beat per cycle while the link keeps up. TREADY is low during reset and
+in the first cycle after it, and it is forced low while ``fsm_failed`` is high.
+
+TKEEP rule
+~~~~~~~~~~
+
+TKEEP must be all ones on every beat except the last, and on the last beat a run of ones from byte 0 of at
+least one byte. Every beat is taken whatever its TKEEP. The kept-byte count of a beat is the index of its
+highest set TKEEP bit plus one, or one byte when TKEEP is zero, so a beat that breaks the rule is still
+delivered. Only the count of the packet's last beat is carried (as ``last_bytes``). For a beat that breaks the
+rule, ``br_reg_keep_error`` is high in the cycle after the handshake, which sets the keep bit of
+``ERR_STATUS``.
+
+Offer
+~~~~~
+
+The offer is decoded each cycle from flops. It looks at a window of the eight held beats that follow the grant
+pointer and finds the first one that ends a packet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Field
+     - Value
+   * - ``held``
+     - beats up to and including the first packet end in the window, or the held beats capped at 8
+   * - ``eop_held``
+     - a packet end lies in the window, so it is the ``held``-th beat
+   * - ``sop``
+     - the last grant ended a packet, or no grant was made since reset or the last cut
+   * - ``last_bytes``
+     - kept bytes of the packet end minus one, zero when ``eop_held`` is low
+   * - ``flag_mask``, ``id``, ``kind``
+     - zero
+
+A grant commits the first ``ta_br_grant_len`` held beats at the clock edge, and the offer shows the next
+beats from the following cycle. Because the offer only counts beats that are already in the buffer, the
+arbiter never starts a segment that waits for input, and a slow or paused source does not hold up the link.
+
+Output stage
+~~~~~~~~~~~~
+
+A two-entry stage of flops holds the decoded head of the buffer, and ``br_pk_beat`` is its first entry. The
+bridge reads the RAM at the fetch pointer whenever the stage, counting a read in flight and the pop of the
+current cycle, has room. Read data is decoded in the cycle it leaves the RAM and written into the stage at the
+next edge. With two entries the stage supplies one beat per cycle for pops on consecutive cycles.
+
+A new beat is shown to the offer one cycle after it is written (the offer uses a delayed copy of the write
+pointer), so that the stage holds a beat by the first cycle in which it can be popped.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Cycle
+     - Event for a beat that arrives at an empty buffer
+   * - t
+     - input handshake, RAM write at the end of the cycle
+   * - t + 1
+     - RAM read
+   * - t + 2
+     - decode into the stage, the beat is counted in the offer and can be granted
+   * - t + 3
+     - the beat is on ``br_pk_beat`` and can be popped
+
+Upsets
+~~~~~~
+
+A single-bit error in a stored code word is corrected on the way into the output stage, and the internal
+pulse ``br_reg_corrected`` is raised. A double error cannot be corrected. The segment holding the beat was
+granted before the beat was read, and the segment format has no error marker for a stream, so the beat is
+delivered with the data as read and the internal pulse ``br_reg_uncorrectable`` is raised. This pulse is meant
+to increment the uncorrectable counter and set the uncorrectable bit of ``ERR_STATUS``, which tell software that
+a stream beat may be corrupt. The bridge has no port for either pulse yet, so the link core sees neither until
+the two outputs are added.
+
+Cut and failed link
+~~~~~~~~~~~~~~~~~~~
+
+A ``fsm_cut`` pulse empties the buffer and the output stage, resets all pointers, and drops a read in flight.
+Grants and pops in the cycle of the cut are ignored. When an input packet is open at the cut (a beat without
+TLAST was taken, including in the cycle of the cut itself), the rest of that packet is taken and discarded up
+to and including its TLAST beat. The next packet is stored normally.
+
+While ``fsm_failed`` is high, TREADY is low and no beat is taken. Beats already in the buffer stay there.
+
+Receive bridge
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 14 56
+
+   * - Port
+     - Direction
+     - Type
+     - Description
+   * - ``vb_br_entry``, ``vb_br_valid``
+     - in
+     - ``rx_entry_t``, 1
+     - head entry of the receive buffer, first word fall through
+   * - ``br_vb_ready``
+     - out
+     - 1
+     - takes the head entry
+   * - ``m_axis_tdata``, ``m_axis_tkeep``
+     - out
+     - 256, 32
+     - output beat
+   * - ``m_axis_tlast``, ``m_axis_tuser``
+     - out
+     - 1, 1
+     - last beat, packet error
+   * - ``m_axis_tvalid``, ``m_axis_tready``
+     - out, in
+     - 1
+     - output handshake
+
+Every entry becomes one output beat.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 24 22 15 15
+
+   * - Entry
+     - TDATA
+     - TKEEP
+     - TLAST
+     - TUSER
+   * - ``abort`` = 0, ``eop`` = 0
+     - entry data
+     - all ones
+     - 0
+     - 0
+   * - ``abort`` = 0, ``eop`` = 1
+     - entry data
+     - bytes 0 to ``last_bytes``
+     - 1
+     - 0
+   * - ``abort`` = 1
+     - zero
+     - zero
+     - 1
+     - 1
+
+The abort entry is placed by the receive buffer after an open packet at a cut, so the output closes that packet
+with one empty error beat. The entry fields ``sop``, ``flag``, ``kind`` and ``id`` are not used.
+
+The output is a skid buffer of two registers. TVALID, TDATA, TKEEP, TLAST and TUSER come from the output
+register, and ``br_vb_ready`` is the inverted valid flop of the skid register, so there is no combinational
+path from ``m_axis_tready`` to ``br_vb_ready``. The bridge moves one entry per cycle while TREADY is high and
+tolerates any TREADY pattern.
+
+Assertions
+----------
+
+``ptd_axis_tx_chk`` and ``ptd_axis_rx_chk`` are bound to the bridges (``rtl/bridge/stream_chk.f``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Checker
+     - Property
+   * - ``ptd_axis_tx_chk``
+     - TVALID held and the input beat stable until TREADY
+   * -
+     - TREADY low while failed and in the first cycle after reset
+   * -
+     - a grant is 1 to ``held`` beats, a pop finds a committed beat
+   * -
+     - ``held`` is at most 8, ``eop_held`` only with a held beat, ``last_bytes`` zero without a packet end
+   * -
+     - flag mask, ID and kind are zero, and ``sop`` follows a grant that ended a packet
+   * -
+     - the output stage holds a beat whenever a committed beat exists
+   * -
+     - pointers in order, the stage count equals the fetched and unpopped beats, no write into a full buffer
+   * - ``ptd_axis_rx_chk``
+     - TVALID held and the output beat stable until TREADY
+   * -
+     - TKEEP all ones before TLAST, and a run from byte 0 on every beat without TUSER
+   * -
+     - a TUSER beat has TLAST, TKEEP zero and TDATA zero
+   * -
+     - ``br_vb_ready`` equals the inverted skid flag, and the skid register is only used behind a full output
+       register
+
+Verification
+------------
+
+The unit test ``stream`` (``dv/unit/stream``) runs two channels. Each has a transmit bridge, a link model, a
+64-entry receive-buffer model and a receive bridge. The link model moves one beat per cycle over all channels.
+When no segment is in progress it grants a channel round robin with ``L = min(held, credits, max segment)``,
+and only when ``L >= 1`` and ``L`` equals the maximum segment, or ``eop_held`` is set and ``L == held``, or
+``L`` equals the credits. It pops the granted beats from the next cycle, optionally with random gaps, and
+turns them into entries with ``sop`` on the first beat of a segment that starts a packet and ``eop`` with
+``last_bytes`` on the last beat of a segment that ends one. Credits are the free entries of the buffer model.
+
+Every output beat is compared with a scoreboard built from the input packets (TDATA, TKEEP, TLAST and TUSER),
+and every grant checks ``sop``, ``flag_mask``, ``id`` and ``kind`` against the link model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Checked
+   * - random packets
+     - 1 to 4,096 bytes, TVALID at 20 to 100 % with pauses of 10 to 60 cycles inside packets, random TREADY,
+       link gaps and maximum segments of 1 to 8, exact delivery
+   * - slow source
+     - a source at 50 % TVALID beside one at 100 %, the link must carry at least 0.9 beats per cycle
+   * - TKEEP rule
+     - five beats that break the rule are delivered with the kept-byte count above and give five pulses
+   * - cut mid-packet
+     - ten beats of a 40-beat packet cross, the buffer is cut, the output ends the packet with the abort beat,
+       the rest of the input packet is taken and dropped, and the next packets arrive intact
+   * - cut with whole packets
+     - packets waiting in the buffer at the cut are never delivered
+   * - failed
+     - TREADY stays low for 60 cycles and no beat is taken
+   * - upsets
+     - two single-bit errors are corrected with two pulses, a double error gives one uncorrectable pulse
+   * - reset
+     - TREADY low in reset and in the first cycle after it
+
+The test passes in both simulators with about 10,300 checked beats and a link rate of 1.0 beats per cycle in the
+slow-source case.
