@@ -1,21 +1,306 @@
 module ptd_rx_vc_buffer
   import ptd_pkg::*;
 #(
-  parameter bit STREAM = 1'b1
+    parameter bit STREAM = 1'b1
 ) (
-  input  logic                       clk,
-  input  logic                       rst_n,
-  // unpacker
-  input  logic                       up_vb_write,
-  input  rx_entry_t                  up_vb_entry,
-  output logic [CREDIT_W-1:0]        vb_up_freed,
-  // bridge
-  output rx_entry_t                  vb_br_entry,
-  output logic                       vb_br_valid,
-  input  logic                       br_vb_ready,
-  // control
-  input  logic                       fsm_cut,
-  output logic                       vb_reg_corrected,
-  output logic                       vb_reg_uncorrectable
+    input  logic                     clk,
+    input  logic                     rst_n,
+    // unpacker
+    input  logic                     up_vb_write,
+    input  rx_entry_t                up_vb_entry,
+    output logic      [CREDIT_W-1:0] vb_up_freed,
+    // bridge
+    output rx_entry_t                vb_br_entry,
+    output logic                     vb_br_valid,
+    input  logic                     br_vb_ready,
+    // control
+    input  logic                     fsm_cut,
+    output logic                     vb_reg_corrected,
+    output logic                     vb_reg_uncorrectable
 );
+
+  localparam int unsigned DATA_WORDS = BEAT_W / QWORD_W;
+  localparam int unsigned FLAG_BITS = AXI_STRB_W + 3;
+  localparam int unsigned STREAM_SIDE_W = 3 + BYTE_CNT_W;
+  localparam int unsigned SIDE_W = STREAM ? STREAM_SIDE_W : STREAM_SIDE_W + 1 + AXI_ID_W + FLAG_BITS;
+  localparam int unsigned WORDS = DATA_WORDS + 1;
+  localparam int unsigned STORE_W = DATA_WORDS * CODE_W + SIDE_W + ECC_W;
+  localparam int unsigned PTR_W = RX_PTR_W + 1;
+  localparam int unsigned OUT_DEPTH = 2;
+  localparam int unsigned HELD_W = RX_PTR_W + 2;
+  localparam logic [CREDIT_W-1:0] ADVERTISED = STREAM ? CREDIT_W'(RX_DEPTH - 1) : CREDIT_W'(RX_DEPTH);
+
+  logic      [    PTR_W-1:0] wr_ptr_q;
+  logic      [    PTR_W-1:0] wr_ptr_d;
+  logic      [    PTR_W-1:0] rd_ptr_q;
+  logic      [    PTR_W-1:0] rd_ptr_d;
+  logic      [ CREDIT_W-1:0] freed_q;
+  logic      [ CREDIT_W-1:0] freed_d;
+  logic      [    PTR_W-1:0] ram_count;
+  logic                      open_q;
+  logic                      withhold_q;
+  logic                      inflight_q;
+  logic      [          1:0] out_count_q;
+  rx_entry_t [OUT_DEPTH-1:0] out_q;
+  logic                      pop;
+  logic                      issue;
+  logic                      marker;
+  logic                      ram_wr_en;
+  // verilator lint_off UNUSEDSIGNAL // a stream buffer drops the flag qword, kind and id
+  rx_entry_t                 wr_entry;
+  // verilator lint_on UNUSEDSIGNAL
+  logic      [  STORE_W-1:0] wr_store;
+  logic      [  STORE_W-1:0] rd_store;
+  rx_entry_t                 rd_entry;
+  logic      [    WORDS-1:0] word_single;
+  logic      [    WORDS-1:0] word_double;
+  logic      [   HELD_W-1:0] held_after_cut;
+  logic      [   HELD_W-1:0] free_after_cut;
+
+  // pointers and the freed counter are voted
+  // verilator lint_off PINCONNECTEMPTY // an outvoted copy is rewritten on the next clock
+  ptd_tmr_reg #(
+      .WIDTH(PTR_W)
+  ) u_wr_ptr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(1'b1),
+      .d(wr_ptr_d),
+      .q(wr_ptr_q),
+      .mismatch()
+  );
+
+  ptd_tmr_reg #(
+      .WIDTH(PTR_W)
+  ) u_rd_ptr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(1'b1),
+      .d(rd_ptr_d),
+      .q(rd_ptr_q),
+      .mismatch()
+  );
+
+  ptd_tmr_reg #(
+      .WIDTH(CREDIT_W),
+      .RESET(ADVERTISED)
+  ) u_freed (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(1'b1),
+      .d(freed_d),
+      .q(freed_q),
+      .mismatch()
+  );
+
+  assign ram_count   = wr_ptr_q - rd_ptr_q;
+  assign vb_br_valid = out_count_q != '0;
+  assign vb_br_entry = out_q[0];
+  assign vb_up_freed = freed_q;
+  assign pop         = vb_br_valid && br_vb_ready;
+
+  // write side, abort marker at the cut of an open stream packet
+  assign marker      = STREAM && fsm_cut && open_q;
+  assign ram_wr_en   = up_vb_write || marker;
+
+  always_comb begin
+    wr_entry = up_vb_entry;
+    if (marker) begin
+      wr_entry       = '0;
+      wr_entry.eop   = 1'b1;
+      wr_entry.abort = 1'b1;
+    end
+  end
+
+  assign wr_ptr_d = wr_ptr_q + PTR_W'(ram_wr_en);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q <= 1'b0;
+    end else if (fsm_cut) begin
+      open_q <= 1'b0;
+    end else if (up_vb_write) begin
+      open_q <= !up_vb_entry.eop;
+    end
+  end
+
+  // encode
+  logic [SIDE_W-1:0] wr_side;
+  logic [SIDE_W-1:0] rd_side;
+
+  if (STREAM) begin : g_stream_side
+    assign wr_side = {wr_entry.sop, wr_entry.eop, wr_entry.abort, wr_entry.last_bytes};
+    always_comb begin
+      rd_entry.kind = 1'b0;
+      rd_entry.id = '0;
+      rd_entry.flag = '0;
+      {rd_entry.sop, rd_entry.eop, rd_entry.abort, rd_entry.last_bytes} = rd_side;
+    end
+  end else begin : g_ms_side
+    assign wr_side = {
+      wr_entry.kind,
+      wr_entry.id,
+      wr_entry.flag[FLAG_BITS-1:0],
+      wr_entry.sop,
+      wr_entry.eop,
+      wr_entry.abort,
+      wr_entry.last_bytes
+    };
+    always_comb begin
+      rd_entry.flag = '0;
+      {rd_entry.kind, rd_entry.id, rd_entry.flag[FLAG_BITS-1:0], rd_entry.sop, rd_entry.eop, rd_entry.abort,
+       rd_entry.last_bytes} = rd_side;
+    end
+  end
+
+  always_comb begin
+    logic [QWORD_W-1:0] wr_data;
+    for (int w = 0; w < DATA_WORDS; w++) begin
+      wr_data = wr_entry.data[w*QWORD_W+:QWORD_W];
+      wr_store[w*CODE_W+:CODE_W] = {ptd_secded_pkg::check_bits(wr_data), wr_data};
+    end
+    // The unused side bits are zero and add nothing to the check bits, so they are not stored.
+    wr_store[STORE_W-1:DATA_WORDS*CODE_W] = {
+      ptd_secded_pkg::check_bits(QWORD_W'(wr_side)), wr_side
+    };
+  end
+
+
+  ptd_ram_2p #(
+      .WORDS(RX_DEPTH),
+      .WIDTH(STORE_W)
+  ) u_ram (
+      .clk    (clk),
+      .wr_en  (ram_wr_en),
+      .wr_addr(wr_ptr_q[RX_PTR_W-1:0]),
+      .wr_data(wr_store),
+      .rd_en  (issue),
+      .rd_addr(rd_ptr_q[RX_PTR_W-1:0]),
+      .rd_data(rd_store)
+  );
+
+  // read ahead while the output stage has room
+  always_comb begin
+    logic [2:0] occupancy;
+    occupancy = 3'(out_count_q) + 3'(inflight_q) - 3'(pop);
+    issue = ram_count != '0 && occupancy < 3'(OUT_DEPTH) && !(fsm_cut && !STREAM);
+  end
+
+  always_comb begin
+    rd_ptr_d = rd_ptr_q + PTR_W'(issue);
+    if (fsm_cut && !STREAM) begin
+      rd_ptr_d = wr_ptr_q;
+    end
+  end
+
+  // decode
+  for (genvar w = 0; w < WORDS; w++) begin : g_decode
+    logic [ CODE_W-1:0] code;
+    logic [QWORD_W-1:0] data;
+    logic               corrected;
+    logic               failed;
+    if (w < DATA_WORDS) begin : g_data
+      assign code = rd_store[w*CODE_W+:CODE_W];
+    end else begin : g_side
+      assign code = {
+        rd_store[STORE_W-1-:ECC_W], {(QWORD_W - SIDE_W) {1'b0}}, rd_store[DATA_WORDS*CODE_W+:SIDE_W]
+      };
+    end
+    ptd_secded_dec u_dec (
+        .code  (code),
+        .data  (data),
+        .single(corrected),
+        .double(failed)
+    );
+    if (w < DATA_WORDS) begin : g_data_out
+      assign rd_entry.data[w*QWORD_W+:QWORD_W] = data;
+      assign word_single[w] = corrected;
+      assign word_double[w] = failed;
+    end else begin : g_side_out
+      // a correction into the unstored zero bits is a miscorrected multiple error
+      assign rd_side = data[SIDE_W-1:0];
+      assign word_single[w] = corrected && data[QWORD_W-1:SIDE_W] == '0;
+      assign word_double[w] = failed || data[QWORD_W-1:SIDE_W] != '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vb_reg_corrected     <= 1'b0;
+      vb_reg_uncorrectable <= 1'b0;
+    end else begin
+      vb_reg_corrected     <= inflight_q && (|word_single);
+      vb_reg_uncorrectable <= inflight_q && (|word_double);
+    end
+  end
+
+  // output stage, first word falls through
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inflight_q <= 1'b0;
+    end else begin
+      inflight_q <= issue;
+      if (fsm_cut && !STREAM) begin
+        inflight_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_count_q <= '0;
+    end else if (fsm_cut && !STREAM) begin
+      out_count_q <= '0;
+    end else begin
+      out_count_q <= out_count_q + 2'(inflight_q) - 2'(pop);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_q <= '0;
+    end else begin
+      if (pop) begin
+        out_q[0] <= out_q[1];
+      end
+      if (inflight_q) begin
+        if (out_count_q == 2'd0 || (out_count_q == 2'd1 && pop)) begin
+          out_q[0] <= rd_entry;
+        end else begin
+          out_q[1] <= rd_entry;
+        end
+      end
+    end
+  end
+
+  // Rebase at the cut. A stream buffer advertises its free space less the reserve. A full one advertises zero
+  // and withholds the next release, which restores the reserve.
+  assign held_after_cut = STREAM ? HELD_W'(ram_count) + HELD_W'(inflight_q) + HELD_W'(out_count_q)
+                                   - HELD_W'(pop) + HELD_W'(marker)
+                                 : '0;
+  assign free_after_cut = HELD_W'(RX_DEPTH) - held_after_cut;
+
+  always_comb begin
+    freed_d = freed_q + CREDIT_W'(pop && !withhold_q);
+    if (fsm_cut) begin
+      if (!STREAM) begin
+        freed_d = CREDIT_W'(RX_DEPTH);
+      end else if (free_after_cut == '0) begin
+        freed_d = '0;
+      end else begin
+        freed_d = CREDIT_W'(free_after_cut - HELD_W'(1));
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      withhold_q <= 1'b0;
+    end else if (fsm_cut) begin
+      withhold_q <= STREAM && free_after_cut == '0;
+    end else if (pop) begin
+      withhold_q <= 1'b0;
+    end
+  end
+
 endmodule

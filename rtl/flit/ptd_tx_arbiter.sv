@@ -1,22 +1,169 @@
 module ptd_tx_arbiter
   import ptd_pkg::*;
 (
-  input  logic                       clk,
-  input  logic                       rst_n,
-  // bridges
-  input  txc_offer_t [NUM_VC-1:0]    br_ta_offer,
-  output logic       [NUM_VC-1:0]    ta_br_grant,
-  output logic [SEG_LEN_W-1:0]       ta_br_grant_len,
-  // credits from the peer
-  input  logic                       rr_ta_credit_valid,
-  input  logic [VC_W-1:0]            rr_ta_credit_vc,
-  input  logic [CREDIT_W-1:0]        rr_ta_credit_count,
-  // packer
-  output seg_desc_t                  ta_pk_desc,
-  output logic                       ta_pk_valid,
-  input  logic                       pk_ta_ready,
-  // control
-  input  logic                       fsm_cut,
-  input  logic [SEG_LEN_W-1:0]       reg_ta_max_seg
+    input  logic                       clk,
+    input  logic                       rst_n,
+    // bridges
+    input  txc_offer_t [   NUM_VC-1:0] br_ta_offer,
+    output logic       [   NUM_VC-1:0] ta_br_grant,
+    output logic       [SEG_LEN_W-1:0] ta_br_grant_len,
+    // credits from the peer
+    input  logic                       rr_ta_credit_valid,
+    input  logic       [     VC_W-1:0] rr_ta_credit_vc,
+    input  logic       [ CREDIT_W-1:0] rr_ta_credit_count,
+    // packer
+    output seg_desc_t                  ta_pk_desc,
+    output logic                       ta_pk_valid,
+    input  logic                       pk_ta_ready,
+    // control
+    input  logic                       fsm_cut,
+    input  logic       [SEG_LEN_W-1:0] reg_ta_max_seg
 );
+
+  localparam int unsigned QUEUE_DEPTH = 2;
+
+  logic      [     NUM_VC-1:0][ CREDIT_W-1:0] consumed_q;
+  logic      [     NUM_VC-1:0][ CREDIT_W-1:0] reported_q;
+  logic      [     NUM_VC-1:0][ CREDIT_W-1:0] available;
+  logic      [  SEG_LEN_W-1:0]                max_seg;
+  logic      [     NUM_VC-1:0][SEG_LEN_W-1:0] seg_len;
+  logic      [     NUM_VC-1:0]                seg_ready;
+  logic      [       VC_W-1:0]                last_vc_q;
+  logic                                       grant_en;
+  logic                                       grant_any;
+  logic      [       VC_W-1:0]                grant_vc;
+  seg_desc_t                                  grant_desc;
+  seg_desc_t [QUEUE_DEPTH-1:0]                queue_q;
+  logic      [            1:0]                queue_count_q;
+  logic                                       queue_pop;
+  logic                                       queue_push;
+
+  // register value clamped to 1..8
+  always_comb begin
+    max_seg = reg_ta_max_seg;
+    if (reg_ta_max_seg == '0) begin
+      max_seg = SEG_LEN_W'(1);
+    end else if (reg_ta_max_seg > SEG_LEN_W'(MAX_SEG_BEATS)) begin
+      max_seg = SEG_LEN_W'(MAX_SEG_BEATS);
+    end
+  end
+
+  // segment length and readiness per channel
+  always_comb begin
+    for (int vc = 0; vc < NUM_VC; vc++) begin
+      available[vc] = reported_q[vc] - consumed_q[vc];
+      seg_len[vc]   = br_ta_offer[vc].held;
+      if (seg_len[vc] > max_seg) begin
+        seg_len[vc] = max_seg;
+      end
+      if (CREDIT_W'(seg_len[vc]) > available[vc]) begin
+        seg_len[vc] = SEG_LEN_W'(available[vc]);
+      end
+      seg_ready[vc] = (seg_len[vc] != '0)
+          && (seg_len[vc] == max_seg
+          || (br_ta_offer[vc].eop_held && seg_len[vc] == br_ta_offer[vc].held)
+          || CREDIT_W'(seg_len[vc]) == available[vc]);
+    end
+  end
+
+  // round robin after the last grant
+  assign grant_en = (queue_count_q < 2'(QUEUE_DEPTH)) && !fsm_cut;
+
+  always_comb begin
+    logic [VC_W-1:0] candidate;
+    grant_any = 1'b0;
+    grant_vc  = last_vc_q;
+    for (int step = 1; step <= NUM_VC; step++) begin
+      candidate = last_vc_q + VC_W'(step);
+      if (!grant_any && seg_ready[candidate]) begin
+        grant_any = 1'b1;
+        grant_vc  = candidate;
+      end
+    end
+    grant_any = grant_any && grant_en;
+  end
+
+  always_comb begin
+    txc_offer_t                     offer;
+    logic       [MAX_SEG_BEATS-1:0] len_mask;
+    offer                 = br_ta_offer[grant_vc];
+    len_mask              = (MAX_SEG_BEATS'(1) << seg_len[grant_vc]) - MAX_SEG_BEATS'(1);
+    grant_desc.vc         = grant_vc;
+    grant_desc.len        = seg_len[grant_vc];
+    grant_desc.sop        = offer.sop;
+    grant_desc.eop        = offer.eop_held && seg_len[grant_vc] == offer.held;
+    grant_desc.flags      = |(offer.flag_mask & len_mask);
+    grant_desc.last_bytes = offer.last_bytes;
+    grant_desc.kind       = offer.kind;
+    grant_desc.id         = offer.id;
+  end
+
+  always_comb begin
+    ta_br_grant = '0;
+    if (grant_any) begin
+      ta_br_grant[grant_vc] = 1'b1;
+    end
+  end
+
+  assign ta_br_grant_len = seg_len[grant_vc];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_vc_q <= '0;
+    end else if (grant_any) begin
+      last_vc_q <= grant_vc;
+    end
+  end
+
+  // cumulative credit counters
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      consumed_q <= '0;
+      reported_q <= '0;
+    end else if (fsm_cut) begin
+      consumed_q <= '0;
+      reported_q <= '0;
+    end else begin
+      if (grant_any) begin
+        consumed_q[grant_vc] <= consumed_q[grant_vc] + CREDIT_W'(seg_len[grant_vc]);
+      end
+      if (rr_ta_credit_valid) begin
+        reported_q[rr_ta_credit_vc] <= rr_ta_credit_count;
+      end
+    end
+  end
+
+  // descriptor queue
+  assign ta_pk_valid = queue_count_q != '0;
+  assign ta_pk_desc  = queue_q[0];
+  assign queue_pop   = ta_pk_valid && pk_ta_ready;
+  assign queue_push  = grant_any;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_count_q <= '0;
+    end else if (fsm_cut) begin
+      queue_count_q <= '0;
+    end else begin
+      queue_count_q <= queue_count_q + 2'(queue_push) - 2'(queue_pop);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_q <= '0;
+    end else begin
+      if (queue_pop) begin
+        queue_q[0] <= queue_q[1];
+      end
+      if (queue_push) begin
+        if (queue_count_q == 2'd0 || (queue_count_q == 2'd1 && queue_pop)) begin
+          queue_q[0] <= grant_desc;
+        end else begin
+          queue_q[1] <= grant_desc;
+        end
+      end
+    end
+  end
+
 endmodule

@@ -1,0 +1,683 @@
+module tb_flit;
+  import ptd_pkg::*;
+
+  localparam int unsigned CREDIT_DELAY = 36;
+  localparam int unsigned MAX_CYCLES = 200000;
+  localparam int unsigned STALL_LIMIT = 6000;
+  localparam int unsigned LINK_DOWN_CYCLES = 80;
+  localparam int unsigned MAX_PACKET_BEATS = 24;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  // design under test
+  txc_offer_t [     NUM_VC-1:0]               br_ta_offer;
+  logic       [     NUM_VC-1:0]               ta_br_grant;
+  logic       [  SEG_LEN_W-1:0]               ta_br_grant_len;
+  logic                                       rr_ta_credit_valid;
+  logic       [       VC_W-1:0]               rr_ta_credit_vc;
+  logic       [   CREDIT_W-1:0]               rr_ta_credit_count;
+  seg_desc_t                                  ta_pk_desc;
+  logic                                       ta_pk_valid;
+  logic                                       pk_ta_ready;
+  txc_beat_t  [     NUM_VC-1:0]               br_pk_beat;
+  logic       [     NUM_VC-1:0]               pk_br_pop;
+  logic                                       pk_rt_avail;
+  logic                                       rt_pk_take;
+  logic       [FLIT_BEAT_W-1:0]               rt_pk_beat_idx;
+  logic       [     BEAT_W-1:0]               pk_rt_payload;
+  logic       [     BEAT_W-1:0]               rr_up_payload;
+  logic                                       rr_up_valid;
+  logic       [FLIT_BEAT_W-1:0]               rr_up_beat_idx;
+  logic       [     NUM_VC-1:0]               up_vb_write;
+  rx_entry_t                                  up_vb_entry;
+  logic       [     NUM_VC-1:0][CREDIT_W-1:0] vb_up_freed;
+  logic       [       VC_W-1:0]               cr_rt_vc;
+  logic       [   CREDIT_W-1:0]               cr_rt_count;
+  logic                                       rt_cr_sent;
+  rx_entry_t  [     NUM_VC-1:0]               vb_br_entry;
+  logic       [     NUM_VC-1:0]               vb_br_valid;
+  logic       [     NUM_VC-1:0]               br_vb_ready;
+  logic       [     NUM_VC-1:0]               vb_reg_corrected;
+  logic       [     NUM_VC-1:0]               vb_reg_uncorrectable;
+  logic                                       fsm_cut;
+  logic                                       fsm_link_up;
+  logic       [  SEG_LEN_W-1:0]               reg_ta_max_seg;
+
+  ptd_tx_arbiter u_tx_arbiter (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .br_ta_offer       (br_ta_offer),
+      .ta_br_grant       (ta_br_grant),
+      .ta_br_grant_len   (ta_br_grant_len),
+      .rr_ta_credit_valid(rr_ta_credit_valid),
+      .rr_ta_credit_vc   (rr_ta_credit_vc),
+      .rr_ta_credit_count(rr_ta_credit_count),
+      .ta_pk_desc        (ta_pk_desc),
+      .ta_pk_valid       (ta_pk_valid),
+      .pk_ta_ready       (pk_ta_ready),
+      .fsm_cut           (fsm_cut),
+      .reg_ta_max_seg    (reg_ta_max_seg)
+  );
+
+  ptd_flit_packer u_flit_packer (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ta_pk_desc    (ta_pk_desc),
+      .ta_pk_valid   (ta_pk_valid),
+      .pk_ta_ready   (pk_ta_ready),
+      .br_pk_beat    (br_pk_beat),
+      .pk_br_pop     (pk_br_pop),
+      .pk_rt_avail   (pk_rt_avail),
+      .rt_pk_take    (rt_pk_take),
+      .rt_pk_beat_idx(rt_pk_beat_idx),
+      .pk_rt_payload (pk_rt_payload),
+      .fsm_cut       (fsm_cut)
+  );
+
+  ptd_flit_unpacker u_flit_unpacker (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .rr_up_payload (rr_up_payload),
+      .rr_up_valid   (rr_up_valid),
+      .rr_up_beat_idx(rr_up_beat_idx),
+      .up_vb_write   (up_vb_write),
+      .up_vb_entry   (up_vb_entry),
+      .vb_up_freed   (vb_up_freed),
+      .cr_rt_vc      (cr_rt_vc),
+      .cr_rt_count   (cr_rt_count),
+      .rt_cr_sent    (rt_cr_sent),
+      .fsm_cut       (fsm_cut),
+      .fsm_link_up   (fsm_link_up)
+  );
+
+  // channels 0 and 1 are memory-mapped, 2 and 3 are streams
+  function automatic bit is_stream(int vc);
+    return vc >= 2;
+  endfunction
+
+  for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_buffer
+    ptd_rx_vc_buffer #(
+        .STREAM(vc >= 2)
+    ) u_rx_vc_buffer (
+        .clk                 (clk),
+        .rst_n               (rst_n),
+        .up_vb_write         (up_vb_write[vc]),
+        .up_vb_entry         (up_vb_entry),
+        .vb_up_freed         (vb_up_freed[vc]),
+        .vb_br_entry         (vb_br_entry[vc]),
+        .vb_br_valid         (vb_br_valid[vc]),
+        .br_vb_ready         (br_vb_ready[vc]),
+        .fsm_cut             (fsm_cut),
+        .vb_reg_corrected    (vb_reg_corrected[vc]),
+        .vb_reg_uncorrectable(vb_reg_uncorrectable[vc])
+    );
+  end
+
+  // test controls
+  int unsigned                  cycle = 0;
+  int unsigned                  arrive_pct              [NUM_VC];
+  int unsigned                  ready_pct               [NUM_VC];
+  bit                           generate_on             [NUM_VC];
+  int unsigned                  idle_pct = 0;
+  int unsigned                  gap_pct = 0;
+  int unsigned                  drop_pct = 0;
+  int unsigned                  flag_pct = 15;
+  bit                           link_up = 1'b0;
+  int unsigned                  errors = 0;
+
+  // bridge models
+  int unsigned                  packet_beats            [NUM_VC];
+  int unsigned                  packet_granted          [NUM_VC];
+  int unsigned                  packet_arrived          [NUM_VC];
+  bit                           packet_active           [NUM_VC];
+  logic        [  AXI_ID_W-1:0] packet_id               [NUM_VC];
+  logic                         packet_kind             [NUM_VC];
+  logic        [BYTE_CNT_W-1:0] packet_last_bytes       [NUM_VC];
+  txc_beat_t                    packet_beat             [NUM_VC] [$];
+  bit                           packet_flag             [NUM_VC] [$];
+  txc_beat_t                    committed               [NUM_VC] [$];
+
+  // scoreboard
+  rx_entry_t                    expected                [NUM_VC] [$];
+  int unsigned                  written                 [NUM_VC];
+  int unsigned                  received                [NUM_VC];
+  int unsigned                  checked                 [NUM_VC];
+  int unsigned                  aborts_seen             [NUM_VC];
+  bit                           last_eop                [NUM_VC];
+  logic        [  CREDIT_W-1:0] freed_model             [NUM_VC];
+  bit                           withhold_model          [NUM_VC];
+  int unsigned                  last_progress = 0;
+  int unsigned                  withheld_cuts = 0;
+
+  // retry transmitter model
+  int unsigned                  flit_pos = 0;
+  bit                           flit_data = 1'b0;
+  bit                           flit_idle_choice = 1'b0;
+  logic        [   QWORD_W-1:0] flit_words              [     $];
+  logic        [   QWORD_W-1:0] flight                  [     $];
+  int unsigned                  data_flits = 0;
+  int unsigned                  idle_flits = 0;
+
+  // retry receiver model
+  int unsigned                  feed_beat = 0;
+
+  // credit return path
+  typedef struct {
+    int unsigned         due;
+    logic [VC_W-1:0]     vc;
+    logic [CREDIT_W-1:0] count;
+  } report_t;
+  report_t                    reports            [     $];
+  logic        [CREDIT_W-1:0] header_reported    [NUM_VC];
+  int unsigned                headers_waiting    [NUM_VC];
+  int unsigned                reports_sent       [NUM_VC];
+
+  // efficiency window
+  bit                         measure = 1'b0;
+  int unsigned                measure_cycles = 0;
+  int unsigned                measure_beats = 0;
+  int unsigned                measure_pad = 0;
+  int unsigned                measure_idle = 0;
+
+  // copies of the model state, changed only after the clock edge
+  int unsigned                drive_pos = 0;
+  bit                         drive_data = 1'b0;
+  bit                         drive_idle = 1'b0;
+  bit                         drive_link = 1'b0;
+
+  assign rt_pk_take = drive_link && !fsm_cut && ((drive_pos == 0) ? (pk_rt_avail && !drive_idle) : drive_data);
+  assign rt_pk_beat_idx = FLIT_BEAT_W'(drive_pos);
+  assign rt_cr_sent = drive_link && !fsm_cut && drive_pos == BEATS_PER_FLIT - 1;
+
+  function automatic int unsigned chance(int unsigned percent);
+    return ($urandom_range(99) < percent) ? 1 : 0;
+  endfunction
+
+  function automatic logic [QWORD_W-1:0] random_qword();
+    return {$urandom, $urandom};
+  endfunction
+
+  function automatic flag_qword_t implied_flag(bit last);
+    flag_qword_t flag;
+    flag      = '0;
+    flag.strb = '1;
+    flag.resp = RESP_OKAY;
+    flag.last = last;
+    return flag;
+  endfunction
+
+  task automatic fail(string message);
+    $error("%0d: %s", cycle, message);
+    errors++;
+  endtask
+
+  // new packet on a channel, its entries go to the scoreboard
+  task automatic new_packet(int vc);
+    int unsigned beats;
+    rx_entry_t   entry;
+    txc_beat_t   beat;
+    flag_qword_t flag;
+    bit          needs_flag;
+    beats = $urandom_range(MAX_PACKET_BEATS, 1);
+    if (chance(30)) beats = $urandom_range(3, 1);
+    packet_beats[vc]      = beats;
+    packet_granted[vc]    = 0;
+    packet_arrived[vc]    = 0;
+    packet_active[vc]     = 1'b1;
+    packet_id[vc]         = is_stream(vc) ? '0 : AXI_ID_W'($urandom);
+    packet_kind[vc]       = is_stream(vc) ? 1'b0 : 1'($urandom);
+    packet_last_bytes[vc] = BYTE_CNT_W'($urandom);
+    packet_beat[vc].delete();
+    packet_flag[vc].delete();
+    for (int unsigned b = 0; b < beats; b++) begin
+      for (int q = 0; q < QWORDS_PER_BEAT; q++) beat.data[q*QWORD_W+:QWORD_W] = random_qword();
+      needs_flag = !is_stream(vc) && chance(flag_pct);
+      flag = implied_flag(b == beats - 1);
+      if (needs_flag) begin
+        flag.strb = AXI_STRB_W'({$urandom, $urandom});
+        flag.resp = 2'($urandom);
+      end
+      beat.flag = flag;
+      packet_beat[vc].push_back(beat);
+      packet_flag[vc].push_back(needs_flag);
+      entry            = '0;
+      entry.data       = beat.data;
+      entry.flag       = is_stream(vc) ? '0 : flag;
+      entry.sop        = b == 0;
+      entry.eop        = b == beats - 1;
+      entry.last_bytes = packet_last_bytes[vc];
+      entry.kind       = packet_kind[vc];
+      entry.id         = packet_id[vc];
+      expected[vc].push_back(entry);
+    end
+  endtask
+
+  function automatic txc_offer_t make_offer(int vc);
+    txc_offer_t  offer;
+    int unsigned held;
+    offer = '0;
+    if (packet_active[vc]) begin
+      held = packet_arrived[vc] - packet_granted[vc];
+      if (held > MAX_SEG_BEATS) held = MAX_SEG_BEATS;
+      offer.held = SEG_LEN_W'(held);
+      offer.eop_held   = packet_arrived[vc] == packet_beats[vc]
+                         && packet_beats[vc] - packet_granted[vc] == held;
+      offer.sop = packet_granted[vc] == 0;
+      offer.id = packet_id[vc];
+      offer.kind = packet_kind[vc];
+      offer.last_bytes = packet_last_bytes[vc];
+      for (int unsigned j = 0; j < held; j++)
+      offer.flag_mask[j] = packet_flag[vc][packet_granted[vc]+j];
+    end
+    return offer;
+  endfunction
+
+  function automatic bit same_entry(int vc, rx_entry_t got, rx_entry_t want);
+    bit same;
+    same = got.data == want.data && got.sop == want.sop && got.eop == want.eop && got.abort == want.abort;
+    if (want.eop && !want.abort) same = same && got.last_bytes == want.last_bytes;
+    if (!is_stream(vc)) begin
+      same = same && got.flag[AXI_STRB_W+2:0] == want.flag[AXI_STRB_W+2:0] && got.kind == want.kind
+             && got.id == want.id;
+    end
+    return same;
+  endfunction
+
+  // one cycle of every model, in the order the hardware sees it
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle++;
+
+      // freed counters against the model
+      for (int vc = 0; vc < NUM_VC; vc++) begin
+        if (vb_up_freed[vc] != freed_model[vc]) begin
+          fail($sformatf(
+               "vc %0d: freed counter %0d, model %0d", vc, vb_up_freed[vc], freed_model[vc]));
+          freed_model[vc] = vb_up_freed[vc];
+        end
+      end
+
+      // receive buffer readers
+      for (int vc = 0; vc < NUM_VC; vc++) begin
+        if (vb_br_valid[vc] && br_vb_ready[vc]) begin
+          received[vc]++;
+          last_progress = cycle;
+          if (expected[vc].size() == 0) begin
+            fail($sformatf("vc %0d: entry received with none expected", vc));
+          end else begin
+            if (!same_entry(vc, vb_br_entry[vc], expected[vc][0])) begin
+              fail($sformatf(
+                   "vc %0d: entry %0d differs: got data %h sop %b eop %b abort %b lb %0d, want %h %b %b %b %0d",
+                   vc,
+                   received[vc],
+                   vb_br_entry[vc].data[63:0],
+                   vb_br_entry[vc].sop,
+                   vb_br_entry[vc].eop,
+                   vb_br_entry[vc].abort,
+                   vb_br_entry[vc].last_bytes,
+                   expected[vc][0].data[63:0],
+                   expected[vc][0].sop,
+                   expected[vc][0].eop,
+                   expected[vc][0].abort,
+                   expected[vc][0].last_bytes
+                   ));
+            end
+            if (vb_br_entry[vc].abort) aborts_seen[vc]++;
+            last_eop[vc] = expected[vc][0].eop;
+            void'(expected[vc].pop_front());
+            checked[vc]++;
+          end
+          if (withhold_model[vc]) withhold_model[vc] = 1'b0;
+          else freed_model[vc]++;
+        end
+        if (up_vb_write[vc]) written[vc]++;
+      end
+      if (measure) begin
+        measure_cycles++;
+        for (int vc = 0; vc < NUM_VC; vc++) measure_beats += up_vb_write[vc];
+      end
+
+      // session cut: what each buffer keeps, and its rebased credits
+      if (fsm_cut) begin
+        for (int vc = 0; vc < NUM_VC; vc++) begin
+          int unsigned keep;
+          int unsigned held;
+          bit          open;
+          rx_entry_t   marker;
+          keep = written[vc] - received[vc];
+          if (!is_stream(vc)) keep = 0;
+          if (keep > expected[vc].size()) begin
+            fail($sformatf("vc %0d: more entries written than sent", vc));
+            keep = expected[vc].size();
+          end
+          open = (keep > 0) ? !expected[vc][keep-1].eop : !last_eop[vc];
+          while (expected[vc].size() > keep) void'(expected[vc].pop_back());
+          held = keep;
+          if (is_stream(vc) && open) begin
+            marker       = '0;
+            marker.eop   = 1'b1;
+            marker.abort = 1'b1;
+            expected[vc].push_back(marker);
+            held++;
+          end
+          if (!is_stream(vc)) begin
+            freed_model[vc]    = CREDIT_W'(RX_DEPTH);
+            withhold_model[vc] = 1'b0;
+            last_eop[vc]       = 1'b1;
+          end else begin
+            freed_model[vc]    = (held >= RX_DEPTH) ? '0 : CREDIT_W'(RX_DEPTH - held - 1);
+            withhold_model[vc] = held >= RX_DEPTH;
+            if (held >= RX_DEPTH) withheld_cuts++;
+          end
+          written[vc]  = held;
+          received[vc] = 0;
+          committed[vc].delete();
+          packet_active[vc] = 1'b0;
+        end
+        flight.delete();
+        flit_words.delete();
+        reports.delete();
+        feed_beat = 0;
+        flit_pos  = 0;
+        flit_data = 1'b0;
+      end else begin
+
+        // bridges: grants and pops seen in the cycle that ends now
+        for (int vc = 0; vc < NUM_VC; vc++) begin
+          if (pk_br_pop[vc]) begin
+            if (committed[vc].size() == 0)
+              fail($sformatf("vc %0d: pop with nothing committed", vc));
+            else void'(committed[vc].pop_front());
+          end
+          if (ta_br_grant[vc]) begin
+            int unsigned len;
+            len = ta_br_grant_len;
+            if (!packet_active[vc] || len == 0 || packet_granted[vc] + len > packet_arrived[vc]) begin
+              fail($sformatf("vc %0d: grant of %0d beats not held", vc, len));
+            end else begin
+              for (int unsigned b = 0; b < len; b++)
+              committed[vc].push_back(packet_beat[vc][packet_granted[vc]+b]);
+              packet_granted[vc] += len;
+              if (packet_granted[vc] == packet_beats[vc]) packet_active[vc] = 1'b0;
+            end
+          end
+        end
+
+        // retry transmitter: payload of the flit in progress
+        if (rt_pk_take) begin
+          for (int q = 0; q < QWORDS_PER_BEAT; q++) begin
+            if (flit_pos < BEATS_PER_FLIT - 1 || q < QWORDS_PER_BEAT - 1) begin
+              flit_words.push_back(pk_rt_payload[q*QWORD_W+:QWORD_W]);
+            end
+          end
+        end
+        if (rt_cr_sent) begin
+          report_t report;
+          for (int vc = 0; vc < NUM_VC; vc++) begin
+            if (vc == cr_rt_vc) begin
+              headers_waiting[vc] = 0;
+            end else if (vb_up_freed[vc] != header_reported[vc]) begin
+              headers_waiting[vc]++;
+              if (headers_waiting[vc] > NUM_VC) begin
+                fail($sformatf(
+                     "vc %0d: credits changed but not reported for %0d headers",
+                     vc,
+                     headers_waiting[vc]
+                     ));
+              end
+            end else begin
+              headers_waiting[vc] = 0;
+            end
+          end
+          header_reported[cr_rt_vc] = cr_rt_count;
+          reports_sent[cr_rt_vc]++;
+          if (cr_rt_count != vb_up_freed[cr_rt_vc])
+            fail("credit report differs from the freed counter");
+          if (!chance(drop_pct)) begin
+            report.due   = cycle + CREDIT_DELAY;
+            report.vc    = cr_rt_vc;
+            report.count = cr_rt_count;
+            reports.push_back(report);
+          end
+        end
+        if (link_up) begin
+          if (flit_pos == 0) begin
+            flit_data = rt_pk_take;
+            if (rt_pk_take) data_flits++;
+            else idle_flits++;
+            if (measure && !rt_pk_take) measure_idle++;
+          end
+          if (flit_pos == BEATS_PER_FLIT - 1) begin
+            if (flit_data) begin
+              if (flit_words.size() != PAYLOAD_QWORDS) fail("DATA flit without 15 payload qwords");
+              foreach (flit_words[i]) begin
+                flight.push_back(flit_words[i]);
+                if (measure && flit_words[i] == '0) measure_pad++;
+              end
+            end
+            flit_words.delete();
+            flit_data = 1'b0;
+            flit_pos = 0;
+            flit_idle_choice = chance(idle_pct);
+          end else begin
+            flit_pos++;
+          end
+        end
+
+        // retry receiver: beat accepted in the cycle that ends now
+        if (rr_up_valid) begin
+          int unsigned count;
+          count = (feed_beat == BEATS_PER_FLIT - 1) ? QWORDS_PER_BEAT - 1 : QWORDS_PER_BEAT;
+          repeat (count) void'(flight.pop_front());
+          feed_beat = (feed_beat + 1) % BEATS_PER_FLIT;
+        end
+
+        // packets arriving at the bridges
+        for (int vc = 0; vc < NUM_VC; vc++) begin
+          if (!packet_active[vc] && generate_on[vc]) new_packet(vc);
+          if (packet_active[vc] && packet_arrived[vc] < packet_beats[vc]
+              && packet_arrived[vc] - packet_granted[vc] + committed[vc].size() < INGRESS_DEPTH
+              && chance(
+                  arrive_pct[vc]
+              )) begin
+            packet_arrived[vc]++;
+          end
+        end
+      end
+
+      if (cycle - last_progress > STALL_LIMIT) begin
+        fail("no entry delivered for too long");
+        last_progress = cycle;
+      end
+    end
+  end
+
+  // inputs to the design change after the clock edge
+  always @(posedge clk) begin
+    #1;
+    for (int vc = 0; vc < NUM_VC; vc++) begin
+      br_ta_offer[vc] = make_offer(vc);
+      br_pk_beat[vc]  = (committed[vc].size() != 0) ? committed[vc][0] : '0;
+      br_vb_ready[vc] = chance(ready_pct[vc]);
+    end
+    rr_ta_credit_valid = 1'b0;
+    if (reports.size() != 0 && reports[0].due <= cycle) begin
+      rr_ta_credit_valid = 1'b1;
+      rr_ta_credit_vc    = reports[0].vc;
+      rr_ta_credit_count = reports[0].count;
+      void'(reports.pop_front());
+    end
+    rr_up_valid = 1'b0;
+    // gaps only while the receiver is at most two flits behind, as on a link of fixed rate
+    if (flight.size() >= PAYLOAD_QWORDS - 4 * feed_beat && !fsm_cut
+        && !(flight.size() <= 2 * PAYLOAD_QWORDS && chance(
+            gap_pct
+        ))) begin
+      rr_up_valid = 1'b1;
+      rr_up_beat_idx = FLIT_BEAT_W'(feed_beat);
+      rr_up_payload = {
+        $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+      };
+      for (int q = 0; q < QWORDS_PER_BEAT; q++) begin
+        if (feed_beat < BEATS_PER_FLIT - 1 || q < QWORDS_PER_BEAT - 1)
+          rr_up_payload[q*QWORD_W+:QWORD_W] = flight[q];
+      end
+    end
+    fsm_link_up = link_up;
+    drive_pos   = flit_pos;
+    drive_data  = flit_data;
+    drive_idle  = flit_idle_choice;
+    drive_link  = link_up;
+  end
+
+  task automatic set_traffic(int unsigned arrive, int unsigned ready);
+    for (int vc = 0; vc < NUM_VC; vc++) begin
+      arrive_pct[vc]  = (arrive == 0) ? $urandom_range(100, 20) : arrive;
+      ready_pct[vc]   = (ready == 0) ? $urandom_range(100, 30) : ready;
+      generate_on[vc] = 1'b1;
+    end
+  endtask
+
+  task automatic cut_session();
+    @(posedge clk);
+    #2;
+    fsm_cut = 1'b1;
+    link_up = 1'b0;
+    @(posedge clk);
+    #2;
+    fsm_cut = 1'b0;
+    repeat (LINK_DOWN_CYCLES) @(posedge clk);
+    #2;
+    link_up = 1'b1;
+  endtask
+
+  task automatic wait_drained();
+    int unsigned pending;
+    for (int vc = 0; vc < NUM_VC; vc++) generate_on[vc] = 1'b0;
+    do begin
+      @(posedge clk);
+      pending = 0;
+      for (int vc = 0; vc < NUM_VC; vc++) pending += expected[vc].size();
+    end while (pending != 0 && errors == 0);
+  endtask
+
+  initial begin
+    int unsigned seed;
+    real         efficiency;
+    int unsigned reports_before[NUM_VC];
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    fsm_cut            = 1'b0;
+    fsm_link_up        = 1'b0;
+    reg_ta_max_seg     = SEG_LEN_W'(MAX_SEG_BEATS);
+    rr_ta_credit_valid = 1'b0;
+    rr_ta_credit_vc    = '0;
+    rr_ta_credit_count = '0;
+    rr_up_valid        = 1'b0;
+    rr_up_beat_idx     = '0;
+    rr_up_payload      = '0;
+    br_ta_offer        = '0;
+    br_pk_beat         = '0;
+    br_vb_ready        = '0;
+    for (int vc = 0; vc < NUM_VC; vc++) begin
+      freed_model[vc]     = is_stream(vc) ? CREDIT_W'(RX_DEPTH - 1) : CREDIT_W'(RX_DEPTH);
+      header_reported[vc] = '0;
+      last_eop[vc]        = 1'b1;
+      generate_on[vc]     = 1'b0;
+    end
+    repeat (5) @(posedge clk);
+    #2;
+    rst_n   = 1'b1;
+    link_up = 1'b1;
+
+    // mixed traffic, random rates, idle flits, gaps and lost reports
+    $display("phase: mixed traffic");
+    idle_pct = 10;
+    gap_pct  = 20;
+    drop_pct = 3;
+    set_traffic(0, 0);
+    repeat (3000) @(posedge clk);
+    #2 reg_ta_max_seg = 4'd3;
+    set_traffic(0, 0);
+    repeat (2000) @(posedge clk);
+    #2 reg_ta_max_seg = 4'd0;
+    repeat (1000) @(posedge clk);
+    #2 reg_ta_max_seg = 4'd15;
+    set_traffic(0, 0);
+    repeat (3000) @(posedge clk);
+
+    // every channel busy, no idle flits, no gaps
+    $display("phase: efficiency");
+    idle_pct = 0;
+    gap_pct  = 0;
+    drop_pct = 0;
+    flag_pct = 0;
+    set_traffic(100, 100);
+    repeat (500) @(posedge clk);
+    measure = 1'b1;
+    repeat (4000) @(posedge clk);
+    measure = 1'b0;
+    efficiency = real'(measure_beats) / real'(measure_cycles);
+    $display("window: %0d idle flits, %0d padding qwords", measure_idle, measure_pad);
+    $display("payload efficiency: %0d beats in %0d cycles, %0.3f beats per cycle", measure_beats,
+             measure_cycles, efficiency);
+    if (efficiency < 0.85) fail("payload efficiency below 0.85 beats per cycle");
+
+    flag_pct = 15;
+
+    // design review case R1: two channels free credits in the same cycles
+    $display("phase: two busy channels");
+    for (int vc = 0; vc < NUM_VC; vc++) reports_before[vc] = reports_sent[vc];
+    generate_on[0] = 1'b0;
+    generate_on[1] = 1'b0;
+    repeat (3000) @(posedge clk);
+    for (int vc = 2; vc < NUM_VC; vc++) begin
+      $display("vc %0d: %0d reports in the phase", vc, reports_sent[vc] - reports_before[vc]);
+      if (reports_sent[vc] - reports_before[vc] < 100)
+        fail($sformatf("vc %0d: too few credit reports", vc));
+    end
+
+    // cut in the middle of traffic
+    $display("phase: cut mid-stream");
+    idle_pct = 10;
+    gap_pct  = 10;
+    set_traffic(0, 0);
+    repeat (1500) @(posedge clk);
+    cut_session();
+    repeat (3000) @(posedge clk);
+
+    // cut with a full stream buffer
+    $display("phase: cut with a full stream buffer");
+    set_traffic(100, 100);
+    ready_pct[2] = 0;
+    repeat (1500) @(posedge clk);
+    cut_session();
+    repeat (200) @(posedge clk);
+    ready_pct[2] = 100;
+    repeat (3000) @(posedge clk);
+
+    wait_drained();
+    for (int vc = 0; vc < NUM_VC; vc++) begin
+      $display("vc %0d: %0d entries checked, %0d abort markers", vc, checked[vc], aborts_seen[vc]);
+      if (checked[vc] < 2000) fail($sformatf("vc %0d: too few entries checked", vc));
+    end
+    if (aborts_seen[2] + aborts_seen[3] == 0) fail("no abort marker seen");
+    $display("%0d cuts found a full stream buffer", withheld_cuts);
+    if (withheld_cuts == 0) fail("no cut found a full stream buffer");
+    $display("%0d DATA flits, %0d IDLE flits", data_flits, idle_flits);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+  initial begin
+    #(MAX_CYCLES * 10);
+    $error("watchdog: test did not finish");
+    $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

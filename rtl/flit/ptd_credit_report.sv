@@ -1,0 +1,122 @@
+module ptd_credit_report
+  import ptd_pkg::*;
+(
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic [  NUM_VC-1:0][CREDIT_W-1:0] vb_up_freed,
+    output logic [    VC_W-1:0]               cr_rt_vc,
+    output logic [CREDIT_W-1:0]               cr_rt_count,
+    input  logic                              rt_cr_sent,
+    input  logic                              fsm_cut,
+    input  logic                              fsm_link_up
+);
+
+  localparam int unsigned PERIOD_W = $clog2(CREDIT_FORCE_PERIOD);
+  localparam logic [PERIOD_W-1:0] FORCED_HEADER = PERIOD_W'(CREDIT_FORCE_PERIOD - 1);
+
+  logic [  NUM_VC-1:0][CREDIT_W-1:0] reported_q;
+  logic [  NUM_VC-1:0][CREDIT_W-1:0] reported_d;
+  logic [  NUM_VC-1:0]               force_q;
+  logic [  NUM_VC-1:0]               force_d;
+  logic [  NUM_VC-1:0]               dirty;
+  logic [PERIOD_W-1:0]               header_count_q;
+  logic [PERIOD_W-1:0]               header_count_d;
+  logic [    VC_W-1:0]               rotation_q;
+  logic [    VC_W-1:0]               rotation_d;
+  logic [    VC_W-1:0]               last_vc_q;
+  logic [    VC_W-1:0]               last_vc_d;
+  logic [    VC_W-1:0]               turn_vc_q;
+  logic [    VC_W-1:0]               turn_vc_d;
+  logic                              any_dirty;
+  logic [    VC_W-1:0]               next_dirty_vc;
+  logic [    VC_W-1:0]               select_vc;
+  logic                              select_forced;
+  logic [    VC_W-1:0]               present_vc_q;
+  logic                              present_forced_q;
+  logic                              link_up_q;
+  logic                              training_done;
+
+  assign training_done = fsm_link_up && !link_up_q;
+
+  // state once this cycle's header has gone
+  always_comb begin
+    reported_d     = reported_q;
+    force_d        = force_q;
+    header_count_d = header_count_q;
+    rotation_d     = rotation_q;
+    last_vc_d      = last_vc_q;
+    turn_vc_d      = turn_vc_q;
+    if (rt_cr_sent) begin
+      reported_d[present_vc_q] = cr_rt_count;
+      force_d[present_vc_q]    = 1'b0;
+      header_count_d           = header_count_q + PERIOD_W'(1);
+      last_vc_d                = present_vc_q;
+      if (present_forced_q) begin
+        rotation_d = rotation_q + VC_W'(1);
+      end else begin
+        turn_vc_d = present_vc_q;
+      end
+    end
+    if (training_done) begin
+      force_d = '1;
+    end
+    if (fsm_cut) begin
+      header_count_d = '0;
+      rotation_d     = '0;
+    end
+  end
+
+  // A forced header leaves the round-robin turn alone. Otherwise it could send the turn back behind a dirty
+  // channel and delay that channel by up to three more headers.
+  always_comb begin
+    logic [VC_W-1:0] candidate;
+    for (int vc = 0; vc < NUM_VC; vc++) begin
+      dirty[vc] = force_d[vc] || vb_up_freed[vc] != reported_d[vc];
+    end
+    any_dirty     = 1'b0;
+    next_dirty_vc = turn_vc_d;
+    for (int step = 1; step <= NUM_VC; step++) begin
+      candidate = turn_vc_d + VC_W'(step);
+      if (!any_dirty && dirty[candidate]) begin
+        any_dirty     = 1'b1;
+        next_dirty_vc = candidate;
+      end
+    end
+    select_forced = header_count_d == FORCED_HEADER;
+    if (select_forced) begin
+      select_vc = rotation_d;
+    end else if (any_dirty) begin
+      select_vc = next_dirty_vc;
+    end else begin
+      select_vc = last_vc_d;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reported_q       <= '0;
+      force_q          <= '1;
+      header_count_q   <= '0;
+      rotation_q       <= '0;
+      last_vc_q        <= '0;
+      turn_vc_q        <= '0;
+      present_vc_q     <= '0;
+      present_forced_q <= 1'b0;
+      link_up_q        <= 1'b0;
+    end else begin
+      reported_q       <= reported_d;
+      force_q          <= force_d;
+      header_count_q   <= header_count_d;
+      rotation_q       <= rotation_d;
+      last_vc_q        <= last_vc_d;
+      turn_vc_q        <= turn_vc_d;
+      present_vc_q     <= select_vc;
+      present_forced_q <= select_forced;
+      link_up_q        <= fsm_link_up;
+    end
+  end
+
+  assign cr_rt_vc    = present_vc_q;
+  assign cr_rt_count = vb_up_freed[present_vc_q];
+
+endmodule

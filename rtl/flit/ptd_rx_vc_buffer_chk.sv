@@ -1,0 +1,71 @@
+module ptd_rx_vc_buffer_chk
+  import ptd_pkg::*;
+#(
+    parameter bit STREAM = 1'b1
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   up_vb_write,
+    input rx_entry_t              vb_br_entry,
+    input logic                   vb_br_valid,
+    input logic                   br_vb_ready,
+    input logic                   fsm_cut,
+    input logic      [RX_PTR_W:0] ram_count,
+    input logic                   inflight_q,
+    input logic      [       1:0] out_count_q,
+    input logic                   issue,
+    input logic                   marker
+);
+
+  // verilator lint_off SYNCASYNCNET // disable iff samples the asynchronous reset
+  logic [RX_PTR_W+1:0] held;
+  assign held = (RX_PTR_W + 2)'(ram_count) + (RX_PTR_W + 2)'(inflight_q) + (RX_PTR_W + 2)'(out_count_q);
+
+  // a stream buffer keeps its reserve entry free for the abort marker
+  no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    up_vb_write |-> held < (RX_PTR_W + 2)'(STREAM ? RX_DEPTH - 1 : RX_DEPTH))
+  else $error("rx buffer: write beyond the advertised space");
+
+  marker_fits :
+  assert property (@(posedge clk) disable iff (!rst_n) marker |-> ram_count < (RX_PTR_W + 1)'(RX_DEPTH))
+  else $error("rx buffer: no room for the abort marker");
+
+  no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> ram_count != '0)
+  else $error("rx buffer: read of an empty buffer");
+
+  held_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    held <= (RX_PTR_W + 2)'(RX_DEPTH) && out_count_q <= 2'd2)
+  else $error("rx buffer: occupancy out of range");
+
+  no_write_at_cut :
+  assert property (@(posedge clk) disable iff (!rst_n) !(up_vb_write && fsm_cut))
+  else $error("rx buffer: write in the cut cycle");
+
+  output_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    vb_br_valid && !br_vb_ready && !(fsm_cut && !STREAM) |=> vb_br_valid && $stable(
+      vb_br_entry
+  ))
+  else $error("rx buffer: entry changed or dropped while not taken");
+
+endmodule
+
+bind ptd_rx_vc_buffer ptd_rx_vc_buffer_chk #(
+    .STREAM(STREAM)
+) u_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .up_vb_write(up_vb_write),
+    .vb_br_entry(vb_br_entry),
+    .vb_br_valid(vb_br_valid),
+    .br_vb_ready(br_vb_ready),
+    .fsm_cut    (fsm_cut),
+    .ram_count  (ram_count),
+    .inflight_q (inflight_q),
+    .out_count_q(out_count_q),
+    .issue      (issue),
+    .marker     (marker)
+);

@@ -1,0 +1,91 @@
+module ptd_tx_arbiter_chk
+  import ptd_pkg::*;
+(
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input txc_offer_t [   NUM_VC-1:0]               br_ta_offer,
+    input logic       [   NUM_VC-1:0]               ta_br_grant,
+    input logic       [SEG_LEN_W-1:0]               ta_br_grant_len,
+    input seg_desc_t                                ta_pk_desc,
+    input logic                                     ta_pk_valid,
+    input logic                                     pk_ta_ready,
+    input logic                                     fsm_cut,
+    input logic       [   NUM_VC-1:0][CREDIT_W-1:0] available,
+    input logic       [SEG_LEN_W-1:0]               max_seg,
+    input logic       [   NUM_VC-1:0]               seg_ready,
+    input logic       [          1:0]               queue_count_q,
+    input logic       [     VC_W-1:0]               grant_vc
+);
+
+  // verilator lint_off SYNCASYNCNET // disable iff samples the asynchronous reset
+  logic [SEG_LEN_W-1:0] granted_held;
+  logic                 granted_eop_held;
+
+  assign granted_held     = br_ta_offer[grant_vc].held;
+  assign granted_eop_held = br_ta_offer[grant_vc].eop_held;
+
+  grant_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ta_br_grant))
+  else $error("arbiter: more than one grant in a cycle");
+
+  grant_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    |ta_br_grant |-> ta_br_grant_len != '0 && ta_br_grant_len <= max_seg && ta_br_grant_len <= granted_held)
+  else $error("arbiter: grant length outside 1..min(max, held)");
+
+  grant_credited :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    |ta_br_grant |-> CREDIT_W'(ta_br_grant_len) <= available[grant_vc])
+  else $error("arbiter: grant beyond the available credits");
+
+  grant_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    |ta_br_grant |-> ta_br_grant_len == max_seg || CREDIT_W'(ta_br_grant_len) == available[grant_vc]
+        || (granted_eop_held && ta_br_grant_len == granted_held))
+  else $error("arbiter: segment granted before it is whole");
+
+  for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_vc
+    credit_positive :
+    assert property (@(posedge clk) disable iff (!rst_n) available[vc] <= CREDIT_W'(RX_DEPTH))
+    else $error("arbiter: consumed credits passed the reported count on vc %0d", vc);
+  end
+
+  no_grant_at_cut :
+  assert property (@(posedge clk) disable iff (!rst_n) fsm_cut |-> ta_br_grant == '0)
+  else $error("arbiter: grant in the cut cycle");
+
+  no_bubble :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (|seg_ready) && queue_count_q < 2'd2 && !fsm_cut |-> |ta_br_grant)
+  else $error("arbiter: a whole credited segment was not granted");
+
+  desc_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ta_pk_valid && !pk_ta_ready && !fsm_cut |=> ta_pk_valid && $stable(
+      ta_pk_desc
+  ))
+  else $error("arbiter: descriptor changed or dropped while not taken");
+
+  desc_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ta_pk_valid |-> ta_pk_desc.len != '0 && ta_pk_desc.len <= SEG_LEN_W'(MAX_SEG_BEATS))
+  else $error("arbiter: descriptor length outside 1..8");
+
+endmodule
+
+bind ptd_tx_arbiter ptd_tx_arbiter_chk u_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .br_ta_offer    (br_ta_offer),
+    .ta_br_grant    (ta_br_grant),
+    .ta_br_grant_len(ta_br_grant_len),
+    .ta_pk_desc     (ta_pk_desc),
+    .ta_pk_valid    (ta_pk_valid),
+    .pk_ta_ready    (pk_ta_ready),
+    .fsm_cut        (fsm_cut),
+    .available      (available),
+    .max_seg        (max_seg),
+    .seg_ready      (seg_ready),
+    .queue_count_q  (queue_count_q),
+    .grant_vc       (grant_vc)
+);
