@@ -1,43 +1,453 @@
 module ptd_retry_tx
   import ptd_pkg::*;
 (
-  input  logic                       clk,
-  input  logic                       rst_n,
-  // packer
-  input  logic                       pk_rt_avail,
-  output logic                       rt_pk_take,
-  output logic [FLIT_BEAT_W-1:0]     rt_pk_beat_idx,
-  input  logic [BEAT_W-1:0]          pk_rt_payload,
-  // lane transmitter
-  output logic [BEAT_W-1:0]          rt_lt_beat,
-  output logic                       rt_lt_last,
-  input  logic                       lt_rt_ready,
-  // retry receiver
-  input  logic                       rr_rt_ack_valid,
-  input  logic [SEQ_W-1:0]           rr_rt_ack,
-  input  logic                       rr_rt_nak,
-  input  logic [SEQ_W-1:0]           rr_rt_tx_ack,
-  input  logic                       rr_rt_tx_nak,
-  output logic                       rt_rr_nak_sent,
-  // credit report
-  input  logic [VC_W-1:0]            cr_rt_vc,
-  input  logic [CREDIT_W-1:0]        cr_rt_count,
-  output logic                       rt_cr_sent,
-  // link state machine
-  input  logic                       fsm_rt_data_en,
-  input  logic                       fsm_rt_resume,
-  input  logic                       fsm_cut,
-  output logic                       rt_fsm_outstanding,
-  output logic                       rt_fsm_ack_advance,
-  output logic                       rt_fsm_loss,
-  // registers
-  input  logic [TIMER_W-1:0]         reg_rt_replay_timeout,
-  input  logic                       reg_rt_scrub_en,
-  output logic                       rt_reg_replay,
-  output logic                       rt_reg_nak_received,
-  output logic                       rt_reg_scrub_correct,
-  output logic                       rt_reg_uncorrectable,
-  output logic                       rt_reg_replay_correct,
-  output logic                       rt_reg_flit_sent
+    input  logic                   clk,
+    input  logic                   rst_n,
+    // packer
+    input  logic                   pk_rt_avail,
+    output logic                   rt_pk_take,
+    output logic [FLIT_BEAT_W-1:0] rt_pk_beat_idx,
+    input  logic [     BEAT_W-1:0] pk_rt_payload,
+    // lane transmitter
+    output logic [     BEAT_W-1:0] rt_lt_beat,
+    output logic                   rt_lt_last,
+    input  logic                   lt_rt_ready,
+    // retry receiver
+    input  logic                   rr_rt_ack_valid,
+    input  logic [      SEQ_W-1:0] rr_rt_ack,
+    input  logic                   rr_rt_nak,
+    input  logic [      SEQ_W-1:0] rr_rt_tx_ack,
+    input  logic                   rr_rt_tx_nak,
+    output logic                   rt_rr_nak_sent,
+    // credit report
+    input  logic [       VC_W-1:0] cr_rt_vc,
+    input  logic [   CREDIT_W-1:0] cr_rt_count,
+    output logic                   rt_cr_sent,
+    // link state machine
+    input  logic                   fsm_rt_data_en,
+    input  logic                   fsm_rt_resume,
+    input  logic                   fsm_cut,
+    output logic                   rt_fsm_outstanding,
+    output logic                   rt_fsm_ack_advance,
+    output logic                   rt_fsm_loss,
+    // registers
+    input  logic [    TIMER_W-1:0] reg_rt_replay_timeout,
+    input  logic                   reg_rt_scrub_en,
+    output logic                   rt_reg_replay,
+    output logic                   rt_reg_nak_received,
+    output logic                   rt_reg_scrub_correct,
+    output logic                   rt_reg_uncorrectable,
+    output logic                   rt_reg_replay_correct,
+    output logic                   rt_reg_flit_sent
 );
+
+  localparam logic [CRC_W-1:0] CRC_INIT = 32'hFFFF_FFFF;
+  // crc state after the 32 zero bytes of an idle beat 0, the beat held at reset
+  localparam logic [CRC_W-1:0] CRC_IDLE_BEAT0 = 32'hE6F5_AA52;
+  localparam int unsigned TAIL_W = BEAT_W - HDR_W - CRC_W;
+  localparam logic [FLIT_BEAT_W-1:0] LAST_BEAT = FLIT_BEAT_W'(BEATS_PER_FLIT - 1);
+
+  typedef enum logic [1:0] {
+    KIND_IDLE   = 2'd0,
+    KIND_NEW    = 2'd1,
+    KIND_REPLAY = 2'd2
+  } flit_kind_e;
+
+  typedef struct packed {
+    logic [SEQ_W-1:0] next_seq;
+    logic [SEQ_W-1:0] acked;
+    logic [SEQ_W-1:0] replay_seq;
+    logic [SEQ_W-1:0] flit_seq;
+    logic             replay_on;
+    logic             restart;
+    logic             loss;
+  } window_t;
+
+  localparam window_t WINDOW_RESET = '{
+      next_seq: '0,
+      acked: '1,
+      replay_seq: '0,
+      flit_seq: '0,
+      replay_on: 1'b0,
+      restart: 1'b0,
+      loss: 1'b0
+  };
+
+  window_t                       win_q;
+  window_t                       win_d;
+  // verilator lint_off UNUSEDSIGNAL
+  logic       [             2:0] win_mismatch;  // no counter port on this unit
+  logic                          rd_valid;  // read by the bound checker
+  // verilator lint_on UNUSEDSIGNAL
+
+  logic       [ FLIT_BEAT_W-1:0] beat_q;
+  flit_kind_e                    kind_q;
+  logic                          kill_q;
+  logic                          bad_q;
+  logic       [       CRC_W-1:0] crc_q;
+  logic       [      BEAT_W-1:0] out_q;
+  logic                          pf_started_q;
+  logic                          pf_valid_q;
+  logic       [       SEQ_W-1:0] pf_seq_q;
+  logic       [     TIMER_W-1:0] timer_q;
+
+  logic                          advance;
+  logic       [ FLIT_BEAT_W-1:0] load_beat;
+  logic                          flit_start;
+  logic       [       SEQ_W-1:0] outstanding;
+  logic                          window_full;
+  logic                          data_allowed;
+  logic                          choose_replay;
+  logic                          choose_new;
+  flit_kind_e                    kind_now;
+  logic                          kill_now;
+  logic                          load_new;
+  logic                          load_replay;
+  logic                          load_last;
+  logic       [      SLOT_W-1:0] own_slot;
+  logic       [      SLOT_W-1:0] oldest_slot;
+  logic       [      BEAT_W-1:0] beat_data;
+  logic                          bad_now;
+  logic                          invert;
+  logic                          commit;
+  logic                          read_own;
+  logic                          prefetch_ok;
+  logic                          read_next0;
+  logic                          read_next1;
+  logic                          flush;
+
+  logic       [       CRC_W-1:0] crc_in;
+  logic       [       CRC_W-1:0] crc_beat;
+  logic       [       CRC_W-1:0] crc_last;
+  flit_hdr_t                     hdr;
+  logic       [      BEAT_W-1:0] out_d;
+
+  logic                          ack_moves;
+  logic                          nak_now;
+  logic                          restart_now;
+  logic                          timeout;
+
+  logic                          wr_en;
+  logic                          rd_en;
+  logic       [      SLOT_W-1:0] rd_slot;
+  logic       [ FLIT_BEAT_W-1:0] rd_beat;
+  logic       [      BEAT_W-1:0] rd_data;
+  logic                          rd_single;
+  logic                          rd_double;
+  logic       [REPLAY_SLOTS-1:0] poison;
+  logic                          scrub_idle_request;
+  logic                          fill_done;
+  logic                          scrub_correct;
+  logic                          scrub_uncorrectable;
+
+  logic                          ack_advance_q;
+  logic                          loss_q;
+  logic                          replay_q;
+  logic                          nak_received_q;
+  logic                          scrub_correct_q;
+  logic                          uncorrectable_q;
+  logic                          replay_correct_q;
+  logic                          flit_sent_q;
+
+  // window state, triplicated
+  ptd_tmr_reg #(
+      .WIDTH($bits(window_t)),
+      .RESET(WINDOW_RESET)
+  ) u_window (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (1'b1),
+      .d       (win_d),
+      .q       (win_q),
+      .mismatch(win_mismatch)
+  );
+
+  assign advance = lt_rt_ready;
+  assign load_beat = beat_q + 1'b1;
+  assign flit_start = advance && (beat_q == LAST_BEAT);
+  assign load_last = advance && (load_beat == LAST_BEAT);
+  assign outstanding = win_q.next_seq - win_q.acked - 1'b1;
+  assign window_full = (outstanding >= SEQ_W'(REPLAY_SLOTS));
+
+  // flit choice at beat 0
+  assign data_allowed = fsm_rt_data_en && !win_q.loss && !scrub_idle_request && !fsm_cut;
+  assign choose_replay = data_allowed && win_q.replay_on && !win_q.restart && pf_valid_q &&
+      (pf_seq_q == win_q.replay_seq);
+  assign choose_new = data_allowed && !win_q.replay_on && !win_q.restart && pk_rt_avail &&
+      !window_full && fill_done;
+
+  always_comb begin
+    kind_now = kind_q;
+    if (flit_start) begin
+      kind_now = choose_replay ? KIND_REPLAY : choose_new ? KIND_NEW : KIND_IDLE;
+    end
+  end
+
+  assign kill_now    = !flit_start && (kill_q || fsm_cut);
+  assign load_new    = advance && (kind_now == KIND_NEW) && !kill_now;
+  assign load_replay = advance && (kind_now == KIND_REPLAY) && !kill_now;
+  assign own_slot    = flit_start ? win_q.replay_seq[SLOT_W-1:0] : win_q.flit_seq[SLOT_W-1:0];
+  assign oldest_slot = win_q.acked[SLOT_W-1:0] + 1'b1;
+
+  // beat data
+  always_comb begin
+    beat_data = '0;
+    if (load_new) begin
+      beat_data = pk_rt_payload;
+    end else if (load_replay) begin
+      beat_data = rd_data;
+    end
+  end
+
+  assign rt_pk_take = load_new;
+  assign rt_pk_beat_idx = load_beat;
+  assign wr_en = load_new;
+
+  // replay reads: beats 2 and 3 of the flit in progress, beats 0 and 1 of the next
+  assign read_own = load_replay && (load_beat <= 2'd1);
+  assign prefetch_ok = win_q.replay_on && !win_q.restart && !win_q.loss && fsm_rt_data_en &&
+      !scrub_idle_request && !fsm_cut && fill_done &&
+      ((kind_q == KIND_IDLE) || (kind_q == KIND_REPLAY));
+  assign read_next0 = advance && (load_beat == 2'd2) && prefetch_ok;
+  assign read_next1 = advance && (load_beat == 2'd3) && prefetch_ok && pf_started_q &&
+      (pf_seq_q == win_q.replay_seq);
+  assign rd_en = read_own || read_next0 || read_next1;
+  assign rd_slot = read_own ? own_slot : win_q.replay_seq[SLOT_W-1:0];
+  assign rd_beat = read_own ? load_beat + 2'd2 : {1'b0, read_next1};
+  assign flush = fsm_cut || (flit_start && !choose_replay && pf_started_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pf_started_q <= 1'b0;
+      pf_valid_q   <= 1'b0;
+      pf_seq_q     <= '0;
+    end else if (fsm_cut || flit_start) begin
+      pf_started_q <= 1'b0;
+      pf_valid_q   <= 1'b0;
+    end else begin
+      if (read_next0) begin
+        pf_started_q <= 1'b1;
+        pf_seq_q     <= win_q.replay_seq;
+      end
+      if (read_next1) begin
+        pf_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  // uncorrectable word or poisoned slot in the replayed flit
+  assign bad_now = load_replay && ((bad_q && !flit_start) || rd_double || poison[own_slot]);
+  assign invert  = load_last && bad_now;
+  assign commit  = load_last && load_new;
+
+  // header
+  always_comb begin
+    hdr              = '0;
+    hdr.ftype        = FLIT_IDLE;
+    hdr.seq          = fsm_cut ? '1 : win_q.next_seq - 1'b1;
+    hdr.nak          = rr_rt_tx_nak;
+    hdr.ack          = rr_rt_tx_ack;
+    hdr.credit_vc    = cr_rt_vc;
+    hdr.credit_count = cr_rt_count;
+    if ((kind_now != KIND_IDLE) && !kill_now) begin
+      hdr.ftype = FLIT_DATA;
+      hdr.seq   = win_q.flit_seq;
+    end
+  end
+
+  // crc, one step per beat
+  assign crc_in = (load_beat == '0) ? CRC_INIT : crc_q;
+
+  ptd_crc32 #(
+      .DATA_W(BEAT_W)
+  ) u_crc_beat (
+      .crc_in (crc_in),
+      .data   (beat_data),
+      .crc_out(crc_beat)
+  );
+
+  ptd_crc32 #(
+      .DATA_W(TAIL_W + HDR_W)
+  ) u_crc_last (
+      .crc_in (crc_q),
+      .data   ({hdr, beat_data[TAIL_W-1:0]}),
+      .crc_out(crc_last)
+  );
+
+  always_comb begin
+    out_d = beat_data;
+    if (load_beat == LAST_BEAT) begin
+      out_d = {invert ? crc_last : ~crc_last, hdr, beat_data[TAIL_W-1:0]};
+    end
+  end
+
+  // output beat
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_q <= '0;
+      out_q  <= '0;
+      crc_q  <= CRC_IDLE_BEAT0;
+      kind_q <= KIND_IDLE;
+      kill_q <= 1'b0;
+      bad_q  <= 1'b0;
+    end else if (advance) begin
+      beat_q <= load_beat;
+      out_q  <= out_d;
+      crc_q  <= crc_beat;
+      kind_q <= kind_now;
+      kill_q <= kill_now;
+      bad_q  <= bad_now;
+    end else if (fsm_cut) begin
+      kill_q <= 1'b1;
+    end
+  end
+
+  assign rt_lt_beat     = out_q;
+  assign rt_lt_last     = (beat_q == LAST_BEAT);
+
+  // header side effects
+  assign rt_rr_nak_sent = load_last && rr_rt_tx_nak;
+  assign rt_cr_sent     = load_last;
+
+  // replay timer
+  assign timeout        = (reg_rt_replay_timeout != '0) && (timer_q >= reg_rt_replay_timeout);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timer_q <= '0;
+    end else if (fsm_cut || ack_moves || restart_now || (outstanding == '0) || win_q.loss ||
+                 !fsm_rt_data_en) begin
+      timer_q <= '0;
+    end else if (timer_q != '1) begin
+      timer_q <= timer_q + 1'b1;
+    end
+  end
+
+  // window next state
+  always_comb begin
+    logic [SEQ_W-1:0] live;
+    logic [SEQ_W-1:0] ack_offset;
+    logic [SEQ_W-1:0] replay_offset;
+    logic             ack_in_window;
+
+    win_d = win_q;
+
+    if (flit_start) begin
+      if (win_q.restart) begin
+        win_d.restart   = 1'b0;
+        win_d.replay_on = (win_q.replay_seq != win_q.next_seq);
+      end else if (choose_replay) begin
+        win_d.flit_seq   = win_q.replay_seq;
+        win_d.replay_seq = win_q.replay_seq + 1'b1;
+        win_d.replay_on  = (win_q.replay_seq + 1'b1 != win_q.next_seq);
+      end else if (choose_new) begin
+        win_d.flit_seq = win_q.next_seq;
+      end
+    end
+
+    if (commit) begin
+      win_d.next_seq = win_q.next_seq + 1'b1;
+    end
+
+    if (invert) begin
+      win_d.loss      = 1'b1;
+      win_d.replay_on = 1'b0;
+      win_d.restart   = 1'b0;
+    end
+
+    // acknowledge, compared within the window only
+    live = win_d.next_seq - win_q.acked - 1'b1;
+    ack_offset = rr_rt_ack - win_q.acked;
+    replay_offset = win_d.replay_seq - win_q.acked;
+    ack_in_window = (ack_offset <= live);
+    ack_moves = rr_rt_ack_valid && ack_in_window && (ack_offset != '0);
+    nak_now       = rr_rt_ack_valid && rr_rt_nak && ack_in_window && !win_d.loss &&
+        (rr_rt_ack + 1'b1 != win_d.next_seq);
+
+    if (ack_moves) begin
+      win_d.acked = rr_rt_ack;
+      if ((win_d.replay_on || win_d.restart) && (ack_offset >= replay_offset)) begin
+        win_d.replay_seq = rr_rt_ack + 1'b1;
+        win_d.replay_on  = win_d.replay_on && (rr_rt_ack + 1'b1 != win_d.next_seq);
+      end
+    end
+
+    restart_now = nak_now;
+    if (nak_now) begin
+      win_d.replay_seq = rr_rt_ack + 1'b1;
+    end else if ((timeout || fsm_rt_resume) && !win_d.loss &&
+                 (win_d.next_seq != win_d.acked + 1'b1)) begin
+      restart_now      = 1'b1;
+      win_d.replay_seq = win_d.acked + 1'b1;
+    end
+    if (restart_now) begin
+      win_d.restart   = 1'b1;
+      win_d.replay_on = 1'b0;
+    end
+
+    if (fsm_cut) begin
+      win_d = WINDOW_RESET;
+    end
+  end
+
+  ptd_replay_buffer u_buffer (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .wr_en              (wr_en),
+      .wr_slot            (win_q.next_seq[SLOT_W-1:0]),
+      .wr_beat            (load_beat),
+      .wr_data            (pk_rt_payload),
+      .rd_en              (rd_en),
+      .rd_slot            (rd_slot),
+      .rd_beat            (rd_beat),
+      .rd_flush           (flush),
+      .rd_valid           (rd_valid),
+      .rd_data            (rd_data),
+      .rd_single          (rd_single),
+      .rd_double          (rd_double),
+      .rd_pop             (load_replay),
+      .scrub_en           (reg_rt_scrub_en),
+      .cut                (fsm_cut),
+      .oldest_slot        (oldest_slot),
+      .outstanding        (outstanding[SLOT_W:0]),
+      .poison             (poison),
+      .scrub_idle_request (scrub_idle_request),
+      .fill_done          (fill_done),
+      .scrub_correct      (scrub_correct),
+      .scrub_uncorrectable(scrub_uncorrectable)
+  );
+
+  // events
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ack_advance_q    <= 1'b0;
+      loss_q           <= 1'b0;
+      replay_q         <= 1'b0;
+      nak_received_q   <= 1'b0;
+      scrub_correct_q  <= 1'b0;
+      uncorrectable_q  <= 1'b0;
+      replay_correct_q <= 1'b0;
+      flit_sent_q      <= 1'b0;
+    end else begin
+      ack_advance_q    <= ack_moves && !fsm_cut;
+      loss_q           <= invert;
+      replay_q         <= restart_now && !fsm_cut;
+      nak_received_q   <= rr_rt_ack_valid && rr_rt_nak;
+      scrub_correct_q  <= scrub_correct;
+      uncorrectable_q  <= invert || scrub_uncorrectable;
+      replay_correct_q <= load_replay && rd_single;
+      flit_sent_q      <= load_last;
+    end
+  end
+
+  assign rt_fsm_outstanding    = (outstanding != '0);
+  assign rt_fsm_ack_advance    = ack_advance_q;
+  assign rt_fsm_loss           = loss_q;
+  assign rt_reg_replay         = replay_q;
+  assign rt_reg_nak_received   = nak_received_q;
+  assign rt_reg_scrub_correct  = scrub_correct_q;
+  assign rt_reg_uncorrectable  = uncorrectable_q;
+  assign rt_reg_replay_correct = replay_correct_q;
+  assign rt_reg_flit_sent      = flit_sent_q;
+
 endmodule

@@ -1,0 +1,923 @@
+
+module tb_retry;
+  import ptd_pkg::*;
+
+  import "DPI-C" function void retry_crc_reset();
+  import "DPI-C" function void retry_crc_byte(input byte unsigned value);
+  import "DPI-C" function int unsigned retry_crc_value();
+
+  localparam int unsigned WATCHDOG_CYCLES = 400_000;
+  localparam logic [QWORD_W-1:0] BEAT3_FILL = 64'hDEAD_BEEF_0BAD_F00D;
+
+  typedef struct {
+    longint unsigned due;
+    logic [FLIT_BEAT_W-1:0] idx;
+    logic [BEAT_W-1:0] beat;
+  } wire_beat_t;
+
+  // clock and reset
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint unsigned cycle = 0;
+
+  always #5 clk = !clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // controls
+  string                         test_case;
+  int unsigned                   seed = 1;
+  int                            errors = 0;
+  int                            checks = 0;
+
+  logic                          a_ready = 1'b0;
+  logic                          b_ready = 1'b0;
+  logic                          data_en = 1'b0;
+  logic                          accept_en = 1'b0;
+  logic                          resume = 1'b0;
+  logic                          cut = 1'b0;
+  logic                          scrub_en = 1'b1;
+  logic        [    TIMER_W-1:0] replay_timeout = TIMER_W'(REPLAY_TIMEOUT_DEFAULT);
+  logic        [    TIMER_W-1:0] nak_timeout = TIMER_W'(NAK_TIMEOUT_DEFAULT);
+  int                            avail_percent = 100;
+  int                            corrupt_ab_permille = 0;
+  int                            drop_ab_permille = 0;
+  int                            corrupt_ba_permille = 0;
+  int                            gap_percent = 10;
+  int                            delay_ab = 12;
+  int                            delay_ba = 12;
+  bit                            block_ba = 0;
+  int                            target_seq                                        [$];
+  int                            target_hit                                        [$];
+  int                            target_left                                       [$];
+  bit                            drop_next_nak = 0;
+
+  // die A transmitter, die B receiver (the data direction)
+  logic                          pk_avail;
+  logic                          pk_take;
+  logic        [FLIT_BEAT_W-1:0] pk_beat_idx;
+  logic        [     BEAT_W-1:0] pk_payload;
+  logic        [     BEAT_W-1:0] a_beat;
+  logic                          a_last;
+  logic                          a_nak_sent;
+  logic                          a_cr_sent;
+  logic        [            7:0] a_cr_counter = '0;
+  logic                          a_outstanding;
+  logic                          a_ack_advance;
+  logic                          a_loss;
+  logic                          a_ev_replay;
+  logic                          a_ev_nak_received;
+  logic                          a_ev_scrub_correct;
+  logic                          a_ev_uncorrectable;
+  logic                          a_ev_replay_correct;
+  logic                          a_ev_flit_sent;
+
+  logic        [     BEAT_W-1:0] b_rx_beat = '0;
+  logic                          b_rx_valid = 1'b0;
+  logic        [FLIT_BEAT_W-1:0] b_rx_idx = '0;
+  logic        [     BEAT_W-1:0] up_payload;
+  logic                          up_valid;
+  logic        [FLIT_BEAT_W-1:0] up_idx;
+  logic                          b_ack_valid;
+  logic        [      SEQ_W-1:0] b_ack;
+  logic                          b_nak;
+  logic        [      SEQ_W-1:0] b_tx_ack;
+  logic                          b_tx_nak;
+  logic                          b_credit_valid;
+  logic        [       VC_W-1:0] b_credit_vc;
+  logic        [   CREDIT_W-1:0] b_credit_count;
+  logic                          b_good_flit;
+  logic                          b_crc_error;
+  logic                          b_ev_crc_error;
+  logic                          b_ev_nak_sent;
+  logic                          b_ev_flit_received;
+
+  // die B transmitter, die A receiver (the return direction, IDLE flits only)
+  logic        [     BEAT_W-1:0] b_beat;
+  logic                          b_last;
+  logic                          b_nak_sent;
+  logic                          b_pk_take;
+  logic        [FLIT_BEAT_W-1:0] b_pk_beat_idx;
+  logic                          b_cr_sent;
+  logic                          b_outstanding;
+  logic                          b_ack_advance;
+  logic                          b_loss;
+  logic        [            5:0] b_events;
+  logic        [     BEAT_W-1:0] a_rx_beat = '0;
+  logic                          a_rx_valid = 1'b0;
+  logic        [FLIT_BEAT_W-1:0] a_rx_idx = '0;
+  logic        [     BEAT_W-1:0] a_up_payload;
+  logic                          a_up_valid;
+  logic        [FLIT_BEAT_W-1:0] a_up_idx;
+  logic                          a_ack_valid;
+  logic        [      SEQ_W-1:0] a_ack;
+  logic                          a_nak;
+  logic        [      SEQ_W-1:0] a_tx_ack;
+  logic                          a_tx_nak;
+  logic                          a_credit_valid;
+  logic        [       VC_W-1:0] a_credit_vc;
+  logic        [   CREDIT_W-1:0] a_credit_count;
+  logic                          a_good_flit;
+  logic                          a_crc_error;
+  logic        [            2:0] a_rx_events;
+
+  ptd_retry_tx u_a_tx (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .pk_rt_avail          (pk_avail),
+      .rt_pk_take           (pk_take),
+      .rt_pk_beat_idx       (pk_beat_idx),
+      .pk_rt_payload        (pk_payload),
+      .rt_lt_beat           (a_beat),
+      .rt_lt_last           (a_last),
+      .lt_rt_ready          (a_ready),
+      .rr_rt_ack_valid      (a_ack_valid),
+      .rr_rt_ack            (a_ack),
+      .rr_rt_nak            (a_nak),
+      .rr_rt_tx_ack         (a_tx_ack),
+      .rr_rt_tx_nak         (a_tx_nak),
+      .rt_rr_nak_sent       (a_nak_sent),
+      .cr_rt_vc             (a_cr_counter[VC_W-1:0]),
+      .cr_rt_count          (a_cr_counter),
+      .rt_cr_sent           (a_cr_sent),
+      .fsm_rt_data_en       (data_en),
+      .fsm_rt_resume        (resume),
+      .fsm_cut              (cut),
+      .rt_fsm_outstanding   (a_outstanding),
+      .rt_fsm_ack_advance   (a_ack_advance),
+      .rt_fsm_loss          (a_loss),
+      .reg_rt_replay_timeout(replay_timeout),
+      .reg_rt_scrub_en      (scrub_en),
+      .rt_reg_replay        (a_ev_replay),
+      .rt_reg_nak_received  (a_ev_nak_received),
+      .rt_reg_scrub_correct (a_ev_scrub_correct),
+      .rt_reg_uncorrectable (a_ev_uncorrectable),
+      .rt_reg_replay_correct(a_ev_replay_correct),
+      .rt_reg_flit_sent     (a_ev_flit_sent)
+  );
+
+  ptd_retry_rx u_b_rx (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .lr_rr_beat          (b_rx_beat),
+      .lr_rr_valid         (b_rx_valid),
+      .lr_rr_beat_idx      (b_rx_idx),
+      .rr_up_payload       (up_payload),
+      .rr_up_valid         (up_valid),
+      .rr_up_beat_idx      (up_idx),
+      .rr_rt_ack_valid     (b_ack_valid),
+      .rr_rt_ack           (b_ack),
+      .rr_rt_nak           (b_nak),
+      .rr_rt_tx_ack        (b_tx_ack),
+      .rr_rt_tx_nak        (b_tx_nak),
+      .rt_rr_nak_sent      (b_nak_sent),
+      .rr_ta_credit_valid  (b_credit_valid),
+      .rr_ta_credit_vc     (b_credit_vc),
+      .rr_ta_credit_count  (b_credit_count),
+      .fsm_rr_accept_en    (accept_en),
+      .fsm_cut             (cut),
+      .rr_fsm_good_flit    (b_good_flit),
+      .rr_fsm_crc_error    (b_crc_error),
+      .reg_rr_nak_timeout  (nak_timeout),
+      .rr_reg_crc_error    (b_ev_crc_error),
+      .rr_reg_nak_sent     (b_ev_nak_sent),
+      .rr_reg_flit_received(b_ev_flit_received)
+  );
+
+  ptd_retry_tx u_b_tx (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .pk_rt_avail          (1'b0),
+      .rt_pk_take           (b_pk_take),
+      .rt_pk_beat_idx       (b_pk_beat_idx),
+      .pk_rt_payload        ('0),
+      .rt_lt_beat           (b_beat),
+      .rt_lt_last           (b_last),
+      .lt_rt_ready          (b_ready),
+      .rr_rt_ack_valid      (b_ack_valid),
+      .rr_rt_ack            (b_ack),
+      .rr_rt_nak            (b_nak),
+      .rr_rt_tx_ack         (b_tx_ack),
+      .rr_rt_tx_nak         (b_tx_nak),
+      .rt_rr_nak_sent       (b_nak_sent),
+      .cr_rt_vc             (2'd1),
+      .cr_rt_count          (8'd63),
+      .rt_cr_sent           (b_cr_sent),
+      .fsm_rt_data_en       (data_en),
+      .fsm_rt_resume        (resume),
+      .fsm_cut              (cut),
+      .rt_fsm_outstanding   (b_outstanding),
+      .rt_fsm_ack_advance   (b_ack_advance),
+      .rt_fsm_loss          (b_loss),
+      .reg_rt_replay_timeout(replay_timeout),
+      .reg_rt_scrub_en      (scrub_en),
+      .rt_reg_replay        (b_events[0]),
+      .rt_reg_nak_received  (b_events[1]),
+      .rt_reg_scrub_correct (b_events[2]),
+      .rt_reg_uncorrectable (b_events[3]),
+      .rt_reg_replay_correct(b_events[4]),
+      .rt_reg_flit_sent     (b_events[5])
+  );
+
+  ptd_retry_rx u_a_rx (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .lr_rr_beat          (a_rx_beat),
+      .lr_rr_valid         (a_rx_valid),
+      .lr_rr_beat_idx      (a_rx_idx),
+      .rr_up_payload       (a_up_payload),
+      .rr_up_valid         (a_up_valid),
+      .rr_up_beat_idx      (a_up_idx),
+      .rr_rt_ack_valid     (a_ack_valid),
+      .rr_rt_ack           (a_ack),
+      .rr_rt_nak           (a_nak),
+      .rr_rt_tx_ack        (a_tx_ack),
+      .rr_rt_tx_nak        (a_tx_nak),
+      .rt_rr_nak_sent      (a_nak_sent),
+      .rr_ta_credit_valid  (a_credit_valid),
+      .rr_ta_credit_vc     (a_credit_vc),
+      .rr_ta_credit_count  (a_credit_count),
+      .fsm_rr_accept_en    (accept_en),
+      .fsm_cut             (cut),
+      .rr_fsm_good_flit    (a_good_flit),
+      .rr_fsm_crc_error    (a_crc_error),
+      .reg_rr_nak_timeout  (nak_timeout),
+      .rr_reg_crc_error    (a_rx_events[0]),
+      .rr_reg_nak_sent     (a_rx_events[1]),
+      .rr_reg_flit_received(a_rx_events[2])
+  );
+
+  // payload pattern, one per flit number and qword
+  int unsigned session = 0;
+
+  function automatic logic [QWORD_W-1:0] pattern(int unsigned sess, int unsigned n, int unsigned k);
+    return {8'hA5, 8'(sess), 8'(k), 8'h5A, 32'(n)};
+  endfunction
+
+  // packer model of die A
+  int unsigned pk_n = 0;
+  int unsigned pk_beat = 0;
+  logic pk_avail_q = 1'b0;
+
+  assign pk_avail = pk_avail_q;
+
+  always_comb begin
+    for (int q = 0; q < 4; q++) begin
+      int unsigned k;
+      k = pk_beat * 4 + q;
+      pk_payload[q*QWORD_W+:QWORD_W] = (k < PAYLOAD_QWORDS) ? pattern(session, pk_n, k) :
+          BEAT3_FILL;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cut) begin
+      pk_beat <= 0;
+      pk_n <= 0;
+    end else if (pk_take) begin
+      checks++;
+      if (pk_beat_idx != FLIT_BEAT_W'(pk_beat)) begin
+        $error("packer take of beat %0d while beat %0d is offered", pk_beat_idx, pk_beat);
+        errors++;
+      end
+      if (pk_beat == 0 && !pk_avail_q) begin
+        $error("packer take without a flit available");
+        errors++;
+      end
+      pk_beat <= (pk_beat + 1) % 4;
+      if (pk_beat == 3) pk_n <= pk_n + 1;
+    end
+    if ((pk_beat == 0 && !pk_take) || (pk_take && pk_beat == 3)) begin
+      pk_avail_q <= ($urandom % 100) < avail_percent;
+    end
+  end
+
+  always @(posedge clk) if (a_cr_sent) a_cr_counter <= a_cr_counter + 1'b1;
+
+  always @(posedge clk) if (cut) session <= session + 1;
+
+  // channels
+  wire_beat_t ab_queue[$];
+  wire_beat_t ba_queue[$];
+  int unsigned ab_beat = 0;
+  int unsigned ba_beat = 0;
+  bit ab_drop = 0;
+  bit ab_corrupt = 0;
+  int ab_corrupt_beat = 0;
+  bit ba_drop = 0;
+  int unsigned corrupted_flits = 0;
+  int unsigned dropped_flits = 0;
+
+  function automatic logic [BEAT_W-1:0] flip_one(logic [BEAT_W-1:0] beat);
+    logic [BEAT_W-1:0] result;
+    result = beat;
+    result[$urandom%BEAT_W] ^= 1'b1;
+    return result;
+  endfunction
+
+  function automatic bit targeted(int seq);
+    for (int i = 0; i < target_seq.size(); i++) begin
+      if (target_seq[i] == seq && target_left[i] > 0) begin
+        target_left[i]--;
+        if (target_left[i] == 0) begin
+          target_hit[i]++;
+          return 1;
+        end
+        return 0;
+      end
+    end
+    return 0;
+  endfunction
+
+  always @(posedge clk) begin
+    wire_beat_t entry;
+    flit_hdr_t  hdr;
+    if (a_ready) begin
+      entry.due  = cycle + longint'(delay_ab);
+      entry.idx  = FLIT_BEAT_W'(ab_beat);
+      entry.beat = a_beat;
+      if (ab_beat == 0) begin
+        ab_drop = ($urandom % 1000) < drop_ab_permille;
+        ab_corrupt = ($urandom % 1000) < corrupt_ab_permille;
+        ab_corrupt_beat = $urandom % 4;
+        if (ab_drop) dropped_flits++;
+        if (ab_corrupt) corrupted_flits++;
+      end
+      if (ab_beat == 3) begin
+        hdr = a_beat[BEAT_W-CRC_W-1-:HDR_W];
+        if (hdr.ftype == FLIT_DATA && targeted(int'(hdr.seq))) begin
+          entry.beat = flip_one(entry.beat);
+          corrupted_flits++;
+        end
+      end
+      if (ab_corrupt && ab_corrupt_beat == int'(ab_beat)) entry.beat = flip_one(entry.beat);
+      if (!ab_drop) ab_queue.push_back(entry);
+      ab_beat = (ab_beat + 1) % 4;
+    end
+    if (b_ready) begin
+      entry.due  = cycle + longint'(delay_ba);
+      entry.idx  = FLIT_BEAT_W'(ba_beat);
+      entry.beat = b_beat;
+      if (ba_beat == 0) ba_drop = ($urandom % 1000) < corrupt_ba_permille;
+      if (ba_beat == 3) begin
+        hdr = b_beat[BEAT_W-CRC_W-1-:HDR_W];
+        if (hdr.nak && drop_next_nak) begin
+          drop_next_nak = 0;
+          entry.beat = flip_one(entry.beat);
+        end
+      end
+      if (ba_drop && ba_beat == 1) entry.beat = flip_one(entry.beat);
+      if (!block_ba) ba_queue.push_back(entry);
+      ba_beat = (ba_beat + 1) % 4;
+    end
+  end
+
+  // receivers see the beats after the delay, with random gaps
+  always @(posedge clk) begin
+    b_rx_valid <= 1'b0;
+    a_rx_valid <= 1'b0;
+    if (ab_queue.size() > 0 && ab_queue[0].due <= cycle &&
+        (ab_queue.size() > 4 || ($urandom % 100) >= gap_percent)) begin
+      b_rx_valid <= 1'b1;
+      b_rx_idx   <= ab_queue[0].idx;
+      b_rx_beat  <= ab_queue[0].beat;
+      void'(ab_queue.pop_front());
+    end
+    if (ba_queue.size() > 0 && ba_queue[0].due <= cycle &&
+        (ba_queue.size() > 4 || ($urandom % 100) >= gap_percent)) begin
+      a_rx_valid <= 1'b1;
+      a_rx_idx   <= ba_queue[0].idx;
+      a_rx_beat  <= ba_queue[0].beat;
+      void'(ba_queue.pop_front());
+    end
+  end
+
+  // wire check of every flit die A sends
+  logic [3:0][BEAT_W-1:0] wire_flit;
+  int unsigned wire_beat = 0;
+  int unsigned wire_flits = 0;
+  int unsigned wire_data = 0;
+  int unsigned wire_replays = 0;
+  int unsigned wire_inverted = 0;
+  int unsigned next_new = 0;
+  bit wire_prev_idle = 1;
+  int unsigned wire_prev_seq = 0;
+  bit wire_prev_replay = 0;
+  bit session_lost = 0;
+  bit wire_killed = 0;
+  int unsigned wire_idle_run = 0;
+
+  function automatic int unsigned flit_crc(logic [3:0][BEAT_W-1:0] flit);
+    retry_crc_reset();
+    for (int i = 0; i < FLIT_BYTES - 4; i++) begin
+      retry_crc_byte(flit[i/BEAT_BYTES][(i%BEAT_BYTES)*8+:8]);
+    end
+    return retry_crc_value();
+  endfunction
+
+  function automatic logic [QWORD_W-1:0] flit_qword(logic [3:0][BEAT_W-1:0] flit, int k);
+    return flit[k/4][(k%4)*QWORD_W+:QWORD_W];
+  endfunction
+
+  always @(posedge clk) begin
+    if (cut) wire_killed = !(a_ready && wire_beat == 3);
+    if (a_ready) begin
+      if (a_last != (wire_beat == 3)) begin
+        $error("rt_lt_last on beat %0d", wire_beat);
+        errors++;
+      end
+      wire_flit[wire_beat] = a_beat;
+      if (wire_beat == 3) begin
+        flit_hdr_t hdr;
+        int unsigned crc;
+        logic [CRC_W-1:0] sent;
+        bit inverted;
+        hdr = a_beat[BEAT_W-CRC_W-1-:HDR_W];
+        sent = a_beat[BEAT_W-1-:CRC_W];
+        crc = flit_crc(wire_flit);
+        inverted = 0;
+        wire_flits++;
+        checks++;
+        if (sent == ~crc) begin
+          inverted = 1;
+          wire_inverted++;
+        end else if (sent != crc) begin
+          $error("flit %0d: crc %08x, zlib gives %08x", wire_flits, sent, crc);
+          errors++;
+        end
+        if (inverted != a_loss) begin
+          $error("inverted crc %0d without matching loss pulse %0d", inverted, a_loss);
+          errors++;
+        end
+        if (hdr.reserved != '0 || hdr.ftype == FLIT_RSVD2 || hdr.ftype == FLIT_RSVD3) begin
+          $error("bad header %08x", hdr);
+          errors++;
+        end
+        if (hdr.ftype == FLIT_IDLE) begin
+          wire_idle_run++;
+          if (hdr.seq != 8'(next_new - 1)) begin
+            $error("idle seq %0d, last sent %0d", hdr.seq, 8'(next_new - 1));
+            errors++;
+          end
+          if (!wire_killed) begin
+            for (int k = 0; k < PAYLOAD_QWORDS; k++) begin
+              if (flit_qword(wire_flit, k) != '0) begin
+                $error("idle flit with payload");
+                errors++;
+                break;
+              end
+            end
+          end
+          wire_prev_idle   = 1;
+          wire_prev_replay = 0;
+        end else begin
+          bit is_new;
+          int unsigned n;
+          wire_idle_run = 0;
+          wire_data++;
+          if (session_lost) begin
+            $error("DATA flit seq %0d after a loss", hdr.seq);
+            errors++;
+          end
+          is_new = (hdr.seq == 8'(next_new));
+          if (is_new) begin
+            n = next_new;
+            next_new++;
+          end else begin
+            wire_replays++;
+            n = next_new - 32'(8'(8'(next_new) - hdr.seq));
+            if (!(wire_prev_idle || (wire_prev_replay && hdr.seq == 8'(wire_prev_seq + 1)))) begin
+              $error("replay of seq %0d not after an IDLE or its predecessor", hdr.seq);
+              errors++;
+            end
+          end
+          if (!inverted) begin
+            for (int k = 0; k < PAYLOAD_QWORDS; k++) begin
+              if (flit_qword(wire_flit, k) != pattern(session, n, k)) begin
+                $error("seq %0d qword %0d: %016x, expected %016x", hdr.seq, k, flit_qword(
+                       wire_flit, k), pattern(session, n, k));
+                errors++;
+                break;
+              end
+            end
+          end
+          wire_prev_idle = 0;
+          wire_prev_replay = !is_new;
+          wire_prev_seq = hdr.seq;
+        end
+        if (inverted) session_lost = 1;
+        wire_killed = 0;
+      end
+      wire_beat = (wire_beat + 1) % 4;
+    end
+    if (cut) begin
+      next_new = 0;
+      session_lost = 0;
+    end
+  end
+
+  // die B unpacker side: every payload once and in order
+  logic [3:0][BEAT_W-1:0] up_flit;
+  int unsigned up_expect_idx = 0;
+  int unsigned delivered = 0;
+  bit up_prev_valid = 0;
+  longint unsigned first_delivery = 0;
+  longint unsigned last_delivery = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && up_valid) begin
+      if (up_idx != FLIT_BEAT_W'(up_expect_idx) || (up_idx != 0 && !up_prev_valid)) begin
+        $error("unpacker beat %0d, expected %0d back to back", up_idx, up_expect_idx);
+        errors++;
+      end
+      up_flit[up_idx] = up_payload;
+      if (up_idx == 3) begin
+        checks++;
+        for (int k = 0; k < PAYLOAD_QWORDS; k++) begin
+          if (flit_qword(up_flit, k) != pattern(session, delivered, k)) begin
+            $error("delivered flit %0d qword %0d: %016x, expected %016x", delivered, k, flit_qword(
+                   up_flit, k), pattern(session, delivered, k));
+            errors++;
+            break;
+          end
+        end
+        if (delivered == 0) first_delivery = cycle;
+        last_delivery = cycle;
+        delivered++;
+      end
+      up_expect_idx = (up_idx + 1) % 4;
+    end
+    up_prev_valid = up_valid;
+    if (cut) begin
+      up_expect_idx = 0;
+      delivered = 0;
+    end
+  end
+
+  // credit fields of die A's headers
+  always @(posedge clk) begin
+    if (rst_n && b_credit_valid) begin
+      checks++;
+      if (b_credit_count[VC_W-1:0] != b_credit_vc) begin
+        $error("credit vc %0d with count %0d", b_credit_vc, b_credit_count);
+        errors++;
+      end
+    end
+  end
+
+  // event counts
+  int unsigned n_replay = 0;
+  int unsigned n_nak_received = 0;
+  int unsigned n_scrub_correct = 0;
+  int unsigned n_uncorrectable = 0;
+  int unsigned n_replay_correct = 0;
+  int unsigned n_flit_sent = 0;
+  int unsigned n_loss = 0;
+  int unsigned n_crc_error = 0;
+  int unsigned n_nak_sent = 0;
+  int unsigned n_nak_mid_replay = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (a_ev_replay) n_replay++;
+      if (a_ev_nak_received) n_nak_received++;
+      if (a_ev_scrub_correct) n_scrub_correct++;
+      if (a_ev_uncorrectable) n_uncorrectable++;
+      if (a_ev_replay_correct) n_replay_correct++;
+      if (a_ev_flit_sent) n_flit_sent++;
+      if (a_loss) n_loss++;
+      if (b_ev_crc_error) n_crc_error++;
+      if (b_ev_nak_sent) n_nak_sent++;
+      if (a_ack_valid && a_nak && (u_a_tx.win_q.replay_on || u_a_tx.kind_q == 2'd2))
+        n_nak_mid_replay++;
+      if (rst_n && (b_loss || b_outstanding)) begin
+        $error("die B sent DATA");
+        errors++;
+      end
+    end
+  end
+
+  // helpers
+  task automatic step(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic check(bit condition, string what);
+    checks++;
+    if (!condition) begin
+      $error("check failed: %s", what);
+      errors++;
+    end
+  endtask
+
+  // wait for a flit boundary of both transmitters, then hold the lanes for a retrain
+  task automatic lanes_down(int cycles);
+    do begin
+      @(posedge clk);
+      #1;
+    end while (!(a_last && b_last));
+    @(posedge clk);
+    #1;
+    a_ready = 1'b0;
+    b_ready = 1'b0;
+    ab_queue.delete();
+    ba_queue.delete();
+    step(cycles);
+    #1;
+    a_ready = 1'b1;
+    b_ready = 1'b1;
+  endtask
+
+  task automatic do_cut();
+    @(posedge clk);
+    #1;
+    cut = 1'b1;
+    data_en = 1'b0;
+    accept_en = 1'b0;
+    @(posedge clk);
+    #1;
+    cut = 1'b0;
+    check(u_a_tx.win_q.next_seq == 0 && u_a_tx.win_q.acked == 8'hFF && !a_outstanding,
+          "window empty after the cut");
+    check(u_b_rx.st_q.last_seq == 8'hFF && !b_tx_nak, "receiver reset by the cut");
+    lanes_down(64);
+    step(40);
+    #1;
+    data_en   = 1'b1;
+    accept_en = 1'b1;
+  endtask
+
+  task automatic wait_delivered(int unsigned count, int unsigned limit);
+    longint unsigned start;
+    start = cycle;
+    while (delivered < count && cycle - start < limit) @(posedge clk);
+    check(delivered >= count, $sformatf("%0d flits delivered, %0d expected", delivered, count));
+  endtask
+
+  task automatic drain();
+    avail_percent = 0;
+    step(8);
+    while (a_outstanding) begin
+      step(500);
+      $display(
+          "drain: next %0d acked %0d replay %0d on %0d restart %0d pf %0d/%0d kind %0d delivered %0d pk_n %0d b_last %0d",
+          u_a_tx.win_q.next_seq, u_a_tx.win_q.acked, u_a_tx.win_q.replay_seq,
+          u_a_tx.win_q.replay_on, u_a_tx.win_q.restart, u_a_tx.pf_started_q, u_a_tx.pf_valid_q,
+          u_a_tx.kind_q, delivered, pk_n, u_b_rx.st_q.last_seq);
+    end
+    step(100);
+    check(delivered == pk_n, $sformatf("delivered %0d of %0d taken", delivered, pk_n));
+    check(!a_outstanding, "window empty after drain");
+  endtask
+
+  // replay ram access for upsets
+  task automatic flip_ram(int bank, int row, logic [CODE_W-1:0] mask);
+    case (bank)
+      0: u_a_tx.u_buffer.g_bank[0].u_ram.g_model.memory_q[row] ^= mask;
+      1: u_a_tx.u_buffer.g_bank[1].u_ram.g_model.memory_q[row] ^= mask;
+      2: u_a_tx.u_buffer.g_bank[2].u_ram.g_model.memory_q[row] ^= mask;
+      default: u_a_tx.u_buffer.g_bank[3].u_ram.g_model.memory_q[row] ^= mask;
+    endcase
+  endtask
+
+  function automatic logic [CODE_W-1:0] read_ram(int bank, int row);
+    case (bank)
+      0: return u_a_tx.u_buffer.g_bank[0].u_ram.g_model.memory_q[row];
+      1: return u_a_tx.u_buffer.g_bank[1].u_ram.g_model.memory_q[row];
+      2: return u_a_tx.u_buffer.g_bank[2].u_ram.g_model.memory_q[row];
+      default: return u_a_tx.u_buffer.g_bank[3].u_ram.g_model.memory_q[row];
+    endcase
+  endfunction
+
+  function automatic int bank_of(int slot, int k);
+    return (k % 4 + slot) % 4;
+  endfunction
+
+  function automatic int row_of(int slot, int k);
+    return 4 * slot + k / 4;
+  endfunction
+
+  // upset in a replayed word once die A receives the NAK for seq
+  task automatic upset_on_nak(int seq, int k, logic [CODE_W-1:0] mask);
+    target_seq.push_back(seq);
+    target_left.push_back(1);
+    target_hit.push_back(0);
+    do begin
+      @(posedge clk);
+      #1;
+    end while (!(a_ack_valid && a_nak && a_ack == 8'(seq - 1)));
+    flip_ram(bank_of(seq % 32, k), row_of(seq % 32, k), mask);
+  endtask
+
+  // test cases
+  task automatic case_stream();
+    real rate;
+    wait_delivered(2000, 20000);
+    rate = real'(delivered - 1) / real'(last_delivery - first_delivery);
+    $display("streaming: %0d flits in %0d cycles, %f flits per cycle", delivered - 1,
+             last_delivery - first_delivery, rate);
+    check(rate > 0.245, "full-rate streaming");
+    check(n_replay == 0 && n_crc_error == 0, "no replay without errors");
+    drain();
+  endtask
+
+  task automatic case_errors();
+    real rate;
+    corrupt_ab_permille = 10;
+    drop_ab_permille = 2;
+    corrupt_ba_permille = 10;
+    wait_delivered(4000, 100000);
+    rate = real'(delivered) / real'(last_delivery - first_delivery);
+    $display("1%% errors: %0d flits in %0d cycles, %f flits per cycle, %0d corrupted, %0d dropped",
+             delivered, last_delivery - first_delivery, rate, corrupted_flits, dropped_flits);
+    corrupt_ab_permille = 0;
+    drop_ab_permille = 0;
+    corrupt_ba_permille = 0;
+    drain();
+    check(n_nak_received > 10 && n_replay > 10, "naks and replays seen");
+    check(n_loss == 0, "no loss");
+  endtask
+
+  task automatic case_wrap();
+    target_seq  = '{255, 0};
+    target_left = '{1, 3};
+    target_hit  = '{0, 0};
+    wait_delivered(600, 20000);
+    drain();
+    check(target_hit[0] == 1 && target_hit[1] == 1, "flits 255 and 0 corrupted");
+    check(n_nak_received >= 2, "naks at the wrap");
+  endtask
+
+  task automatic case_midreplay();
+    delay_ab = 20;
+    delay_ba = 20;
+    nak_timeout = 16'd160;
+    target_seq = '{100, 103};
+    target_left = '{1, 2};
+    target_hit = '{0, 0};
+    drop_next_nak = 1;
+    wait_delivered(400, 20000);
+    drain();
+    check(target_hit[1] == 1, "replayed flit corrupted");
+    check(n_nak_mid_replay >= 1, "nak arrived during a replay");
+  endtask
+
+  task automatic case_ecc();
+    scrub_en <= 1'b0;
+    step(4);
+    upset_on_nak(40, 5, 72'h1 << 17);
+    wait_delivered(100, 20000);
+    check(n_replay_correct >= 1, "replayed word corrected");
+    check(n_loss == 0, "no loss on a single upset");
+    upset_on_nak(80, 9, (72'h1 << 3) | (72'h1 << 40));
+    wait (n_loss > 0);
+    step(400);
+    check(n_loss == 1 && n_uncorrectable == 1, "loss on a double upset");
+    check(wire_inverted == 1, "one flit with inverted crc");
+    check(delivered % 256 == 80, $sformatf("%0d flits before the loss delivered", delivered));
+    do_cut();
+    avail_percent = 100;
+    wait_delivered(200, 20000);
+    drain();
+  endtask
+
+  task automatic scrub_one(int bank, int row, logic [CODE_W-1:0] mask, bit expect_zero);
+    longint unsigned start;
+    logic [CODE_W-1:0] original;
+    int unsigned corrected;
+    int unsigned uncorrectable;
+    original = read_ram(bank, row);
+    corrected = n_scrub_correct;
+    uncorrectable = n_uncorrectable;
+    start = cycle;
+    flip_ram(bank, row, mask);
+    while (n_scrub_correct == corrected && n_uncorrectable == uncorrectable &&
+           cycle - start < 20000)
+      @(posedge clk);
+    $display("scrub: bank %0d row %0d found after %0d cycles", bank, row, cycle - start);
+    check(cycle - start <= longint'(SCRUB_PASS_LIMIT), "error found within the scrub limit");
+    step(20);
+    if (expect_zero) begin
+      check(read_ram(bank, row) == '0, "double error in an idle word cleared");
+    end else begin
+      check(read_ram(bank, row) == original, "word corrected in the ram");
+    end
+  endtask
+
+  task automatic case_scrub();
+    // traffic at full rate while single errors are found
+    for (int i = 0; i < 6; i++) begin
+      int slot;
+      slot = $urandom % 32;
+      scrub_one(bank_of(slot, 15), row_of(slot, 15), 72'h1 << ($urandom % 72), 0);
+    end
+    check(n_scrub_correct == 6, "six corrections counted");
+    avail_percent = 0;
+    step(200);
+    // the link idle
+    scrub_one(2, 77, 72'h1 << 66, 0);
+    scrub_one(1, 3, (72'h1 << 1) | (72'h1 << 2), 1);
+    check(n_uncorrectable == 1, "idle double error counted");
+    check(n_loss == 0, "no loss from idle words");
+    // poison: acks lost, window full, double error in a live slot
+    avail_percent = 100;
+    block_ba = 1;
+    replay_timeout = 16'd2000;
+    wait (u_a_tx.outstanding == 32);
+    step(40);
+    flip_ram(bank_of((u_a_tx.win_q.acked + 5) % 32, 2), row_of((u_a_tx.win_q.acked + 5) % 32, 2),
+             (72'h1 << 10) | (72'h1 << 20));
+    wait (n_loss > 0);
+    step(200);
+    check(n_loss == 1 && wire_inverted == 1, "poisoned slot sent with inverted crc");
+    block_ba = 0;
+    replay_timeout = 16'(REPLAY_TIMEOUT_DEFAULT);
+    do_cut();
+    wait_delivered(100, 20000);
+    drain();
+  endtask
+
+  task automatic case_resume();
+    corrupt_ab_permille = 5;
+    wait_delivered(300, 20000);
+    for (int i = 0; i < 3; i++) begin
+      #1;
+      data_en   = 1'b0;
+      accept_en = 1'b0;
+      lanes_down(200 + $urandom % 200);
+      step(60);
+      #1;
+      data_en = 1'b1;
+      accept_en = 1'b1;
+      resume = 1'b1;
+      @(posedge clk);
+      #1;
+      resume = 1'b0;
+      wait_delivered(delivered + 200, 20000);
+    end
+    corrupt_ab_permille = 0;
+    drain();
+    check(n_replay >= 3, "replays after retrains");
+    check(n_loss == 0, "no loss across retrains");
+  endtask
+
+  task automatic case_cut();
+    for (int i = 0; i < 3; i++) begin
+      wait_delivered(150 + $urandom % 100, 20000);
+      step($urandom % 8);
+      do_cut();
+    end
+    wait_delivered(300, 20000);
+    drain();
+  endtask
+
+  initial begin
+    if (!$value$plusargs("case=%s", test_case)) test_case = "stream";
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    wait (u_a_tx.fill_done && u_b_tx.fill_done);
+    step(10);
+    a_ready <= 1'b1;
+    b_ready <= 1'b1;
+    step(40);
+    data_en   <= 1'b1;
+    accept_en <= 1'b1;
+    case (test_case)
+      "stream": case_stream();
+      "errors": case_errors();
+      "wrap": case_wrap();
+      "midreplay": case_midreplay();
+      "ecc": case_ecc();
+      "scrub": case_scrub();
+      "resume": case_resume();
+      "cut": case_cut();
+      default: begin
+        $error("unknown case %s", test_case);
+        errors++;
+      end
+    endcase
+    $display("case %s: %0d cycles, %0d wire flits (%0d data, %0d replayed), %0d delivered",
+             test_case, cycle, wire_flits, wire_data, wire_replays, delivered);
+    $display(
+        "events: replay %0d, nak received %0d, nak sent %0d, crc error %0d, scrub %0d, uncorrectable %0d, replay corrected %0d, loss %0d",
+        n_replay, n_nak_received, n_nak_sent, n_crc_error, n_scrub_correct, n_uncorrectable,
+        n_replay_correct, n_loss);
+    if (checks < 100) begin
+      $error("only %0d checks", checks);
+      errors++;
+    end
+    if (errors == 0) $display("TEST PASSED (%0d checks)", checks);
+    else $display("TEST FAILED (%0d errors)", errors);
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $error("watchdog expired");
+    $display("TEST FAILED (watchdog)");
+    $finish;
+  end
+
+endmodule
