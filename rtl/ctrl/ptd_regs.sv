@@ -87,6 +87,7 @@ module ptd_regs
   logic  [  SEG_LEN_W-1:0] max_segment_next;
   logic  [    NUM_ERR-1:0] int_enable_next;
   word_t                   read_data;
+  logic  [    COUNT_W-1:0] count_read;
 
   // zero wait states once out of reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -215,6 +216,16 @@ module ptd_regs
     end
   end
 
+  // counter select
+  always_comb begin
+    count_read = '0;
+    for (int i = 0; i < NUM_COUNTERS; i++) begin
+      if (count_index == COUNT_IDX_W'(i)) begin
+        count_read = count_q[i];
+      end
+    end
+  end
+
   // read mux
   always_comb begin
     read_data = '0;
@@ -231,7 +242,7 @@ module ptd_regs
       hit_rx_lanes: read_data = word_t'(fsm_reg_rx_mask);
       hit_err_status: read_data = word_t'(err_status_q);
       hit_int_enable: read_data = word_t'(int_enable_q);
-      hit_count: read_data = count_q[count_index];
+      hit_count: read_data = count_read;
       default: read_data = '0;
     endcase
   end
