@@ -127,6 +127,8 @@ module ptd_axis_tx
   assign br_reg_keep_error = keep_error_q;
 
   // pointers
+  // The offer trails the write pointer by one cycle. A beat is then counted only after its RAM read
+  // has been issued, so a granted beat is always in the output stage by the cycle it can be popped.
   assign write_ptr_next = write_ptr_q + ptr_t'(in_store);
   assign pop_ptr_next = pop_ptr_q + ptr_t'(pk_br_pop);
   assign fill_next = write_ptr_next - pop_ptr_next;
