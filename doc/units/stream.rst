@@ -67,7 +67,8 @@ Ingress buffer
 
 The buffer holds ``DEPTH`` beats (parameter, default ``INGRESS_DEPTH`` = 16, a power of two), which is two
 maximum segments. Each beat is stored in one ``ptd_ram_2p`` word as four SECDED code words of 72 bits, so the
-RAM is 16 words of 288 bits (4,608 bits) and maps to an SRAM macro. The end-of-packet flag and the index of the
+RAM is 16 words of 288 bits (4,608 bits). It maps to nine two-port SRAM macros of 64 words by 32 bits, of which
+16 words are used, so a ``DEPTH`` of up to 64 takes no more RAM area. The end-of-packet flag and the index of the
 highest kept byte of every beat are kept in flops beside the RAM, because the offer needs them without a read.
 
 Four pointers of ``$clog2(DEPTH) + 1`` bits walk the buffer in order: write, grant, fetch and pop. Beats from
@@ -262,6 +263,31 @@ Assertions
    * -
      - ``br_vb_ready`` equals the inverted skid flag, and the skid register is only used behind a full output
        register
+
+Synthesis
+---------
+
+Both bridges were synthesized alone for the slow corner of the IHP SG13G2 library (1.08 V, 125 C) with a
+15.6 ns clock and 3 ns of input and output delay, the transmit bridge with its SRAM macros.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Cells
+     - Registers
+     - Slack (ns)
+     - Latest path
+   * - ``ptd_axis_tx``
+     - 4,503
+     - 642
+     - 5.8
+     - grant pointer to ``br_ta_offer.last_bytes``
+   * - ``ptd_axis_rx``
+     - 2,581
+     - 580
+     - 8.8
+     - ``vb_br_entry`` to the skid register
 
 Verification
 ------------
