@@ -11,7 +11,7 @@ check:
 
 lint: $(addprefix lint-,$(BUILDS))
 
-lint-%:
+$(addprefix lint-,$(BUILDS)): lint-%:
 	verilator --lint-only -Wall --top-module ptd_top_$* -f rtl/ptd_$*.f rtl/lint.vlt
 	slang --top ptd_top_$* -f rtl/ptd_$*.f --error-limit 20 -Werror
 
@@ -20,7 +20,7 @@ test:
 
 elab: $(addprefix elab-,$(BUILDS))
 
-elab-%:
+$(addprefix elab-,$(BUILDS)): elab-%:
 	$(call ELAB_CMD,ptd_top_$*,rtl/ptd_$*.f)
 
 model:

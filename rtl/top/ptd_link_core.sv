@@ -135,7 +135,14 @@ module ptd_link_core
   logic                                any_corrected;
   logic                                any_uncorrectable;
 
-  // SIDEBAND_WIRES
+  // sideband messages
+  logic                                lf_sb_req_valid;
+  sb_msg_t                             lf_sb_req_msg;
+  logic                                lf_sb_ans_valid;
+  sb_msg_t                             lf_sb_ans_msg;
+  logic                                sb_lf_rx_valid;
+  sb_msg_t                             sb_lf_rx_msg;
+  logic                                sb_lf_crc_error;
 
   ptd_lane_tx u_lane_tx (
     .clk             (clk),
@@ -165,9 +172,68 @@ module ptd_link_core
     .lr_rr_beat_idx    (lr_rr_beat_idx)
   );
 
-  // SIDEBAND_ENGINE
+  ptd_sb_engine u_sb_engine (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .sb_tx_clk      (sb_tx_clk),
+    .sb_tx_data     (sb_tx_data),
+    .sb_rx_clk      (sb_rx_clk),
+    .sb_rx_data     (sb_rx_data),
+    .lf_sb_req_valid(lf_sb_req_valid),
+    .lf_sb_req_msg  (lf_sb_req_msg),
+    .lf_sb_ans_valid(lf_sb_ans_valid),
+    .lf_sb_ans_msg  (lf_sb_ans_msg),
+    .sb_lf_rx_valid (sb_lf_rx_valid),
+    .sb_lf_rx_msg   (sb_lf_rx_msg),
+    .sb_lf_crc_error(sb_lf_crc_error)
+  );
 
-  // LINK_FSM
+  ptd_link_fsm u_link_fsm (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .fsm_lt_mode          (fsm_lt_mode),
+    .fsm_lt_lane_mask     (fsm_lt_lane_mask),
+    .lt_fsm_mode          (lt_fsm_mode),
+    .fsm_lr_mode          (fsm_lr_mode),
+    .fsm_lr_lane_mask     (fsm_lr_lane_mask),
+    .lr_fsm_test_done     (lr_fsm_test_done),
+    .lr_fsm_good_mask     (lr_fsm_good_mask),
+    .lr_fsm_deskew_done   (lr_fsm_deskew_done),
+    .rr_fsm_good_flit     (rr_fsm_good_flit),
+    .rr_fsm_crc_error     (rr_fsm_crc_error),
+    .rt_fsm_outstanding   (rt_fsm_outstanding),
+    .rt_fsm_ack_advance   (rt_fsm_ack_advance),
+    .rt_fsm_loss          (rt_fsm_loss),
+    .fsm_rt_data_en       (fsm_rt_data_en),
+    .fsm_rt_resume        (fsm_rt_resume),
+    .fsm_rr_accept_en     (fsm_rr_accept_en),
+    .fsm_cut              (fsm_cut),
+    .fsm_link_up          (fsm_link_up),
+    .fsm_failed           (fsm_failed),
+    .lf_sb_req_valid      (lf_sb_req_valid),
+    .lf_sb_req_msg        (lf_sb_req_msg),
+    .lf_sb_ans_valid      (lf_sb_ans_valid),
+    .lf_sb_ans_msg        (lf_sb_ans_msg),
+    .sb_lf_rx_valid       (sb_lf_rx_valid),
+    .sb_lf_rx_msg         (sb_lf_rx_msg),
+    .sb_lf_crc_error      (sb_lf_crc_error),
+    .reg_enable           (reg_enable),
+    .reg_retrain          (reg_retrain),
+    .reg_watchdog         (reg_watchdog),
+    .fsm_reg_state        (fsm_reg_state),
+    .fsm_reg_session      (fsm_reg_session),
+    .fsm_reg_tx_mask      (fsm_reg_tx_mask),
+    .fsm_reg_rx_mask      (fsm_reg_rx_mask),
+    .fsm_reg_attempt      (fsm_reg_attempt),
+    .fsm_reg_retrain      (fsm_reg_retrain),
+    .fsm_reg_lane_repair  (fsm_reg_lane_repair),
+    .fsm_reg_train_attempt(fsm_reg_train_attempt),
+    .fsm_reg_tmr_mismatch (fsm_reg_tmr_mismatch),
+    .fsm_reg_sb_error     (fsm_reg_sb_error),
+    .fsm_reg_loss         (fsm_reg_loss),
+    .fsm_reg_link_failed  (fsm_reg_link_failed),
+    .fsm_reg_link_up      (fsm_reg_link_up)
+  );
 
   ptd_retry_tx u_retry_tx (
     .clk                  (clk),
