@@ -1,0 +1,53 @@
+module ptd_replay_buffer_chk
+  import ptd_pkg::*;
+(
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic [REPLAY_BANKS-1:0] wr_use,
+    input logic [REPLAY_BANKS-1:0] rd_use,
+    input logic [REPLAY_BANKS-1:0] scrub_use,
+    input logic                    rd_en,
+    input logic                    rd_flush,
+    input logic                    rd_pop,
+    input logic                    rd_valid,
+    input logic                    fill_done,
+    input logic                    wr_en
+);
+
+  // one user per bank and cycle
+  a_scrub_free_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) (scrub_use & (wr_use | rd_use)) == '0)
+  else $error("ptd_replay_buffer: scrubber on a busy bank");
+
+  a_write_read :
+  assert property (@(posedge clk) disable iff (!rst_n) (wr_use & rd_use) == '0)
+  else $error("ptd_replay_buffer: write and replay read on one bank");
+
+  a_fill_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) !fill_done |-> !wr_en && !rd_en)
+  else $error("ptd_replay_buffer: access during the initial fill");
+
+  // read queue
+  a_read_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rd_en && rd_flush))
+  else $error("ptd_replay_buffer: read issued with a flush");
+
+  a_pop_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_pop |-> rd_valid)
+  else $error("ptd_replay_buffer: pop of an empty read queue");
+
+endmodule
+
+bind ptd_replay_buffer ptd_replay_buffer_chk u_ptd_replay_buffer_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .wr_use   (wr_use),
+    .rd_use   (rd_use),
+    .scrub_use(scrub_use),
+    .rd_en    (rd_en),
+    .rd_flush (rd_flush),
+    .rd_pop   (rd_pop),
+    .rd_valid (rd_valid),
+    .fill_done(fill_done),
+    .wr_en    (wr_en)
+);

@@ -1,0 +1,92 @@
+module ptd_retry_rx_chk
+  import ptd_pkg::*;
+(
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   fsm_cut,
+    input logic                   fsm_rr_accept_en,
+    input logic                   rr_up_valid,
+    input logic [FLIT_BEAT_W-1:0] rr_up_beat_idx,
+    input logic                   rr_rt_tx_nak,
+    input logic                   rt_rr_nak_sent,
+    input logic                   rr_rt_ack_valid,
+    input logic                   rr_fsm_crc_error,
+    input logic [      SEQ_W-1:0] last_seq,
+    input logic                   pending,
+    input logic                   deliver,
+    input logic                   dl_active_q
+);
+
+  // sequence numbers delivered in order
+  a_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !fsm_cut |=> (last_seq == $past(
+      last_seq
+  )) || (last_seq == $past(
+      last_seq
+  ) + 1'b1))
+  else $error("ptd_retry_rx: last in-order seq moved from %0d to %0d", $past(last_seq), last_seq);
+
+  a_step_delivers :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      fsm_cut
+  ) && (last_seq != $past(
+      last_seq
+  )) |-> $past(
+      deliver
+  ))
+  else $error("ptd_retry_rx: seq advanced without a delivery");
+
+  a_deliver_accept :
+  assert property (@(posedge clk) disable iff (!rst_n) deliver |-> fsm_rr_accept_en)
+  else $error("ptd_retry_rx: DATA flit taken while not accepting");
+
+  // payload beats back to back
+  a_deliver_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) deliver |-> !dl_active_q)
+  else $error("ptd_retry_rx: flit delivered over the previous one");
+
+  a_beat_first :
+  assert property (@(posedge clk) disable iff (!rst_n) rr_up_valid && !$past(
+      rr_up_valid
+  ) |-> (rr_up_beat_idx == '0))
+  else $error("ptd_retry_rx: delivery starts at beat %0d", rr_up_beat_idx);
+
+  a_beat_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rr_up_valid && (rr_up_beat_idx != 2'd3) && !fsm_cut |=>
+      rr_up_valid && (rr_up_beat_idx == $past(
+      rr_up_beat_idx
+  ) + 1'b1))
+  else $error("ptd_retry_rx: delivery beats not back to back");
+
+  // nak request
+  a_nak_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) rr_rt_tx_nak |-> pending)
+  else $error("ptd_retry_rx: nak requested without a pending nak");
+
+  a_nak_sent :
+  assert property (@(posedge clk) disable iff (!rst_n) rt_rr_nak_sent |-> rr_rt_tx_nak)
+  else $error("ptd_retry_rx: nak sent while none was requested");
+
+  a_good_or_bad :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rr_rt_ack_valid && rr_fsm_crc_error))
+  else $error("ptd_retry_rx: flit both good and bad");
+
+endmodule
+
+bind ptd_retry_rx ptd_retry_rx_chk u_ptd_retry_rx_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .fsm_cut         (fsm_cut),
+    .fsm_rr_accept_en(fsm_rr_accept_en),
+    .rr_up_valid     (rr_up_valid),
+    .rr_up_beat_idx  (rr_up_beat_idx),
+    .rr_rt_tx_nak    (rr_rt_tx_nak),
+    .rt_rr_nak_sent  (rt_rr_nak_sent),
+    .rr_rt_ack_valid (rr_rt_ack_valid),
+    .rr_fsm_crc_error(rr_fsm_crc_error),
+    .last_seq        (st_q.last_seq),
+    .pending         (st_q.pending),
+    .deliver         (deliver),
+    .dl_active_q     (dl_active_q)
+);

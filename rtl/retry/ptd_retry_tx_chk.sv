@@ -1,0 +1,137 @@
+module ptd_retry_tx_chk
+  import ptd_pkg::*;
+(
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   fsm_cut,
+    input logic                   pk_rt_avail,
+    input logic                   rt_pk_take,
+    input logic [FLIT_BEAT_W-1:0] rt_pk_beat_idx,
+    input logic                   flit_start,
+    input logic [            1:0] kind_now,
+    input logic [            1:0] kind_q,
+    input logic                   kill_q,
+    input logic                   load_replay,
+    input logic                   commit,
+    input logic                   invert,
+    input logic                   rt_fsm_loss,
+    input logic [      SEQ_W-1:0] next_seq,
+    input logic [      SEQ_W-1:0] acked,
+    input logic [      SEQ_W-1:0] replay_seq,
+    input logic [      SEQ_W-1:0] flit_seq,
+    input logic                   replay_on,
+    input logic                   loss,
+    input logic [      SEQ_W-1:0] outstanding,
+    input logic                   wr_en,
+    input logic                   rd_en,
+    input logic                   rd_valid,
+    input logic                   fill_done
+);
+
+  localparam logic [1:0] KIND_IDLE = 2'd0;
+  localparam logic [1:0] KIND_REPLAY = 2'd2;
+
+  logic [SLOT_W-1:0] write_offset;
+
+  assign write_offset = next_seq[SLOT_W-1:0] - (acked[SLOT_W-1:0] + 1'b1);
+
+  // window
+  a_window_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) outstanding <= SEQ_W'(REPLAY_SLOTS))
+  else $error("ptd_retry_tx: %0d flits outstanding", outstanding);
+
+  a_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wr_en |-> (SEQ_W'(write_offset) >= outstanding))
+  else $error("ptd_retry_tx: slot %0d written while unacknowledged", next_seq[SLOT_W-1:0]);
+
+  a_ack_forward :
+  assert property (@(posedge clk) disable iff (!rst_n) !fsm_cut |=> (SEQ_W'(acked - $past(
+      acked
+  )) <= $past(
+      outstanding
+  ) + 1'b1))
+  else $error("ptd_retry_tx: acknowledge moved from %0d to %0d", $past(acked), acked);
+
+  a_seq_step :
+  assert property (@(posedge clk) disable iff (!rst_n) !fsm_cut |=> (next_seq == $past(
+      next_seq
+  ) + SEQ_W'($past(
+      commit
+  ))))
+  else $error("ptd_retry_tx: next sequence number jumped");
+
+  a_replay_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    replay_on |-> (SEQ_W'(replay_seq - acked - 1'b1) < outstanding))
+  else $error("ptd_retry_tx: replay pointer %0d outside the window", replay_seq);
+
+  // flit order
+  a_idle_before_replay :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    flit_start && (kind_now == KIND_REPLAY) |->
+      (kind_q == KIND_IDLE) ||
+      ((kind_q == KIND_REPLAY) && !kill_q && (replay_seq == flit_seq + 1'b1)))
+  else $error("ptd_retry_tx: replay of %0d without an IDLE flit first", replay_seq);
+
+  a_no_data_after_loss :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    flit_start && loss |-> (kind_now == KIND_IDLE))
+  else $error("ptd_retry_tx: DATA flit after a loss");
+
+  a_new_after_fill :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_en |-> fill_done)
+  else $error("ptd_retry_tx: flit written before the initial fill");
+
+  // crc inverted only with a loss
+  a_invert_loss :
+  assert property (@(posedge clk) disable iff (!rst_n) invert |=> rt_fsm_loss)
+  else $error("ptd_retry_tx: inverted crc without a loss pulse");
+
+  a_loss_invert :
+  assert property (@(posedge clk) disable iff (!rst_n) rt_fsm_loss |-> $past(invert))
+  else $error("ptd_retry_tx: loss pulse without an inverted crc");
+
+  // packer and replay read handshakes
+  a_take_avail :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rt_pk_take && (rt_pk_beat_idx == '0) |-> pk_rt_avail)
+  else $error("ptd_retry_tx: flit taken without pk_rt_avail");
+
+  a_replay_data :
+  assert property (@(posedge clk) disable iff (!rst_n) load_replay |-> rd_valid)
+  else $error("ptd_retry_tx: replay beat not read in time");
+
+  a_write_or_read :
+  assert property (@(posedge clk) disable iff (!rst_n) !(wr_en && rd_en))
+  else $error("ptd_retry_tx: new-flit write and replay read together");
+
+endmodule
+
+bind ptd_retry_tx ptd_retry_tx_chk u_ptd_retry_tx_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .fsm_cut       (fsm_cut),
+    .pk_rt_avail   (pk_rt_avail),
+    .rt_pk_take    (rt_pk_take),
+    .rt_pk_beat_idx(rt_pk_beat_idx),
+    .flit_start    (flit_start),
+    .kind_now      (kind_now),
+    .kind_q        (kind_q),
+    .kill_q        (kill_q),
+    .load_replay   (load_replay),
+    .commit        (commit),
+    .invert        (invert),
+    .rt_fsm_loss   (rt_fsm_loss),
+    .next_seq      (win_q.next_seq),
+    .acked         (win_q.acked),
+    .replay_seq    (win_q.replay_seq),
+    .flit_seq      (win_q.flit_seq),
+    .replay_on     (win_q.replay_on),
+    .loss          (win_q.loss),
+    .outstanding   (outstanding),
+    .wr_en         (wr_en),
+    .rd_en         (rd_en),
+    .rd_valid      (rd_valid),
+    .fill_done     (fill_done)
+);

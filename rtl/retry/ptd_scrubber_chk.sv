@@ -1,0 +1,50 @@
+module ptd_scrubber_chk
+  import ptd_pkg::*;
+#(
+    parameter int unsigned PASS_BUDGET = SCRUB_PASS_LIMIT / 2,
+    parameter int unsigned TIMER_BITS  = 14
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    walk_on,
+    input logic [  TIMER_BITS-1:0] timer_q,
+    input logic [REPLAY_BANKS-1:0] scrub_use,
+    input logic [REPLAY_BANKS-1:0] scrub_we,
+    input logic [REPLAY_BANKS-1:0] bank_free,
+    input logic                    fill_done,
+    input logic                    idle_request
+);
+
+  // a pass ends within its budget, so every word is read within the limit
+  a_pass_budget :
+  assert property (@(posedge clk) disable iff (!rst_n) timer_q < TIMER_BITS'(PASS_BUDGET))
+  else $error("ptd_scrubber: pass still running after %0d cycles", timer_q);
+
+  a_free_only :
+  assert property (@(posedge clk) disable iff (!rst_n) (scrub_use & ~bank_free) == '0)
+  else $error("ptd_scrubber: bank used while not free");
+
+  a_we_used :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_done |-> (scrub_we & ~scrub_use) == '0)
+  else $error("ptd_scrubber: write strobe without a bank request");
+
+  a_idle_request_walk :
+  assert property (@(posedge clk) disable iff (!rst_n) idle_request |-> $past(walk_on))
+  else $error("ptd_scrubber: idle request while the walk is off");
+
+endmodule
+
+bind ptd_scrubber ptd_scrubber_chk #(
+    .PASS_BUDGET(PASS_BUDGET),
+    .TIMER_BITS (TIMER_BITS)
+) u_ptd_scrubber_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .walk_on     (walk_on),
+    .timer_q     (timer_q),
+    .scrub_use   (scrub_use),
+    .scrub_we    (scrub_we),
+    .bank_free   (bank_free),
+    .fill_done   (fill_done),
+    .idle_request(idle_request)
+);
