@@ -1,0 +1,318 @@
+AXI4 memory bridges
+===================
+
+The MS build carries AXI4 memory traffic between the dies through two bridges.
+``ptd_axi_sub`` is an AXI4 subordinate port. Local managers issue requests to it,
+and it sends them to the far die as request packets on VC 0. ``ptd_axi_mgr`` is
+an AXI4 manager port. It takes the request packets arriving from the far die,
+issues them on the local fabric and returns the responses as response packets on
+VC 1. Both bridges use a 256-bit data bus, 64-bit addresses and 6-bit IDs, and
+each moves one beat per cycle in each direction.
+
+Packets
+-------
+
+A beat is one receive-buffer entry and one credit. Header beats carry
+``mm_hdr_t`` with the AXI address-channel fields in their own positions. The
+reserved bits are zero.
+
+.. list-table:: Packets on the memory channels
+   :header-rows: 1
+
+   * - Packet
+     - VC
+     - Kind
+     - Beats
+     - Flag qwords
+   * - Write
+     - 0
+     - write
+     - header beat (AW fields), then AWLEN+1 W beats, eop on WLAST
+     - on W beats whose WSTRB is not all ones
+   * - Read
+     - 0
+     - read
+     - header beat (AR fields), sop and eop set
+     - never
+   * - Write response
+     - 1
+     - write
+     - one header beat with ``resp`` = BRESP and ``id`` = BID
+     - never
+   * - Read data
+     - 1
+     - read
+     - one run of R beats of one ID, see below
+     - on beats whose RRESP is not OKAY, and on the last beat of a run that ends
+       before RLAST
+
+A flag qword for a W beat holds WSTRB in ``strb`` and WLAST in ``last``. A flag
+qword for an R beat holds RRESP in ``resp``, RLAST in ``last`` and all ones in
+``strb``. The bridges fill the flag field of every beat they offer, so a segment
+that needs flags for one beat carries correct flags on all of its beats. The
+``last_bytes`` field is always 31 because memory beats are full beats.
+
+Read data is cut into packets at run boundaries. A run is a sequence of R beats
+of one ID that arrived back to back from the fabric. A run ends at RLAST or where
+the next beat in the response ingress belongs to another ID or is a B. A run that
+ends at RLAST has eop set and may use implied flags. A run that ends before RLAST
+also has eop set, and its last beat is given an explicit flag qword with
+``last`` = 0, so the subordinate never takes RLAST from eop alone. A run that is
+still growing is offered as an open packet. If its eighth beat is granted and the
+run then ends without RLAST, that packet is never closed, and the next beats of
+the burst start a new packet with sop set.
+
+Subordinate bridge
+------------------
+
+Request path
+~~~~~~~~~~~~
+
+Accepted AW and AR requests are written into two address queues of 32 entries
+each, which hold the 101 used bits of the header beat. W beats are written into
+a 16-entry write data buffer together with WSTRB, WLAST and a partial-strobe bit.
+W beats can arrive before their AW. They wait in the buffer, and WREADY is low
+only while the buffer is full. AWREADY never depends on W.
+
+Each queue has a write pointer, a commit pointer and a read pointer. Beats
+between the commit and write pointers are held. Beats between the read and
+commit pointers are committed. The offer always describes one packet:
+
+* the open write packet, or the oldest write whose header has not been granted,
+  with ``held`` = header + W beats present, saturated at 8, or
+* the oldest AR whose header has not been granted, as a one-beat packet.
+
+The read is offered when no write can be offered, when the last grant was a
+write segment, or when the write does not hold a whole segment (eight beats or
+its end). The last case lets a read pass a write burst whose remaining data
+depends on that read. On a grant, the commit pointers of the offered packet move
+by the granted length and a segment record (read or write, header present,
+length) is written into an eight-entry segment order queue. The offer is empty
+while that queue is full. A pop takes the head beat of the head segment from the
+AR queue, the AW queue or the write data buffer. Every source is a flop array,
+so ``br_pk_beat`` comes from flops through a multiplexer.
+
+Outstanding tracker
+~~~~~~~~~~~~~~~~~~~
+
+Reads and writes have separate trackers of 32 slots. A transaction takes the
+lowest free slot when its address is accepted. Slots of one ID form a linked
+list in acceptance order, with a head and tail pointer and a count per ID. A read
+slot holds the number of beats still to come. A write slot holds a 7-bit write
+sequence number, which is compared with the number of WLAST beats accepted so
+far to tell whether all of its data has arrived. A per-ID doomed count marks the
+oldest entries of the list as failed. AWREADY and ARREADY are registered and
+fall when the next count reaches 32, so at most 32 reads and 32 writes are
+outstanding.
+
+Response path
+~~~~~~~~~~~~~
+
+Receive entries pass through a two-entry ingress with a registered ready. A B
+entry pops the head of the write list of its ID and is issued on the B channel.
+An R entry decrements the head of the read list of its ID and is issued on the R
+channel with RRESP and RLAST from its flag qword. R beats leave in arrival order,
+so read data of different IDs interleaves where the far side interleaved it. The
+R and B outputs are registers that are loaded when empty or accepted.
+
+A response for an ID whose oldest entry is doomed waits until error completion
+has removed the doomed entries. Normal responses only arrive for transactions of
+the current session, so this wait ends once error completion has run.
+
+Error completion
+~~~~~~~~~~~~~~~~
+
+At ``fsm_cut`` every tracked transaction becomes doomed. This includes the
+requests still in the address queues, which are emptied, and any request
+accepted in the cut cycle. The segment order queue and every commit pointer are
+cleared, and the response ingress is flushed. While ``fsm_failed`` is high, new
+requests are tracked as doomed and never enter the address queues.
+
+Doomed reads are completed on the R channel with the lowest doomed ID first. The
+remaining beats of the head transaction are issued with RRESP SLVERR and zero
+data, with RLAST on the last. Doomed writes are completed on the B channel with
+BRESP SLVERR once all of their W beats have been accepted. The write candidate is
+the lowest doomed ID that is not blocked. An ID whose head write still lacks data
+is blocked until the next WLAST is accepted, to avoid waiting on one ID while
+another could complete. Error completion has priority over normal responses on
+both channels.
+
+W beats of doomed writes are discarded at the head of the write data buffer. At
+the cut, the number of bursts to discard is set to the number of accepted writes
+whose last beat has not left the buffer. Each write accepted while failed adds one.
+Beats of writes whose AW has not been accepted yet are kept and sent in the new
+session. Requests accepted while the link is training wait in the queues.
+
+Manager bridge
+--------------
+
+Request path
+~~~~~~~~~~~~
+
+Receive entries pass through a two-entry ingress with a registered ready and are
+dispatched by kind from its head. A read header loads the AR output register. A
+write header loads the AW output register and opens the write packet with
+AWLEN+1 beats to go. A W beat loads the W output register with WSTRB from its
+flag qword and WLAST on the last beat of the packet. A read header at the head
+is never held back by the W channel, and read and write packets have separate
+state. Each output register keeps its payload until the fabric takes it.
+
+A request is counted as outstanding when it is loaded into its output register.
+Per-ID counts of reads and writes, and their totals, limit the fabric to 32
+outstanding reads and 32 outstanding writes.
+
+Response path
+~~~~~~~~~~~~
+
+RREADY and BREADY are registered and never high together. The channel that was
+not served last is preferred when both have a response waiting. Accepted
+responses are written into a 16-entry response ingress. The data is in one flop
+array and the metadata (B or R, ID, response, RLAST) in a separate one. Run
+detection compares the IDs of the nine entries after the commit pointer. The
+offer is the B at the commit pointer as a one-beat packet, or the run starting
+there.
+
+Orphan handling
+~~~~~~~~~~~~~~~
+
+At ``fsm_cut`` every outstanding count is copied into an orphan count of the same
+ID. Responses for an ID with a nonzero orphan count are dropped, and R beats are
+counted against it at RLAST. The response ingress is emptied. If a write burst
+has started toward the fabric, or its AW has been loaded, the remaining beats
+are sent with WSTRB zero and WLAST on the last. The output registers finish the
+handshakes they hold. Dispatch of new requests stops until the filler beats are
+sent and every orphaned write has returned its B. A new-session write therefore
+reaches the fabric after every orphaned write has completed.
+
+Ordering
+--------
+
+.. list-table:: Ordering rules
+   :header-rows: 1
+
+   * - Traffic
+     - Order
+   * - Responses of one ID and direction
+     - Kept. The fabric keeps it, the far side forwards in arrival order, and the
+       subordinate checks every response against the head of its ID list.
+   * - Responses of different IDs
+     - Free. R beats of different IDs may interleave at run boundaries.
+   * - Reads and writes
+     - Free. A read may pass the rest of an open write packet.
+   * - Error completions of one ID
+     - Kept, in acceptance order.
+   * - Error completions of different IDs
+     - Lowest ID first. Writes may wait for their data.
+
+Buffers
+-------
+
+.. list-table:: Storage
+   :header-rows: 1
+
+   * - Block
+     - Contents
+     - Size
+   * - Subordinate AW queue
+     - accepted AW fields, held, committed or waiting to be popped
+     - 32 x 101 bits
+   * - Subordinate AR queue
+     - accepted AR fields
+     - 32 x 101 bits
+   * - Subordinate write data buffer
+     - W data, WSTRB, WLAST, partial-strobe bit
+     - 16 x 290 bits
+   * - Subordinate segment order queue
+     - granted segments (read or write, header, length)
+     - 8 x 6 bits
+   * - Subordinate response ingress
+     - receive entries
+     - 2 entries
+   * - Subordinate trackers
+     - two sets of 32 slots, with per-ID head, tail, count and doomed count
+     - 32 slots each
+   * - Manager request ingress
+     - receive entries
+     - 2 entries
+   * - Manager response ingress
+     - R data, and B or R, ID, response and RLAST
+     - 16 x 256 + 16 x 10 bits
+
+Every array is built from flops because the head committed beat must come
+from flops. The write data buffer and the response ingress are above 4,096 bits
+and are candidates for a RAM with a prefetch register.
+
+Reset and timing
+----------------
+
+Every ready output (AWREADY, WREADY, ARREADY, RREADY, BREADY and
+``br_vb_ready``) is a flop, low during reset and in the first cycle after it. A
+request can be offered in the cycle after its address or data is accepted. The
+subordinate issues an R or B one cycle after the entry reaches the head of its
+ingress. The longest paths are the tracker lookup (ID to head slot to slot
+information), the offer of the manager (nine-entry run detection) and the flag
+mask of the subordinate (eight write data entries).
+
+Assertions
+----------
+
+.. list-table:: Checkers
+   :header-rows: 1
+
+   * - Checker
+     - Property
+   * - ``ptd_axi_sub_chk``
+     - Readies low in and directly after reset. AW, W and AR stable until
+       accepted. B and R stable until accepted. At most 32 reads and 32 writes
+       tracked. Write data buffer within 16 entries. Every normal R or B has an
+       outstanding, not doomed transaction at the head of its ID. RLAST matches
+       the remaining beat count. Offer ``held`` at most 8, grant length between 1
+       and ``held``, pop only with a committed beat.
+   * - ``ptd_axi_mgr_chk``
+     - Readies low in and directly after reset. RREADY and BREADY never both
+       high. AW, W and AR stable until accepted. B and R stable until accepted.
+       At most 32 reads and 32 writes outstanding. Every R and B matches an
+       outstanding transaction of its ID. Response ingress within 16 entries. A
+       write header never arrives while a write packet is open. The packet end
+       of a W beat matches AWLEN. Offer, grant and pop rules as above.
+
+Verification
+------------
+
+The unit testbench joins the two bridges through a model of the link for each
+VC. The model grants a segment only when it is whole (eight beats, the packet
+end, or exactly the remaining credits), pops the granted beats, applies the
+segment header rules including implied flag qwords, and delivers the entries
+after a random latency into a 64-entry receive FIFO with credit return. An AXI4
+manager model drives the subordinate port with random IDs, FIXED, INCR and WRAP
+bursts of 1 to 256 beats, sizes of 1 to 32 bytes, partial strobes, W before AW,
+more than 32 outstanding requests and random BREADY and RREADY. A memory model
+behind the manager port uses random AWREADY, WREADY and ARREADY, returns
+responses out of order across IDs, interleaves R beats of different IDs and
+returns SLVERR, DECERR and EXOKAY on marked pages.
+
+Reads are checked byte by byte against a reference memory that is updated from
+the write data and strobes when a B is received. Reads and writes to one 4 KB
+page never overlap in time, so the expected data is known when the read is
+issued. Per-ID order, RLAST and every response code are checked.
+
+.. list-table:: Tests
+   :header-rows: 1
+
+   * - Test
+     - Phases
+   * - ``axi_bridges``
+     - random traffic, copying DMA, cut, failed, random traffic (seed 1)
+   * - ``axi_bridges_slow``
+     - slow link, failed, cut, slow link, copying DMA (seed 7)
+
+The copying DMA phase sends the first 64 beats of a 128-beat write, then issues
+a read, and sends the second half only after the read data has returned. The cut
+phase cuts the session with reads and writes outstanding, including a write with
+a 600-cycle response latency whose burst is only half sent. Every transaction
+outstanding at the cut must complete with its normal response or SLVERR in
+per-ID order, and none may complete twice. A new-session write to the same
+addresses must land after the orphaned one, and the orphaned burst must be
+finished with zero-strobe beats. The failed phase checks that every request
+accepted while ``fsm_failed`` is high completes with SLVERR before the link
+returns.

@@ -1,0 +1,5 @@
+rtl/common/ptd_pkg.sv
+-f rtl/bridge/axi.f
+-f rtl/bridge/axi_chk.f
+dv/unit/axi/ptd_axi_tb_link.sv
+dv/unit/axi/ptd_axi_tb.sv

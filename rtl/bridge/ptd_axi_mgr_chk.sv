@@ -1,0 +1,162 @@
+module ptd_axi_mgr_chk
+  import ptd_pkg::*;
+(
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input logic                                       m_axi_awvalid,
+    input logic                                       m_axi_awready,
+    input logic       [                 AXI_ID_W-1:0] m_axi_awid,
+    input logic       [               AXI_ADDR_W-1:0] m_axi_awaddr,
+    input logic       [                          7:0] m_axi_awlen,
+    input logic                                       m_axi_wvalid,
+    input logic                                       m_axi_wready,
+    input logic       [               AXI_DATA_W-1:0] m_axi_wdata,
+    input logic       [               AXI_STRB_W-1:0] m_axi_wstrb,
+    input logic                                       m_axi_wlast,
+    input logic                                       m_axi_arvalid,
+    input logic                                       m_axi_arready,
+    input logic       [                 AXI_ID_W-1:0] m_axi_arid,
+    input logic       [               AXI_ADDR_W-1:0] m_axi_araddr,
+    input logic       [                          7:0] m_axi_arlen,
+    input logic                                       m_axi_bvalid,
+    input logic                                       m_axi_bready,
+    input logic       [                 AXI_ID_W-1:0] m_axi_bid,
+    input logic       [                          1:0] m_axi_bresp,
+    input logic                                       m_axi_rvalid,
+    input logic                                       m_axi_rready,
+    input logic       [                 AXI_ID_W-1:0] m_axi_rid,
+    input logic       [               AXI_DATA_W-1:0] m_axi_rdata,
+    input logic       [                          1:0] m_axi_rresp,
+    input logic                                       m_axi_rlast,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the held count is checked
+    input txc_offer_t                                 br_ta_offer,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                                       ta_br_grant,
+    input logic       [                SEG_LEN_W-1:0] ta_br_grant_len,
+    input logic                                       pk_br_pop,
+    input logic                                       br_vb_ready,
+    input logic                                       committed,
+    input logic       [      $clog2(INGRESS_DEPTH):0] rsp_used,
+    input logic       [$clog2(AXI_OUTSTANDING+1)-1:0] read_total,
+    input logic       [$clog2(AXI_OUTSTANDING+1)-1:0] write_total,
+    input logic                                       read_known,
+    input logic                                       write_known,
+    input logic                                       aw_at_head,
+    input logic                                       w_open,
+    input logic                                       w_load,
+    input logic                                       w_eop,
+    input logic                                       w_last
+);
+
+  logic out_of_reset_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) out_of_reset_q <= 1'b0;
+    else out_of_reset_q <= 1'b1;
+  end
+
+  // registered readies
+  a_ready_reset :
+  assert property (@(posedge clk) !out_of_reset_q |-> !(m_axi_rready || m_axi_bready || br_vb_ready))
+  else $error("ptd_axi_mgr: ready asserted in or directly after reset");
+
+  a_one_response :
+  assert property (@(posedge clk) disable iff (!rst_n) !(m_axi_rready && m_axi_bready))
+  else $error("ptd_axi_mgr: R and B ready together");
+
+  // handshake stability
+  a_aw_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid && !m_axi_awready |=>
+      m_axi_awvalid && $stable(
+      {m_axi_awid, m_axi_awaddr, m_axi_awlen}
+  ))
+  else $error("ptd_axi_mgr: AW changed before AWREADY");
+
+  a_w_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid && !m_axi_wready |=>
+      m_axi_wvalid && $stable(
+      {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
+  ))
+  else $error("ptd_axi_mgr: W changed before WREADY");
+
+  a_ar_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid && !m_axi_arready |=>
+      m_axi_arvalid && $stable(
+      {m_axi_arid, m_axi_araddr, m_axi_arlen}
+  ))
+  else $error("ptd_axi_mgr: AR changed before ARREADY");
+
+  a_b_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid && !m_axi_bready |=>
+      m_axi_bvalid && $stable(
+      {m_axi_bid, m_axi_bresp}
+  ))
+  else $error("ptd_axi_mgr: B changed before BREADY");
+
+  a_r_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid && !m_axi_rready |=>
+      m_axi_rvalid && $stable(
+      {m_axi_rid, m_axi_rdata, m_axi_rresp, m_axi_rlast}
+  ))
+  else $error("ptd_axi_mgr: R changed before RREADY");
+
+  // outstanding limits and responses
+  a_read_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(read_total) <= AXI_OUTSTANDING)
+  else $error("ptd_axi_mgr: more than %0d reads outstanding", AXI_OUTSTANDING);
+
+  a_write_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(write_total) <= AXI_OUTSTANDING)
+  else $error("ptd_axi_mgr: more than %0d writes outstanding", AXI_OUTSTANDING);
+
+  a_r_known :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid && m_axi_rready |-> read_known)
+  else $error("ptd_axi_mgr: R for id %0d without an outstanding read", m_axi_rid);
+
+  a_b_known :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid && m_axi_bready |-> write_known)
+  else $error("ptd_axi_mgr: B for id %0d without an outstanding write", m_axi_bid);
+
+  a_rsp_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(rsp_used) <= INGRESS_DEPTH)
+  else $error("ptd_axi_mgr: response ingress overflow");
+
+  // request packet framing
+  a_aw_after_w :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_at_head |-> !w_open)
+  else $error("ptd_axi_mgr: write header while a write packet is open");
+
+  a_wlast :
+  assert property (@(posedge clk) disable iff (!rst_n) w_load |-> w_eop == w_last)
+  else $error("ptd_axi_mgr: write packet end does not match AWLEN");
+
+  // channel port rules
+  a_offer_held :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(br_ta_offer.held) <= MAX_SEG_BEATS)
+  else $error("ptd_axi_mgr: offer held above a segment");
+
+  a_grant_len :
+  assert property (@(posedge clk) disable iff (!rst_n) ta_br_grant |->
+      ta_br_grant_len != '0 && ta_br_grant_len <= br_ta_offer.held)
+  else $error("ptd_axi_mgr: grant of %0d beats with %0d held", ta_br_grant_len, br_ta_offer.held);
+
+  a_pop_committed :
+  assert property (@(posedge clk) disable iff (!rst_n) pk_br_pop |-> committed)
+  else $error("ptd_axi_mgr: pop without a committed beat");
+
+endmodule
+
+bind ptd_axi_mgr ptd_axi_mgr_chk u_ptd_axi_mgr_chk (
+    .*,
+    .committed  (u_rsp.rd_q != u_rsp.commit_q),
+    .rsp_used   (u_rsp.wr_q - u_rsp.rd_q),
+    .read_total (read_total_q),
+    .write_total(write_total_q),
+    .read_known (read_count_q[m_axi_rid] != '0),
+    .write_known(write_count_q[m_axi_bid] != '0),
+    .aw_at_head (in_valid && !hold && in_head.kind == KIND_WRITE && in_head.sop),
+    .w_open     (w_open_q),
+    .w_load     (w_load),
+    .w_eop      (in_head.eop),
+    .w_last     (w_left_q == 9'd1)
+);

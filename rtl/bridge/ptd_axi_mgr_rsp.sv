@@ -1,0 +1,189 @@
+module ptd_axi_mgr_rsp
+  import ptd_pkg::*;
+#(
+    parameter int unsigned DEPTH = INGRESS_DEPTH
+) (
+    input  logic                             clk,
+    input  logic                             rst_n,
+    // fabric responses
+    input  logic                             push_valid,
+    input  logic                             push_b,
+    input  logic       [       AXI_ID_W-1:0] push_id,
+    input  logic       [     AXI_DATA_W-1:0] push_data,
+    input  logic       [                1:0] push_resp,
+    input  logic                             push_last,
+    output logic       [$clog2(DEPTH+1)-1:0] used_next,
+    // outgoing channel port
+    output txc_offer_t                       br_ta_offer,
+    output txc_beat_t                        br_pk_beat,
+    input  logic                             ta_br_grant,
+    input  logic       [      SEG_LEN_W-1:0] ta_br_grant_len,
+    input  logic                             pk_br_pop,
+    // control
+    input  logic                             fsm_cut
+);
+
+  localparam int unsigned IDX_W = $clog2(DEPTH);
+  localparam int unsigned LOOK = MAX_SEG_BEATS + 1;
+  localparam logic [BYTE_CNT_W-1:0] FULL_BEAT = '1;
+
+  typedef struct packed {
+    logic                is_b;
+    logic [AXI_ID_W-1:0] id;
+    logic [1:0]          resp;
+    logic                last;
+  } meta_t;
+
+  logic [AXI_DATA_W-1:0] data_q[DEPTH];
+  meta_t meta_q[DEPTH];
+  logic [IDX_W:0] wr_q, commit_q, rd_q, avail;
+  logic open_q;
+  logic [AXI_ID_W-1:0] open_id_q;
+
+  meta_t look[LOOK];
+  logic [LOOK-1:0] in_run;
+  logic [SEG_LEN_W:0] run_len;
+  logic [SEG_LEN_W-1:0] held;
+  logic run_end;
+  meta_t pop_meta;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the kind and id of the head are compared
+  meta_t head_meta;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic grant_take, pop_take, seg_eop;
+  mm_hdr_t b_hdr;
+  flag_qword_t r_flag;
+
+  assign grant_take = ta_br_grant && !fsm_cut;
+  assign pop_take = pk_br_pop && !fsm_cut;
+  assign avail = wr_q - commit_q;
+
+  // run detection over the uncommitted head
+  always_comb begin
+    for (int j = 0; j < LOOK; j++) begin
+      logic [IDX_W-1:0] index;
+      index   = commit_q[IDX_W-1:0] + IDX_W'(j);
+      look[j] = meta_q[index];
+    end
+  end
+
+  assign head_meta = look[0];
+
+  always_comb begin
+    logic chain;
+    chain = avail != '0 && !head_meta.is_b;
+    in_run = '0;
+    in_run[0] = chain;
+    for (int j = 1; j < LOOK; j++) begin
+      chain = chain && (avail > (IDX_W + 1)'(j)) && !look[j].is_b && look[j].id == head_meta.id &&
+          !look[j-1].last;
+      in_run[j] = chain;
+    end
+    run_len = '0;
+    for (int j = LOOK - 1; j >= 0; j--) begin
+      if (!in_run[j]) run_len = (SEG_LEN_W + 1)'(j);
+    end
+    if (in_run[LOOK-1]) run_len = (SEG_LEN_W + 1)'(LOOK);
+  end
+
+  // a run ends at RLAST or where the next held beat belongs to another burst
+  always_comb begin
+    run_end = 1'b0;
+    held = '0;
+    if (run_len != '0 && run_len <= (SEG_LEN_W + 1)'(MAX_SEG_BEATS)) begin
+      held = SEG_LEN_W'(run_len);
+      run_end = look[run_len[SEG_LEN_W-1:0]-1'b1].last || (avail > (IDX_W + 1)'(run_len));
+    end else if (run_len != '0) begin
+      held = SEG_LEN_W'(MAX_SEG_BEATS);
+    end
+  end
+
+  always_comb begin
+    br_ta_offer = '0;
+    br_ta_offer.last_bytes = FULL_BEAT;
+    br_ta_offer.id = head_meta.id;
+    if (avail != '0 && head_meta.is_b) begin
+      br_ta_offer.held = SEG_LEN_W'(1);
+      br_ta_offer.eop_held = 1'b1;
+      br_ta_offer.sop = 1'b1;
+      br_ta_offer.kind = KIND_WRITE;
+    end else if (avail != '0) begin
+      br_ta_offer.held = held;
+      br_ta_offer.eop_held = run_end;
+      br_ta_offer.sop = !(open_q && open_id_q == head_meta.id);
+      br_ta_offer.kind = KIND_READ;
+      for (int j = 0; j < MAX_SEG_BEATS; j++) begin
+        if (SEG_LEN_W'(j) < held) begin
+          // a run broken before RLAST carries last=0 in an explicit flag
+          br_ta_offer.flag_mask[j] = look[j].resp != RESP_OKAY ||
+              (SEG_LEN_W'(j + 1) == held && run_end && !look[j].last);
+        end
+      end
+    end
+  end
+
+  assign seg_eop  = br_ta_offer.eop_held && ta_br_grant_len == br_ta_offer.held;
+
+  // head committed beat
+  assign pop_meta = meta_q[rd_q[IDX_W-1:0]];
+
+  always_comb begin
+    b_hdr = '0;
+    b_hdr.id = pop_meta.id;
+    b_hdr.resp = pop_meta.resp;
+    r_flag = '0;
+    r_flag.strb = '1;
+    r_flag.resp = pop_meta.resp;
+    r_flag.last = pop_meta.last;
+    if (pop_meta.is_b) begin
+      br_pk_beat.data = b_hdr;
+      br_pk_beat.flag = '0;
+    end else begin
+      br_pk_beat.data = data_q[rd_q[IDX_W-1:0]];
+      br_pk_beat.flag = r_flag;
+    end
+  end
+
+  always_comb begin
+    used_next = wr_q - rd_q;
+    if (push_valid) used_next = used_next + 1'b1;
+    if (pop_take) used_next = used_next - 1'b1;
+    if (fsm_cut) used_next = '0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_q <= '0;
+      commit_q <= '0;
+      rd_q <= '0;
+      open_q <= 1'b0;
+      open_id_q <= '0;
+    end else if (fsm_cut) begin
+      wr_q <= '0;
+      commit_q <= '0;
+      rd_q <= '0;
+      open_q <= 1'b0;
+    end else begin
+      if (push_valid) wr_q <= wr_q + 1'b1;
+      if (pop_take) rd_q <= rd_q + 1'b1;
+      if (grant_take) begin
+        commit_q <= commit_q + (IDX_W + 1)'(ta_br_grant_len);
+        open_q <= !head_meta.is_b && !seg_eop;
+        open_id_q <= head_meta.id;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < DEPTH; i++) meta_q[i] <= '0;
+    end else if (push_valid && !fsm_cut) begin
+      meta_q[wr_q[IDX_W-1:0]] <= '{is_b: push_b, id: push_id, resp: push_resp, last: push_last};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push_valid && !fsm_cut) data_q[wr_q[IDX_W-1:0]] <= push_data;
+  end
+
+endmodule

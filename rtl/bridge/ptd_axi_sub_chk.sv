@@ -1,0 +1,157 @@
+module ptd_axi_sub_chk
+  import ptd_pkg::*;
+(
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input logic                                       s_axi_awvalid,
+    input logic                                       s_axi_awready,
+    input logic       [                 AXI_ID_W-1:0] s_axi_awid,
+    input logic       [               AXI_ADDR_W-1:0] s_axi_awaddr,
+    input logic       [                          7:0] s_axi_awlen,
+    input logic                                       s_axi_wvalid,
+    input logic                                       s_axi_wready,
+    input logic       [               AXI_DATA_W-1:0] s_axi_wdata,
+    input logic       [               AXI_STRB_W-1:0] s_axi_wstrb,
+    input logic                                       s_axi_wlast,
+    input logic                                       s_axi_arvalid,
+    input logic                                       s_axi_arready,
+    input logic       [                 AXI_ID_W-1:0] s_axi_arid,
+    input logic       [               AXI_ADDR_W-1:0] s_axi_araddr,
+    input logic       [                          7:0] s_axi_arlen,
+    input logic                                       s_axi_bvalid,
+    input logic                                       s_axi_bready,
+    input logic       [                 AXI_ID_W-1:0] s_axi_bid,
+    input logic       [                          1:0] s_axi_bresp,
+    input logic                                       s_axi_rvalid,
+    input logic                                       s_axi_rready,
+    input logic       [                 AXI_ID_W-1:0] s_axi_rid,
+    input logic       [               AXI_DATA_W-1:0] s_axi_rdata,
+    input logic       [                          1:0] s_axi_rresp,
+    input logic                                       s_axi_rlast,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the held count is checked
+    input txc_offer_t                                 br_ta_offer,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                                       ta_br_grant,
+    input logic       [                SEG_LEN_W-1:0] ta_br_grant_len,
+    input logic                                       pk_br_pop,
+    input logic                                       br_vb_ready,
+    input logic                                       committed,
+    input logic       [      $clog2(INGRESS_DEPTH):0] w_used,
+    input logic       [$clog2(AXI_OUTSTANDING+1)-1:0] read_total,
+    input logic       [$clog2(AXI_OUTSTANDING+1)-1:0] write_total,
+    input logic                                       r_resp_go,
+    input logic                                       b_resp_go,
+    input logic                                       read_busy,
+    input logic                                       read_doomed,
+    input logic                                       write_busy,
+    input logic                                       write_doomed,
+    input logic                                       resp_last,
+    input logic                                       tracker_last
+);
+
+  logic out_of_reset_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) out_of_reset_q <= 1'b0;
+    else out_of_reset_q <= 1'b1;
+  end
+
+  // registered readies
+  a_ready_reset :
+  assert property (@(posedge clk) !out_of_reset_q |->
+      !(s_axi_awready || s_axi_wready || s_axi_arready || br_vb_ready))
+  else $error("ptd_axi_sub: ready asserted in or directly after reset");
+
+  // handshake stability
+  a_aw_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axi_awvalid && !s_axi_awready |=>
+      s_axi_awvalid && $stable(
+      {s_axi_awid, s_axi_awaddr, s_axi_awlen}
+  ))
+  else $error("ptd_axi_sub: AW changed before AWREADY");
+
+  a_w_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axi_wvalid && !s_axi_wready |=>
+      s_axi_wvalid && $stable(
+      {s_axi_wdata, s_axi_wstrb, s_axi_wlast}
+  ))
+  else $error("ptd_axi_sub: W changed before WREADY");
+
+  a_ar_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axi_arvalid && !s_axi_arready |=>
+      s_axi_arvalid && $stable(
+      {s_axi_arid, s_axi_araddr, s_axi_arlen}
+  ))
+  else $error("ptd_axi_sub: AR changed before ARREADY");
+
+  a_b_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axi_bvalid && !s_axi_bready |=>
+      s_axi_bvalid && $stable(
+      {s_axi_bid, s_axi_bresp}
+  ))
+  else $error("ptd_axi_sub: B changed before BREADY");
+
+  a_r_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axi_rvalid && !s_axi_rready |=>
+      s_axi_rvalid && $stable(
+      {s_axi_rid, s_axi_rdata, s_axi_rresp, s_axi_rlast}
+  ))
+  else $error("ptd_axi_sub: R changed before RREADY");
+
+  // outstanding limits and ingress bounds
+  a_read_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(read_total) <= AXI_OUTSTANDING)
+  else $error("ptd_axi_sub: more than %0d reads outstanding", AXI_OUTSTANDING);
+
+  a_write_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(write_total) <= AXI_OUTSTANDING)
+  else $error("ptd_axi_sub: more than %0d writes outstanding", AXI_OUTSTANDING);
+
+  a_w_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(w_used) <= INGRESS_DEPTH)
+  else $error("ptd_axi_sub: write data ingress overflow");
+
+  // responses against the tracker
+  a_r_order :
+  assert property (@(posedge clk) disable iff (!rst_n) r_resp_go |-> read_busy && !read_doomed)
+  else $error("ptd_axi_sub: R beat for an id without a live outstanding read");
+
+  a_r_last :
+  assert property (@(posedge clk) disable iff (!rst_n) r_resp_go |-> resp_last == tracker_last)
+  else $error("ptd_axi_sub: RLAST does not match the burst length");
+
+  a_b_order :
+  assert property (@(posedge clk) disable iff (!rst_n) b_resp_go |-> write_busy && !write_doomed)
+  else $error("ptd_axi_sub: B for an id without a live outstanding write");
+
+  // channel port rules
+  a_offer_held :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(br_ta_offer.held) <= MAX_SEG_BEATS)
+  else $error("ptd_axi_sub: offer held above a segment");
+
+  a_grant_len :
+  assert property (@(posedge clk) disable iff (!rst_n) ta_br_grant |->
+      ta_br_grant_len != '0 && ta_br_grant_len <= br_ta_offer.held)
+  else $error("ptd_axi_sub: grant of %0d beats with %0d held", ta_br_grant_len, br_ta_offer.held);
+
+  a_pop_committed :
+  assert property (@(posedge clk) disable iff (!rst_n) pk_br_pop |-> committed)
+  else $error("ptd_axi_sub: pop without a committed beat");
+
+endmodule
+
+bind ptd_axi_sub ptd_axi_sub_chk u_ptd_axi_sub_chk (
+    .*,
+    .committed   (u_req.seg_wr_q != u_req.seg_rd_q),
+    .w_used      (u_req.w_wr_q - u_req.w_rd_q),
+    .read_total  (u_rsp.read_total),
+    .write_total (u_rsp.write_total),
+    .r_resp_go   (u_rsp.r_resp_go),
+    .b_resp_go   (u_rsp.b_resp_go),
+    .read_busy   (u_rsp.read_busy),
+    .read_doomed (u_rsp.read_doomed),
+    .write_busy  (u_rsp.write_busy),
+    .write_doomed(u_rsp.write_doomed),
+    .resp_last   (u_rsp.in_flag.last),
+    .tracker_last(u_rsp.read_update_pop)
+);

@@ -1,0 +1,256 @@
+module ptd_axi_sub_rsp
+  import ptd_pkg::*;
+#(
+    parameter int unsigned IN_DEPTH = 2
+) (
+    input  logic                       clk,
+    input  logic                       rst_n,
+    // accepted requests
+    input  logic                       axi_aw_take,
+    input  logic      [  AXI_ID_W-1:0] axi_aw_id,
+    input  logic                       axi_ar_take,
+    input  logic      [  AXI_ID_W-1:0] axi_ar_id,
+    input  logic      [           7:0] axi_ar_len,
+    input  logic                       axi_w_last_take,
+    output logic                       axi_aw_ready_q,
+    output logic                       axi_ar_ready_q,
+    // responses
+    output logic      [  AXI_ID_W-1:0] axi_b_id_q,
+    output logic      [           1:0] axi_b_resp_q,
+    output logic                       axi_b_valid_q,
+    input  logic                       axi_b_ready,
+    output logic      [  AXI_ID_W-1:0] axi_r_id_q,
+    output logic      [AXI_DATA_W-1:0] axi_r_data_q,
+    output logic      [           1:0] axi_r_resp_q,
+    output logic                       axi_r_last_q,
+    output logic                       axi_r_valid_q,
+    input  logic                       axi_r_ready,
+    // incoming receive buffer
+    input  rx_entry_t                  vb_br_entry,
+    input  logic                       vb_br_valid,
+    output logic                       br_vb_ready,
+    // control
+    input  logic                       fsm_cut,
+    input  logic                       fsm_failed
+);
+
+  localparam int unsigned IDS = 1 << AXI_ID_W;
+  localparam int unsigned IN_IDX_W = $clog2(IN_DEPTH);
+  localparam int unsigned READ_INFO_W = 9;
+  localparam int unsigned WRITE_INFO_W = 7;
+  localparam int unsigned TRACK_W = $clog2(AXI_OUTSTANDING + 1);
+
+  // response ingress
+  rx_entry_t in_mem_q[IN_DEPTH];
+  logic [IN_IDX_W:0] in_wr_q, in_rd_q, in_used_next;
+  logic in_push, in_pop, in_valid;
+  /* verilator lint_off UNUSEDSIGNAL */  // stream fields and reserved bits do not apply
+  rx_entry_t in_head;
+  flag_qword_t in_flag;
+  mm_hdr_t in_hdr;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // trackers
+  logic read_room, write_room;
+  logic read_doomed, write_doomed;
+  logic [READ_INFO_W-1:0] read_info, read_drain_info, read_update_info;
+  logic [WRITE_INFO_W-1:0] write_drain_info;
+  /* verilator lint_off UNUSEDSIGNAL */  // observed by the bound checker
+  logic read_busy, write_busy;
+  logic [WRITE_INFO_W-1:0] write_info;
+  logic [TRACK_W-1:0] read_total, write_total;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic read_drain_valid, write_drain_valid;
+  logic [AXI_ID_W-1:0] read_drain_id, write_drain_id, read_update_id, write_update_id;
+  logic read_update, read_update_pop, write_update;
+  logic [IDS-1:0] write_blocked_q;
+
+  // write sequence numbers
+  logic [WRITE_INFO_W-1:0] aw_seq_q, w_in_seq_q, w_seq_diff;
+  logic write_data_done;
+
+  logic r_free, b_free;
+  logic r_drain_go, r_resp_go, b_drain_go, b_resp_go;
+
+  assign in_valid = in_wr_q != in_rd_q;
+  assign in_head  = in_mem_q[in_rd_q[IN_IDX_W-1:0]];
+  assign in_flag  = flag_qword_t'(in_head.flag);
+  assign in_hdr   = mm_hdr_t'(in_head.data);
+  assign in_push  = vb_br_valid && br_vb_ready && !fsm_cut;
+
+  always_comb begin
+    in_used_next = in_wr_q - in_rd_q;
+    if (in_push) in_used_next = in_used_next + 1'b1;
+    if (in_pop) in_used_next = in_used_next - 1'b1;
+    if (fsm_cut) in_used_next = '0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_wr_q <= '0;
+      in_rd_q <= '0;
+      br_vb_ready <= 1'b0;
+    end else begin
+      br_vb_ready <= in_used_next < (IN_IDX_W + 1)'(IN_DEPTH);
+      if (fsm_cut) begin
+        in_wr_q <= '0;
+        in_rd_q <= '0;
+      end else begin
+        if (in_push) in_wr_q <= in_wr_q + 1'b1;
+        if (in_pop) in_rd_q <= in_rd_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < IN_DEPTH; i++) in_mem_q[i] <= '0;
+    end else if (in_push) begin
+      in_mem_q[in_wr_q[IN_IDX_W-1:0]] <= vb_br_entry;
+    end
+  end
+
+  // outstanding reads
+  ptd_axi_sub_tracker #(
+      .SLOTS (AXI_OUTSTANDING),
+      .INFO_W(READ_INFO_W)
+  ) u_read_tracker (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .fsm_cut     (fsm_cut),
+      .alloc_valid (axi_ar_take),
+      .alloc_id    (axi_ar_id),
+      .alloc_info  (READ_INFO_W'(axi_ar_len) + 1'b1),
+      .alloc_doomed(fsm_failed),
+      .room_q      (read_room),
+      .look_id     (in_head.id),
+      .look_busy   (read_busy),
+      .look_doomed (read_doomed),
+      .look_info   (read_info),
+      .drain_mask  ('0),
+      .drain_valid (read_drain_valid),
+      .drain_id    (read_drain_id),
+      .drain_info  (read_drain_info),
+      .update_valid(read_update),
+      .update_id   (read_update_id),
+      .update_pop  (read_update_pop),
+      .update_info (read_update_info),
+      .total_q     (read_total)
+  );
+
+  // outstanding writes, info is the write sequence number
+  ptd_axi_sub_tracker #(
+      .SLOTS (AXI_OUTSTANDING),
+      .INFO_W(WRITE_INFO_W)
+  ) u_write_tracker (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .fsm_cut     (fsm_cut),
+      .alloc_valid (axi_aw_take),
+      .alloc_id    (axi_aw_id),
+      .alloc_info  (aw_seq_q),
+      .alloc_doomed(fsm_failed),
+      .room_q      (write_room),
+      .look_id     (in_head.id),
+      .look_busy   (write_busy),
+      .look_doomed (write_doomed),
+      .look_info   (write_info),
+      .drain_mask  (write_blocked_q),
+      .drain_valid (write_drain_valid),
+      .drain_id    (write_drain_id),
+      .drain_info  (write_drain_info),
+      .update_valid(write_update),
+      .update_id   (write_update_id),
+      .update_pop  (1'b1),
+      .update_info ('0),
+      .total_q     (write_total)
+  );
+
+  assign axi_aw_ready_q = write_room;
+  assign axi_ar_ready_q = read_room;
+
+  // a failed write completes once the manager has sent all of its data
+  assign w_seq_diff = w_in_seq_q - write_drain_info;
+  assign write_data_done = (w_seq_diff != '0) && !w_seq_diff[WRITE_INFO_W-1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_seq_q <= '0;
+      w_in_seq_q <= '0;
+      write_blocked_q <= '0;
+    end else begin
+      if (axi_aw_take) aw_seq_q <= aw_seq_q + 1'b1;
+      if (axi_w_last_take) w_in_seq_q <= w_in_seq_q + 1'b1;
+      if (axi_w_last_take) begin
+        write_blocked_q <= '0;
+      end else if (write_drain_valid && !write_data_done) begin
+        write_blocked_q[write_drain_id] <= 1'b1;
+      end
+    end
+  end
+
+  // completion selection, error completion first
+  assign r_free = !axi_r_valid_q || axi_r_ready;
+  assign b_free = !axi_b_valid_q || axi_b_ready;
+
+  assign r_drain_go = read_drain_valid && r_free;
+  assign r_resp_go = in_valid && in_head.kind == KIND_READ && !fsm_cut && r_free && !r_drain_go &&
+      !read_doomed;
+  assign b_drain_go = write_drain_valid && write_data_done && b_free;
+  assign b_resp_go = in_valid && in_head.kind == KIND_WRITE && !fsm_cut && b_free &&
+      !b_drain_go && !write_doomed;
+  assign in_pop = r_resp_go || b_resp_go;
+
+  always_comb begin
+    read_update = r_drain_go || r_resp_go;
+    read_update_id = r_drain_go ? read_drain_id : in_head.id;
+    read_update_info = (r_drain_go ? read_drain_info : read_info) - 1'b1;
+    read_update_pop = read_update_info == '0;
+    write_update = b_drain_go || b_resp_go;
+    write_update_id = b_drain_go ? write_drain_id : in_head.id;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      axi_r_valid_q <= 1'b0;
+      axi_r_id_q <= '0;
+      axi_r_data_q <= '0;
+      axi_r_resp_q <= RESP_OKAY;
+      axi_r_last_q <= 1'b0;
+    end else if (r_drain_go) begin
+      axi_r_valid_q <= 1'b1;
+      axi_r_id_q <= read_drain_id;
+      axi_r_data_q <= '0;
+      axi_r_resp_q <= RESP_SLVERR;
+      axi_r_last_q <= read_update_pop;
+    end else if (r_resp_go) begin
+      axi_r_valid_q <= 1'b1;
+      axi_r_id_q <= in_head.id;
+      axi_r_data_q <= in_head.data;
+      axi_r_resp_q <= in_flag.resp;
+      axi_r_last_q <= in_flag.last;
+    end else if (axi_r_ready) begin
+      axi_r_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      axi_b_valid_q <= 1'b0;
+      axi_b_id_q <= '0;
+      axi_b_resp_q <= RESP_OKAY;
+    end else if (b_drain_go) begin
+      axi_b_valid_q <= 1'b1;
+      axi_b_id_q <= write_drain_id;
+      axi_b_resp_q <= RESP_SLVERR;
+    end else if (b_resp_go) begin
+      axi_b_valid_q <= 1'b1;
+      axi_b_id_q <= in_head.id;
+      axi_b_resp_q <= in_hdr.resp;
+    end else if (axi_b_ready) begin
+      axi_b_valid_q <= 1'b0;
+    end
+  end
+
+endmodule
