@@ -295,7 +295,8 @@ Verification
 ------------
 
 The unit test ``regs`` drives two instances (MS and S4) with an APB driver and compares every read with a
-register model written from the map above. The test ``regs_header`` compares every constant of
+register model written from the map above. Both instances start from a random state, and the test reaches every
+line of ``ptd_regs`` in the line coverage of Verilator. The test ``regs_header`` compares every constant of
 ``sw/ptd_regs.h`` with ``ptd_pkg``.
 
 .. list-table::

@@ -329,4 +329,5 @@ and every grant checks ``sop``, ``flag_mask``, ``id`` and ``kind`` against the l
      - TREADY low in reset and in the first cycle after it
 
 The test passes in both simulators with about 10,300 checked beats and a link rate of 1.0 beats per cycle in the
-slow-source case.
+slow-source case. It also starts the transmit bridges from a random state, and it reaches every line of both
+bridges in the line coverage of Verilator.
