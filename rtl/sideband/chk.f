@@ -1,0 +1,1 @@
+rtl/sideband/ptd_sb_engine_chk.sv

@@ -1,1 +1,2 @@
+rtl/sideband/ptd_sb_phy.sv
 rtl/sideband/ptd_sb_engine.sv
