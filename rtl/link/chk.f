@@ -1,0 +1,1 @@
+rtl/link/ptd_link_fsm_chk.sv

@@ -1,0 +1,50 @@
+module link_sb_wire #(
+    parameter int unsigned DELAY = 3
+) (
+    input  logic        clk,
+    input  logic        rst_n,
+    input  logic        pin_clk,
+    input  logic        pin_data,
+    input  int          corrupt_msg,
+    input  int unsigned corrupt_bit,
+    output logic        wire_clk,
+    output logic        wire_data,
+    output int          msg_count,
+    output int          flips
+);
+
+  logic [DELAY-1:0][1:0] delay_q = '0;
+  int unsigned rises = 0;
+  int unsigned low = 100;
+
+  initial begin
+    msg_count = 0;
+    flips = 0;
+  end
+
+  // bit k is on the wire from the low phase before rise k+1 to the end of its high phase
+  always @(posedge clk) begin
+    logic flip;
+    flip = 1'b0;
+    if (rst_n) begin
+      if (pin_clk) begin
+        if (low >= 8) begin
+          msg_count = msg_count + 1;
+          rises = 0;
+        end
+        if (low != 0) rises = rises + 1;
+        low = 0;
+      end else begin
+        low = low + 1;
+      end
+      flip = msg_count == corrupt_msg && low < 8 &&
+          ((!pin_clk && rises == corrupt_bit) || (pin_clk && rises == corrupt_bit + 1));
+      if (flip && !pin_clk && low == 1) flips = flips + 1;
+    end
+    delay_q <= {delay_q[DELAY-2:0], {pin_clk, pin_data ^ flip}};
+  end
+
+  assign wire_clk  = delay_q[DELAY-1][1];
+  assign wire_data = delay_q[DELAY-1][0];
+
+endmodule

@@ -1,0 +1,744 @@
+module tb_link;
+  import ptd_pkg::*;
+  import ptd_link_fsm_pkg::*;
+
+  localparam int unsigned TRAIN_BUDGET = 8000;
+  localparam int unsigned WIRE_DELAY = 3;
+  localparam logic [PHY_LANES-1:0] ALL_LANES = '1;
+
+  // clocks, die b runs at the same rate with another phase
+  logic clk_a = 1'b0;
+  logic clk_b = 1'b0;
+  logic rst_a_n = 1'b0;
+  logic rst_b_n = 1'b0;
+
+  always #5 clk_a = !clk_a;
+  initial begin
+    #3;
+    forever #5 clk_b = !clk_b;
+  end
+
+  // test knobs
+  logic [PHY_LANES-1:0] mask_a = ALL_LANES;
+  logic [PHY_LANES-1:0] mask_b = ALL_LANES;
+  logic block_a = 1'b0;
+  logic block_b = 1'b0;
+  logic outstanding_a = 1'b0;
+  logic retrain_a = 1'b0;
+  logic loss_a = 1'b0;
+  int corrupt_ab_msg = -1;
+  int corrupt_ba_msg = -1;
+  int unsigned corrupt_bit = 20;
+
+  typedef struct {
+    lane_tx_mode_e        fsm_lt_mode;
+    lane_tx_mode_e        lt_fsm_mode;
+    logic [PHY_LANES-1:0] fsm_lt_lane_mask;
+    lane_rx_mode_e        fsm_lr_mode;
+    logic [PHY_LANES-1:0] fsm_lr_lane_mask;
+    logic                 test_done;
+    logic [PHY_LANES-1:0] good_mask;
+    logic                 deskew_done;
+    logic                 good_flit;
+    logic                 data_en;
+    logic                 resume;
+    logic                 accept_en;
+    logic                 cut;
+    logic                 link_up;
+    logic                 failed;
+    link_state_e          state;
+    logic                 session;
+    logic [PHY_LANES-1:0] tx_mask;
+    logic [PHY_LANES-1:0] rx_mask;
+    logic [ATTEMPT_W-1:0] attempt;
+    logic                 ev_retrain;
+    logic                 ev_lane_repair;
+    logic                 ev_train_attempt;
+    logic [2:0]           ev_mismatch;
+    logic                 ev_sb_error;
+    logic                 ev_loss;
+    logic                 ev_link_failed;
+    logic                 ev_link_up;
+  } die_view_t;
+
+  // sideband pins
+  logic a_sb_tx_clk;
+  logic a_sb_tx_data;
+  logic b_sb_tx_clk;
+  logic b_sb_tx_data;
+  logic a_sb_rx_clk;
+  logic a_sb_rx_data;
+  logic b_sb_rx_clk;
+  logic b_sb_rx_data;
+
+  // die a
+  logic a_req_valid, a_ans_valid, a_rx_valid, a_crc_error;
+  sb_msg_t a_req_msg, a_ans_msg, a_rx_msg;
+  lane_tx_mode_e a_fsm_lt_mode, a_lt_fsm_mode;
+  lane_rx_mode_e a_fsm_lr_mode;
+  logic [PHY_LANES-1:0] a_fsm_lt_lane_mask, a_fsm_lr_lane_mask, a_good_mask;
+  logic a_test_done, a_deskew_done, a_good_flit;
+  logic a_data_en, a_resume, a_accept_en, a_cut, a_link_up, a_failed;
+  link_state_e a_state;
+  logic a_session;
+  logic [PHY_LANES-1:0] a_tx_mask, a_rx_mask;
+  logic [ATTEMPT_W-1:0] a_attempt;
+  logic a_ev_retrain, a_ev_repair, a_ev_attempt, a_ev_sb_error, a_ev_loss, a_ev_failed;
+  logic a_ev_link_up;
+  logic [2:0] a_ev_mismatch;
+
+  // die b
+  logic b_req_valid, b_ans_valid, b_rx_valid, b_crc_error;
+  sb_msg_t b_req_msg, b_ans_msg, b_rx_msg;
+  lane_tx_mode_e b_fsm_lt_mode, b_lt_fsm_mode;
+  lane_rx_mode_e b_fsm_lr_mode;
+  logic [PHY_LANES-1:0] b_fsm_lt_lane_mask, b_fsm_lr_lane_mask, b_good_mask;
+  logic b_test_done, b_deskew_done, b_good_flit;
+  logic b_data_en, b_resume, b_accept_en, b_cut, b_link_up, b_failed;
+  link_state_e b_state;
+  logic b_session;
+  logic [PHY_LANES-1:0] b_tx_mask, b_rx_mask;
+  logic [ATTEMPT_W-1:0] b_attempt;
+  logic b_ev_retrain, b_ev_repair, b_ev_attempt, b_ev_sb_error, b_ev_loss, b_ev_failed;
+  logic b_ev_link_up;
+  logic [2:0] b_ev_mismatch;
+
+  // shadow of die a, never upset
+  lane_tx_mode_e s_fsm_lt_mode;
+  lane_rx_mode_e s_fsm_lr_mode;
+  logic [PHY_LANES-1:0] s_fsm_lt_lane_mask, s_fsm_lr_lane_mask;
+  logic s_req_valid, s_ans_valid;
+  sb_msg_t s_req_msg, s_ans_msg;
+  logic s_data_en, s_resume, s_accept_en, s_cut, s_link_up, s_failed;
+  link_state_e s_state;
+  logic s_session;
+  logic [PHY_LANES-1:0] s_tx_mask, s_rx_mask;
+  logic [ATTEMPT_W-1:0] s_attempt;
+  logic s_ev_retrain, s_ev_repair, s_ev_attempt, s_ev_sb_error, s_ev_loss, s_ev_failed;
+  logic s_ev_link_up;
+  logic [2:0] s_ev_mismatch;
+
+  ptd_sb_engine u_sb_a (
+      .clk            (clk_a),
+      .rst_n          (rst_a_n),
+      .sb_tx_clk      (a_sb_tx_clk),
+      .sb_tx_data     (a_sb_tx_data),
+      .sb_rx_clk      (a_sb_rx_clk),
+      .sb_rx_data     (a_sb_rx_data),
+      .lf_sb_req_valid(a_req_valid),
+      .lf_sb_req_msg  (a_req_msg),
+      .lf_sb_ans_valid(a_ans_valid),
+      .lf_sb_ans_msg  (a_ans_msg),
+      .sb_lf_rx_valid (a_rx_valid),
+      .sb_lf_rx_msg   (a_rx_msg),
+      .sb_lf_crc_error(a_crc_error)
+  );
+
+  ptd_link_fsm u_fsm_a (
+      .clk                  (clk_a),
+      .rst_n                (rst_a_n),
+      .fsm_lt_mode          (a_fsm_lt_mode),
+      .fsm_lt_lane_mask     (a_fsm_lt_lane_mask),
+      .lt_fsm_mode          (a_lt_fsm_mode),
+      .fsm_lr_mode          (a_fsm_lr_mode),
+      .fsm_lr_lane_mask     (a_fsm_lr_lane_mask),
+      .lr_fsm_test_done     (a_test_done),
+      .lr_fsm_good_mask     (a_good_mask),
+      .lr_fsm_deskew_done   (a_deskew_done),
+      .rr_fsm_good_flit     (a_good_flit),
+      .rr_fsm_crc_error     (1'b0),
+      .rt_fsm_outstanding   (outstanding_a),
+      .rt_fsm_ack_advance   (1'b0),
+      .rt_fsm_loss          (loss_a),
+      .fsm_rt_data_en       (a_data_en),
+      .fsm_rt_resume        (a_resume),
+      .fsm_rr_accept_en     (a_accept_en),
+      .fsm_cut              (a_cut),
+      .fsm_link_up          (a_link_up),
+      .fsm_failed           (a_failed),
+      .lf_sb_req_valid      (a_req_valid),
+      .lf_sb_req_msg        (a_req_msg),
+      .lf_sb_ans_valid      (a_ans_valid),
+      .lf_sb_ans_msg        (a_ans_msg),
+      .sb_lf_rx_valid       (a_rx_valid),
+      .sb_lf_rx_msg         (a_rx_msg),
+      .sb_lf_crc_error      (a_crc_error),
+      .reg_enable           (1'b1),
+      .reg_retrain          (retrain_a),
+      .reg_watchdog         (TIMER_W'(WATCHDOG_DEFAULT)),
+      .fsm_reg_state        (a_state),
+      .fsm_reg_session      (a_session),
+      .fsm_reg_tx_mask      (a_tx_mask),
+      .fsm_reg_rx_mask      (a_rx_mask),
+      .fsm_reg_attempt      (a_attempt),
+      .fsm_reg_retrain      (a_ev_retrain),
+      .fsm_reg_lane_repair  (a_ev_repair),
+      .fsm_reg_train_attempt(a_ev_attempt),
+      .fsm_reg_tmr_mismatch (a_ev_mismatch),
+      .fsm_reg_sb_error     (a_ev_sb_error),
+      .fsm_reg_loss         (a_ev_loss),
+      .fsm_reg_link_failed  (a_ev_failed),
+      .fsm_reg_link_up      (a_ev_link_up)
+  );
+
+  ptd_link_fsm u_fsm_shadow (
+      .clk                  (clk_a),
+      .rst_n                (rst_a_n),
+      .fsm_lt_mode          (s_fsm_lt_mode),
+      .fsm_lt_lane_mask     (s_fsm_lt_lane_mask),
+      .lt_fsm_mode          (a_lt_fsm_mode),
+      .fsm_lr_mode          (s_fsm_lr_mode),
+      .fsm_lr_lane_mask     (s_fsm_lr_lane_mask),
+      .lr_fsm_test_done     (a_test_done),
+      .lr_fsm_good_mask     (a_good_mask),
+      .lr_fsm_deskew_done   (a_deskew_done),
+      .rr_fsm_good_flit     (a_good_flit),
+      .rr_fsm_crc_error     (1'b0),
+      .rt_fsm_outstanding   (outstanding_a),
+      .rt_fsm_ack_advance   (1'b0),
+      .rt_fsm_loss          (loss_a),
+      .fsm_rt_data_en       (s_data_en),
+      .fsm_rt_resume        (s_resume),
+      .fsm_rr_accept_en     (s_accept_en),
+      .fsm_cut              (s_cut),
+      .fsm_link_up          (s_link_up),
+      .fsm_failed           (s_failed),
+      .lf_sb_req_valid      (s_req_valid),
+      .lf_sb_req_msg        (s_req_msg),
+      .lf_sb_ans_valid      (s_ans_valid),
+      .lf_sb_ans_msg        (s_ans_msg),
+      .sb_lf_rx_valid       (a_rx_valid),
+      .sb_lf_rx_msg         (a_rx_msg),
+      .sb_lf_crc_error      (a_crc_error),
+      .reg_enable           (1'b1),
+      .reg_retrain          (retrain_a),
+      .reg_watchdog         (TIMER_W'(WATCHDOG_DEFAULT)),
+      .fsm_reg_state        (s_state),
+      .fsm_reg_session      (s_session),
+      .fsm_reg_tx_mask      (s_tx_mask),
+      .fsm_reg_rx_mask      (s_rx_mask),
+      .fsm_reg_attempt      (s_attempt),
+      .fsm_reg_retrain      (s_ev_retrain),
+      .fsm_reg_lane_repair  (s_ev_repair),
+      .fsm_reg_train_attempt(s_ev_attempt),
+      .fsm_reg_tmr_mismatch (s_ev_mismatch),
+      .fsm_reg_sb_error     (s_ev_sb_error),
+      .fsm_reg_loss         (s_ev_loss),
+      .fsm_reg_link_failed  (s_ev_failed),
+      .fsm_reg_link_up      (s_ev_link_up)
+  );
+
+  link_lane_model u_lanes_a (
+      .clk               (clk_a),
+      .rst_n             (rst_a_n),
+      .fsm_lt_mode       (a_fsm_lt_mode),
+      .lt_fsm_mode       (a_lt_fsm_mode),
+      .fsm_lr_mode       (a_fsm_lr_mode),
+      .peer_tx_mode      (b_lt_fsm_mode),
+      .good_mask         (mask_a),
+      .block_flits       (block_a),
+      .lr_fsm_test_done  (a_test_done),
+      .lr_fsm_good_mask  (a_good_mask),
+      .lr_fsm_deskew_done(a_deskew_done),
+      .rr_fsm_good_flit  (a_good_flit)
+  );
+
+  ptd_sb_engine u_sb_b (
+      .clk            (clk_b),
+      .rst_n          (rst_b_n),
+      .sb_tx_clk      (b_sb_tx_clk),
+      .sb_tx_data     (b_sb_tx_data),
+      .sb_rx_clk      (b_sb_rx_clk),
+      .sb_rx_data     (b_sb_rx_data),
+      .lf_sb_req_valid(b_req_valid),
+      .lf_sb_req_msg  (b_req_msg),
+      .lf_sb_ans_valid(b_ans_valid),
+      .lf_sb_ans_msg  (b_ans_msg),
+      .sb_lf_rx_valid (b_rx_valid),
+      .sb_lf_rx_msg   (b_rx_msg),
+      .sb_lf_crc_error(b_crc_error)
+  );
+
+  ptd_link_fsm u_fsm_b (
+      .clk                  (clk_b),
+      .rst_n                (rst_b_n),
+      .fsm_lt_mode          (b_fsm_lt_mode),
+      .fsm_lt_lane_mask     (b_fsm_lt_lane_mask),
+      .lt_fsm_mode          (b_lt_fsm_mode),
+      .fsm_lr_mode          (b_fsm_lr_mode),
+      .fsm_lr_lane_mask     (b_fsm_lr_lane_mask),
+      .lr_fsm_test_done     (b_test_done),
+      .lr_fsm_good_mask     (b_good_mask),
+      .lr_fsm_deskew_done   (b_deskew_done),
+      .rr_fsm_good_flit     (b_good_flit),
+      .rr_fsm_crc_error     (1'b0),
+      .rt_fsm_outstanding   (1'b0),
+      .rt_fsm_ack_advance   (1'b0),
+      .rt_fsm_loss          (1'b0),
+      .fsm_rt_data_en       (b_data_en),
+      .fsm_rt_resume        (b_resume),
+      .fsm_rr_accept_en     (b_accept_en),
+      .fsm_cut              (b_cut),
+      .fsm_link_up          (b_link_up),
+      .fsm_failed           (b_failed),
+      .lf_sb_req_valid      (b_req_valid),
+      .lf_sb_req_msg        (b_req_msg),
+      .lf_sb_ans_valid      (b_ans_valid),
+      .lf_sb_ans_msg        (b_ans_msg),
+      .sb_lf_rx_valid       (b_rx_valid),
+      .sb_lf_rx_msg         (b_rx_msg),
+      .sb_lf_crc_error      (b_crc_error),
+      .reg_enable           (1'b1),
+      .reg_retrain          (1'b0),
+      .reg_watchdog         (TIMER_W'(WATCHDOG_DEFAULT)),
+      .fsm_reg_state        (b_state),
+      .fsm_reg_session      (b_session),
+      .fsm_reg_tx_mask      (b_tx_mask),
+      .fsm_reg_rx_mask      (b_rx_mask),
+      .fsm_reg_attempt      (b_attempt),
+      .fsm_reg_retrain      (b_ev_retrain),
+      .fsm_reg_lane_repair  (b_ev_repair),
+      .fsm_reg_train_attempt(b_ev_attempt),
+      .fsm_reg_tmr_mismatch (b_ev_mismatch),
+      .fsm_reg_sb_error     (b_ev_sb_error),
+      .fsm_reg_loss         (b_ev_loss),
+      .fsm_reg_link_failed  (b_ev_failed),
+      .fsm_reg_link_up      (b_ev_link_up)
+  );
+
+  link_lane_model u_lanes_b (
+      .clk               (clk_b),
+      .rst_n             (rst_b_n),
+      .fsm_lt_mode       (b_fsm_lt_mode),
+      .lt_fsm_mode       (b_lt_fsm_mode),
+      .fsm_lr_mode       (b_fsm_lr_mode),
+      .peer_tx_mode      (a_lt_fsm_mode),
+      .good_mask         (mask_b),
+      .block_flits       (block_b),
+      .lr_fsm_test_done  (b_test_done),
+      .lr_fsm_good_mask  (b_good_mask),
+      .lr_fsm_deskew_done(b_deskew_done),
+      .rr_fsm_good_flit  (b_good_flit)
+  );
+
+  // sideband wires, crossed, with a few cycles of delay and an optional bit flip
+  int ab_msg_count, ba_msg_count, ab_flips, ba_flips;
+
+  link_sb_wire #(
+      .DELAY(WIRE_DELAY)
+  ) u_wire_ab (
+      .clk        (clk_a),
+      .rst_n      (rst_a_n),
+      .pin_clk    (a_sb_tx_clk),
+      .pin_data   (a_sb_tx_data),
+      .corrupt_msg(corrupt_ab_msg),
+      .corrupt_bit(corrupt_bit),
+      .wire_clk   (b_sb_rx_clk),
+      .wire_data  (b_sb_rx_data),
+      .msg_count  (ab_msg_count),
+      .flips      (ab_flips)
+  );
+
+  link_sb_wire #(
+      .DELAY(WIRE_DELAY)
+  ) u_wire_ba (
+      .clk        (clk_b),
+      .rst_n      (rst_b_n),
+      .pin_clk    (b_sb_tx_clk),
+      .pin_data   (b_sb_tx_data),
+      .corrupt_msg(corrupt_ba_msg),
+      .corrupt_bit(corrupt_bit),
+      .wire_clk   (a_sb_rx_clk),
+      .wire_data  (a_sb_rx_data),
+      .msg_count  (ba_msg_count),
+      .flips      (ba_flips)
+  );
+
+  // event counts
+  int unsigned cycle_a = 0;
+  int unsigned n_cut_a, n_cut_b, n_up_a, n_up_b, n_resume_a, n_resume_b;
+  int unsigned n_sberr_a, n_sberr_b, n_attempt_a, n_attempt_b, n_failed_a, n_failed_b;
+  int unsigned n_repair_a, n_repair_b, n_retrain_a, n_retrain_b;
+  int unsigned n_mismatch [3];
+  int unsigned checks = 0;
+  int unsigned errors = 0;
+
+  task automatic clear_counts();
+    n_cut_a = 0;
+    n_cut_b = 0;
+    n_up_a = 0;
+    n_up_b = 0;
+    n_resume_a = 0;
+    n_resume_b = 0;
+    n_sberr_a = 0;
+    n_sberr_b = 0;
+    n_attempt_a = 0;
+    n_attempt_b = 0;
+    n_failed_a = 0;
+    n_failed_b = 0;
+    n_repair_a = 0;
+    n_repair_b = 0;
+    n_retrain_a = 0;
+    n_retrain_b = 0;
+    n_mismatch = '{0, 0, 0};
+  endtask
+
+  initial clear_counts();
+
+  always @(posedge clk_a) begin
+    cycle_a++;
+    if (rst_a_n) begin
+      n_cut_a += a_cut;
+      n_up_a += a_ev_link_up;
+      n_resume_a += a_resume;
+      n_sberr_a += a_ev_sb_error;
+      n_attempt_a += a_ev_attempt;
+      n_failed_a += a_ev_failed;
+      n_repair_a += a_ev_repair;
+      n_retrain_a += a_ev_retrain;
+      for (int k = 0; k < 3; k++) n_mismatch[k] += a_ev_mismatch[k];
+    end
+  end
+
+  always @(posedge clk_b) begin
+    if (rst_b_n) begin
+      n_cut_b += b_cut;
+      n_up_b += b_ev_link_up;
+      n_resume_b += b_resume;
+      n_sberr_b += b_ev_sb_error;
+      n_attempt_b += b_ev_attempt;
+      n_failed_b += b_ev_failed;
+      n_repair_b += b_ev_repair;
+      n_retrain_b += b_ev_retrain;
+    end
+  end
+
+  task automatic check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $display("Error: check failed: %s", what);
+    end
+  endtask
+
+  // the shadow copy must agree with die a every cycle, upsets or not
+  always @(negedge clk_a) begin
+    if (rst_a_n) begin
+      checks++;
+      if (u_fsm_a.voted_q != u_fsm_shadow.voted_q ||
+          {a_fsm_lt_mode, a_fsm_lr_mode, a_fsm_lt_lane_mask, a_fsm_lr_lane_mask, a_req_valid,
+           a_req_msg, a_ans_valid, a_ans_msg, a_data_en, a_resume, a_accept_en, a_cut, a_link_up,
+           a_failed, a_state, a_session, a_tx_mask, a_rx_mask, a_attempt, a_ev_retrain,
+           a_ev_repair, a_ev_attempt, a_ev_sb_error, a_ev_loss, a_ev_failed, a_ev_link_up} !==
+          {s_fsm_lt_mode, s_fsm_lr_mode, s_fsm_lt_lane_mask, s_fsm_lr_lane_mask, s_req_valid,
+           s_req_msg, s_ans_valid, s_ans_msg, s_data_en, s_resume, s_accept_en, s_cut, s_link_up,
+           s_failed, s_state, s_session, s_tx_mask, s_rx_mask, s_attempt, s_ev_retrain,
+           s_ev_repair, s_ev_attempt, s_ev_sb_error, s_ev_loss, s_ev_failed, s_ev_link_up}) begin
+        errors++;
+        $error("die a differs from its shadow at cycle %0d", cycle_a);
+      end
+    end
+  end
+
+  // state trace
+  link_state_e a_state_last = LINK_DISABLED;
+  link_state_e b_state_last = LINK_DISABLED;
+
+  always @(posedge clk_a) begin
+    if (rst_a_n && a_state != a_state_last) begin
+      $display("%0d: die a %s -> %s", cycle_a, a_state_last.name(), a_state.name());
+    end
+    a_state_last <= a_state;
+  end
+
+  always @(posedge clk_b) begin
+    if (rst_b_n && b_state != b_state_last) begin
+      $display("%0d: die b %s -> %s", cycle_a, b_state_last.name(), b_state.name());
+    end
+    b_state_last <= b_state;
+  end
+
+  // sideband trace
+  always @(posedge clk_a) begin
+    if (a_rx_valid) begin
+      $display("%0d: die a got %s%s", cycle_a, a_rx_msg.mtype.name(),
+               a_rx_msg.answer ? " answer" : "");
+    end
+    if (a_crc_error) $display("%0d: die a got a bad crc", cycle_a);
+  end
+
+  always @(posedge clk_b) begin
+    if (b_rx_valid) begin
+      $display("%0d: die b got %s%s", cycle_a, b_rx_msg.mtype.name(),
+               b_rx_msg.answer ? " answer" : "");
+    end
+    if (b_crc_error) $display("%0d: die b got a bad crc", cycle_a);
+  end
+
+  task automatic wait_a(input int unsigned cycles);
+    repeat (cycles) @(posedge clk_a);
+  endtask
+
+  // cycles until both dies are ACTIVE, or the limit
+  task automatic wait_both_active(input int unsigned limit, output int unsigned cycles);
+    cycles = 0;
+    while (!(a_link_up && b_link_up) && cycles < limit) begin
+      @(posedge clk_a);
+      cycles++;
+    end
+    wait_a(4);
+  endtask
+
+  task automatic reset_both();
+    rst_a_n = 1'b0;
+    rst_b_n = 1'b0;
+    wait_a(5);
+    @(negedge clk_a) rst_a_n = 1'b1;
+    @(negedge clk_b) rst_b_n = 1'b1;
+  endtask
+
+  task automatic train_from_reset(input string label);
+    int unsigned cycles;
+    reset_both();
+    wait_both_active(TRAIN_BUDGET, cycles);
+    $display("%s: both dies ACTIVE %0d cycles after reset", label, cycles);
+    check(a_link_up && b_link_up, "both dies reach ACTIVE within the budget");
+  endtask
+
+  task automatic pulse_retrain_a();
+    @(negedge clk_a) retrain_a = 1'b1;
+    @(negedge clk_a) retrain_a = 1'b0;
+  endtask
+
+  // flip one bit of one copy's register for one cycle
+  link_fsm_state_t upset_value;
+
+  task automatic upset(input int copy, input int unsigned bit_index);
+    @(negedge clk_a);
+    case (copy)
+      0: begin
+        upset_value = u_fsm_a.copy0_q;
+        upset_value[bit_index] = !upset_value[bit_index];
+        force u_fsm_a.copy0_q = upset_value;
+        #1 release u_fsm_a.copy0_q;
+      end
+      1: begin
+        upset_value = u_fsm_a.copy1_q;
+        upset_value[bit_index] = !upset_value[bit_index];
+        force u_fsm_a.copy1_q = upset_value;
+        #1 release u_fsm_a.copy1_q;
+      end
+      default: begin
+        upset_value = u_fsm_a.copy2_q;
+        upset_value[bit_index] = !upset_value[bit_index];
+        force u_fsm_a.copy2_q = upset_value;
+        #1 release u_fsm_a.copy2_q;
+      end
+    endcase
+  endtask
+
+  // scenarios
+  task automatic run_train();
+    mask_a = ALL_LANES & ~(18'd1 << 3);
+    train_from_reset("train");
+    wait_a(5000);
+    check(a_link_up && b_link_up, "ACTIVE holds with flits flowing");
+    check(a_session && b_session, "both hold a session");
+    check(n_cut_a == 0 && n_cut_b == 0, "no cut in the first training");
+    check(n_up_a == 1 && n_up_b == 1, "one link-up event each");
+    check(n_resume_a == 0 && n_resume_b == 0, "a new session is not resumed");
+    check(n_attempt_a == 1 && n_attempt_b == 1, "one attempt each");
+    check(n_sberr_a == 0 && n_sberr_b == 0, "no sideband errors");
+    check(a_rx_mask == mask_a && b_tx_mask == mask_a, "a to b uses a's receive mask");
+    check(b_rx_mask == mask_b && a_tx_mask == mask_b, "b to a uses b's receive mask");
+    check(n_repair_a == 1 && n_repair_b == 1, "the spare counted once on each die");
+    check(a_fsm_lt_mode == LANE_TX_LINK && a_fsm_lr_mode == LANE_RX_LINK, "die a lanes in LINK");
+    check(a_data_en && a_accept_en && b_data_en && b_accept_en, "data enabled");
+  endtask
+
+  task automatic run_reset();
+    int unsigned cycles;
+    train_from_reset("reset");
+    wait_a(1000);
+    clear_counts();
+    @(negedge clk_b) rst_b_n = 1'b0;
+    wait_a(20);
+    @(negedge clk_b) rst_b_n = 1'b1;
+    cycles = 0;
+    while (a_link_up && cycles < 4000) begin
+      @(posedge clk_a);
+      cycles++;
+    end
+    $display("reset: die a left ACTIVE %0d cycles after die b's reset", cycles);
+    wait_both_active(4 * TRAIN_BUDGET, cycles);
+    $display("reset: both dies ACTIVE again after %0d cycles", cycles);
+    check(a_link_up && b_link_up, "both dies ACTIVE again");
+    wait_a(2000);
+    check(n_cut_a == 1, "die a cut the session once");
+    check(n_cut_b == 0, "die b held no session to cut");
+    check(n_resume_a == 0 && n_resume_b == 0, "the new session is not resumed");
+    check(a_session && b_session, "a new session is held");
+    check(n_up_a == 1 && n_up_b == 1, "one link-up each");
+  endtask
+
+  task automatic run_watchdog();
+    int unsigned cycles;
+    train_from_reset("watchdog");
+    wait_a(2000);
+    clear_counts();
+
+    // receive side: no good flits
+    block_a = 1'b1;
+    cycles  = 0;
+    while (a_link_up && cycles < 3000) begin
+      @(posedge clk_a);
+      cycles++;
+    end
+    block_a = 1'b0;
+    $display("watchdog: flit stop detected after %0d cycles", cycles);
+    check(cycles >= WATCHDOG_DEFAULT && cycles < 2048, "flit stop detected in time");
+    wait_both_active(TRAIN_BUDGET, cycles);
+    $display("watchdog: retrained in %0d cycles", cycles);
+    check(a_link_up && b_link_up, "retrained after the flit stop");
+    check(n_resume_a == 1 && n_resume_b == 1, "the session resumed on both");
+    check(n_cut_a == 0 && n_cut_b == 0, "no cut on a retrain");
+    check(n_retrain_a == 1 && n_retrain_b == 1, "one retrain each");
+    check(a_session && b_session, "session kept");
+    check(n_sberr_a == 0 && n_sberr_b == 0, "no sideband errors");
+
+    // transmit side: flits outstanding, no acknowledge
+    wait_a(2000);
+    clear_counts();
+    outstanding_a = 1'b1;
+    cycles = 0;
+    while (a_link_up && cycles < 3000) begin
+      @(posedge clk_a);
+      cycles++;
+    end
+    outstanding_a = 1'b0;
+    $display("watchdog: acknowledge stall detected after %0d cycles", cycles);
+    check(cycles >= WATCHDOG_DEFAULT && cycles < 2048, "acknowledge stall detected in time");
+    wait_both_active(TRAIN_BUDGET, cycles);
+    check(a_link_up && b_link_up, "retrained after the acknowledge stall");
+    check(n_resume_a == 1 && n_resume_b == 1 && n_cut_a == 0 && n_cut_b == 0,
+          "session resumed after the acknowledge stall");
+
+    // local loss: cut, then a new session
+    wait_a(1000);
+    clear_counts();
+    @(negedge clk_a) loss_a = 1'b1;
+    @(negedge clk_a) loss_a = 1'b0;
+    wait_a(10);
+    check(!a_data_en && !a_session, "data stops at a local loss");
+    wait_both_active(2 * TRAIN_BUDGET, cycles);
+    wait_a(100);
+    check(a_link_up && b_link_up, "trained after a local loss");
+    check(n_cut_a == 1 && n_cut_b == 1, "both cut the session after a loss");
+    check(n_resume_a == 0 && n_resume_b == 0, "no resume after a loss");
+  endtask
+
+  task automatic run_fail();
+    int unsigned cycles;
+    train_from_reset("fail");
+    wait_a(1000);
+    clear_counts();
+    mask_b = ALL_LANES & ~18'h00111;
+    pulse_retrain_a();
+    cycles = 0;
+    while (!(a_failed && b_failed) && cycles < 40000) begin
+      @(posedge clk_a);
+      cycles++;
+    end
+    wait_a(4);
+    $display("fail: both FAILED after %0d cycles", cycles);
+    check(a_failed && b_failed, "both dies FAILED");
+    check(n_attempt_a == MAX_ATTEMPTS && n_attempt_b == MAX_ATTEMPTS, "MAX_ATTEMPTS attempts each");
+    check(n_failed_a == 1 && n_failed_b == 1, "one failed event each");
+    check(n_cut_a == 1 && n_cut_b == 1, "the session is cut at FAILED");
+    check(n_up_a == 0 && n_up_b == 0, "never ACTIVE with 15 lanes");
+    check(!a_session && !b_session, "no session while FAILED");
+    check(a_attempt == ATTEMPT_W'(MAX_ATTEMPTS), "attempt count shows MAX_ATTEMPTS");
+    wait_a(3000);
+    check(a_failed && b_failed, "FAILED holds");
+
+    // control bit on a, b leaves FAILED on a's HELLO
+    clear_counts();
+    mask_b = ALL_LANES;
+    pulse_retrain_a();
+    wait_both_active(2 * TRAIN_BUDGET, cycles);
+    $display("fail: both ACTIVE %0d cycles after the retrain bit", cycles);
+    check(a_link_up && b_link_up, "FAILED left by the retrain bit and a peer HELLO");
+    check(n_attempt_a == 1 && n_attempt_b == 1, "a fresh attempt count");
+    check(n_resume_a == 0 && n_resume_b == 0, "new session after FAILED");
+  endtask
+
+  task automatic run_sberr();
+    int unsigned cycles;
+    corrupt_ab_msg = 1;
+    corrupt_ba_msg = 5;
+    train_from_reset("sberr");
+    wait_a(500);
+    check(ab_flips == 1 && ba_flips == 1, "two bits flipped on the wires");
+    check(n_sberr_a == 1 && n_sberr_b == 1, "each corrupted message counted once");
+    check(n_cut_a == 0 && n_cut_b == 0 && n_up_a == 1 && n_up_b == 1, "training completed");
+    check(n_attempt_a == 1 && n_attempt_b == 1, "the repeats recovered within the first attempt");
+    $display("sberr: sideband errors a %0d b %0d, messages %0d %0d, flips %0d %0d", n_sberr_a,
+             n_sberr_b, ab_msg_count, ba_msg_count, ab_flips, ba_flips);
+  endtask
+
+  task automatic run_tmr();
+    int unsigned cycles;
+    int unsigned injected[3];
+    int copy;
+    injected = '{0, 0, 0};
+    reset_both();
+    for (int i = 0; i < 60; i++) begin
+      wait_a(50 + ($urandom % 200));
+      copy = int'($urandom % 3);
+      upset(copy, $urandom % LINK_FSM_STATE_W);
+      injected[copy]++;
+      if (i == 30) pulse_retrain_a();
+    end
+    wait_both_active(TRAIN_BUDGET, cycles);
+    check(a_link_up && b_link_up, "ACTIVE with upsets");
+    for (int k = 0; k < 3; k++) begin
+      $display("tmr: copy %0d upsets %0d mismatch pulses %0d", k, injected[k], n_mismatch[k]);
+      check(n_mismatch[k] == injected[k], "one mismatch pulse per upset");
+    end
+  endtask
+
+  initial begin
+    string scenario;
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "train";
+    case (scenario)
+      "train": run_train();
+      "reset": run_reset();
+      "watchdog": run_watchdog();
+      "fail": run_fail();
+      "sberr": run_sberr();
+      "tmr": run_tmr();
+      default: check(0, "unknown scenario");
+    endcase
+    wait_a(10);
+    if (errors == 0 && checks > 100) begin
+      $display("%0d checks", checks);
+      $display("TEST PASSED");
+    end else begin
+      $display("%0d checks, %0d errors", checks, errors);
+      $display("TEST FAILED");
+    end
+    $finish;
+  end
+
+  // cycle watchdog
+  initial begin
+    repeat (200000) @(posedge clk_a);
+    $error("cycle limit reached");
+    $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

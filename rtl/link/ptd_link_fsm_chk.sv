@@ -1,0 +1,205 @@
+module ptd_link_fsm_chk
+  import ptd_pkg::*;
+  import ptd_link_fsm_pkg::*;
+(
+    input logic                  clk,
+    input logic                  rst_n,
+    // verilator lint_off UNUSEDSIGNAL
+    input link_fsm_state_t       voted_q,                // only some fields are checked
+    // verilator lint_on UNUSEDSIGNAL
+    input logic            [2:0] state_mismatch,
+    input lane_tx_mode_e         fsm_lt_mode,
+    input lane_tx_mode_e         lt_fsm_mode,
+    input lane_rx_mode_e         fsm_lr_mode,
+    input logic                  fsm_rt_data_en,
+    input logic                  fsm_rt_resume,
+    input logic                  fsm_rr_accept_en,
+    input logic                  fsm_cut,
+    input logic                  fsm_link_up,
+    input logic                  fsm_failed,
+    input logic                  lf_sb_req_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    input sb_msg_t               lf_sb_req_msg,          // only the type is checked
+    // verilator lint_on UNUSEDSIGNAL
+    input logic                  lf_sb_ans_valid,
+    input logic                  fsm_reg_session,
+    input logic                  fsm_reg_link_up,
+    input logic                  fsm_reg_train_attempt,
+    input logic                  fsm_reg_link_failed
+);
+
+  function automatic logic tx_step_legal(input lane_tx_mode_e from, input lane_tx_mode_e to);
+    unique case (to)
+      LANE_TX_OFF:   return 1'b1;
+      LANE_TX_ALIGN: return from inside {LANE_TX_OFF, LANE_TX_PRBS, LANE_TX_LINK};
+      LANE_TX_PRBS:  return from == LANE_TX_ALIGN;
+      LANE_TX_LINK:  return from == LANE_TX_PRBS;
+      default:       return 1'b0;
+    endcase
+  endfunction
+
+  function automatic logic rx_step_legal(input lane_rx_mode_e from, input lane_rx_mode_e to);
+    unique case (to)
+      LANE_RX_OFF:   return 1'b1;
+      LANE_RX_ALIGN: return from inside {LANE_RX_OFF, LANE_RX_TEST, LANE_RX_LINK};
+      LANE_RX_TEST:  return from == LANE_RX_ALIGN;
+      LANE_RX_LINK:  return from == LANE_RX_TEST;
+      default:       return 1'b0;
+    endcase
+  endfunction
+
+  // state legality
+  a_state_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) voted_q.state <= LINK_FAILED)
+  else $error("ptd_link_fsm: illegal state %0d", voted_q.state);
+
+  a_attempt_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      voted_q.attempt <= ATTEMPT_W'(MAX_ATTEMPTS) &&
+      (voted_q.state == LINK_DISABLED || voted_q.attempt != '0))
+  else $error("ptd_link_fsm: attempt %0d out of range", voted_q.attempt);
+
+  a_attempt_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fsm_reg_train_attempt |-> voted_q.state == LINK_HELLO && voted_q.step_timer == '0)
+  else $error("ptd_link_fsm: attempt counted outside the start of HELLO");
+
+  a_failed_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(fsm_failed) |-> fsm_reg_link_failed)
+  else $error("ptd_link_fsm: FAILED entered without its event");
+
+  // pulses
+  a_cut_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) fsm_cut |=> !fsm_cut)
+  else $error("ptd_link_fsm: cut longer than a cycle");
+
+  a_resume_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) fsm_rt_resume |-> $rose(fsm_link_up))
+  else $error("ptd_link_fsm: resume outside ACTIVE entry");
+
+  a_link_up_event :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(fsm_link_up) == fsm_reg_link_up)
+  else $error("ptd_link_fsm: link-up event and ACTIVE entry disagree");
+
+  a_one_state :
+  assert property (@(posedge clk) disable iff (!rst_n) !(fsm_link_up && fsm_failed))
+  else $error("ptd_link_fsm: ACTIVE and FAILED together");
+
+  a_data_active :
+  assert property (@(posedge clk) disable iff (!rst_n) fsm_rt_data_en |-> fsm_link_up)
+  else $error("ptd_link_fsm: data enabled outside ACTIVE");
+
+  a_accept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fsm_rr_accept_en == (voted_q.state inside {LINK_LINK_UP, LINK_ACTIVE}))
+  else $error("ptd_link_fsm: accept enable outside LINK_UP and ACTIVE");
+
+  // sessions
+  a_cut_session :
+  assert property (@(posedge clk) disable iff (!rst_n) fsm_cut |-> !fsm_reg_session && $past(
+      fsm_reg_session
+  ))
+  else $error("ptd_link_fsm: cut without a session dropping");
+
+  a_session_fall :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(fsm_reg_session) |-> fsm_cut)
+  else $error("ptd_link_fsm: session dropped without a cut");
+
+  a_session_rise :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      fsm_reg_session
+  ) |-> $rose(
+      fsm_link_up
+  ))
+  else $error("ptd_link_fsm: session started outside ACTIVE entry");
+
+  // vote
+  a_single_upset :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(state_mismatch))
+  else $error("ptd_link_fsm: more than one copy differs from the vote");
+
+  a_upset_repaired :
+  assert property (@(posedge clk) disable iff (!rst_n) |state_mismatch |=> state_mismatch == '0)
+  else $error("ptd_link_fsm: copy not repaired by the next load");
+
+  // lane modes
+  a_tx_mode_step :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+      fsm_lt_mode
+  ) |-> tx_step_legal(
+      $past(fsm_lt_mode), fsm_lt_mode
+  ))
+  else $error("ptd_link_fsm: tx mode %0d to %0d", $past(fsm_lt_mode), fsm_lt_mode);
+
+  a_rx_mode_step :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+      fsm_lr_mode
+  ) |-> rx_step_legal(
+      $past(fsm_lr_mode), fsm_lr_mode
+  ))
+  else $error("ptd_link_fsm: rx mode %0d to %0d", $past(fsm_lr_mode), fsm_lr_mode);
+
+  a_tx_mode_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!(voted_q.state inside {LINK_HELLO, LINK_BACKOFF}) || fsm_lt_mode == LANE_TX_ALIGN) &&
+      (!(voted_q.state == LINK_LANE_TEST) || fsm_lt_mode == LANE_TX_PRBS) &&
+      (!(voted_q.state inside {LINK_DESKEW, LINK_LINK_UP, LINK_ACTIVE}) || fsm_lt_mode == LANE_TX_LINK) &&
+      (!(voted_q.state == LINK_DISABLED) || fsm_lt_mode == LANE_TX_OFF))
+  else $error("ptd_link_fsm: tx mode %0d in state %0d", fsm_lt_mode, voted_q.state);
+
+  a_rx_mode_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!(voted_q.state inside {LINK_HELLO, LINK_BACKOFF}) || fsm_lr_mode == LANE_RX_ALIGN) &&
+      (!(voted_q.state == LINK_LANE_TEST) || fsm_lr_mode == LANE_RX_TEST) &&
+      (!(voted_q.state == LINK_DISABLED) || fsm_lr_mode == LANE_RX_OFF))
+  else $error("ptd_link_fsm: rx mode %0d in state %0d", fsm_lr_mode, voted_q.state);
+
+  a_hello_on_wire :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      voted_q.state
+  ) == LINK_HELLO && voted_q.state == LINK_LANE_TEST |-> $past(
+      lt_fsm_mode
+  ) == LANE_TX_ALIGN)
+  else $error("ptd_link_fsm: HELLO finished before ALIGN was on the wire");
+
+  // sideband
+  a_hello_request_wire :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lf_sb_req_valid && lf_sb_req_msg.mtype == SB_HELLO |-> fsm_lt_mode == LANE_TX_ALIGN)
+  else $error("ptd_link_fsm: HELLO requested while the lanes are not aligning");
+
+  a_request_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lf_sb_req_valid |-> voted_q.state inside {LINK_HELLO, LINK_LANE_REPORT, LINK_DESKEW,
+                                                LINK_LINK_UP})
+  else $error("ptd_link_fsm: request in state %0d", voted_q.state);
+
+  a_silent_disabled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      voted_q.state == LINK_DISABLED |-> !lf_sb_req_valid && !lf_sb_ans_valid)
+  else $error("ptd_link_fsm: sideband used while disabled");
+
+endmodule
+
+bind ptd_link_fsm ptd_link_fsm_chk u_link_fsm_chk (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .voted_q              (voted_q),
+    .state_mismatch       (state_mismatch),
+    .fsm_lt_mode          (fsm_lt_mode),
+    .lt_fsm_mode          (lt_fsm_mode),
+    .fsm_lr_mode          (fsm_lr_mode),
+    .fsm_rt_data_en       (fsm_rt_data_en),
+    .fsm_rt_resume        (fsm_rt_resume),
+    .fsm_rr_accept_en     (fsm_rr_accept_en),
+    .fsm_cut              (fsm_cut),
+    .fsm_link_up          (fsm_link_up),
+    .fsm_failed           (fsm_failed),
+    .lf_sb_req_valid      (lf_sb_req_valid),
+    .lf_sb_req_msg        (lf_sb_req_msg),
+    .lf_sb_ans_valid      (lf_sb_ans_valid),
+    .fsm_reg_session      (fsm_reg_session),
+    .fsm_reg_link_up      (fsm_reg_link_up),
+    .fsm_reg_train_attempt(fsm_reg_train_attempt),
+    .fsm_reg_link_failed  (fsm_reg_link_failed)
+);
