@@ -7,7 +7,7 @@
 
 #define DIES 2
 #define STREAMS 4
-#define MEM_BYTES (1u << 20)
+#define MEM_BYTES (1u << 22)
 #define MAX_REPORTS 20
 
 enum { RESP_OKAY = 0, RESP_SLVERR = 2, RESP_DECERR = 3 };
@@ -16,15 +16,14 @@ enum { RESP_OKAY = 0, RESP_SLVERR = 2, RESP_DECERR = 3 };
 
 typedef struct packet {
   uint8_t *bytes;
-  int len;
+  int len, cap, complete;
   int maybe_lost;
   struct packet *next;
 } packet_t;
 
 typedef struct {
   packet_t *head, *tail;
-  uint8_t *build;
-  int build_len, build_cap;
+  packet_t *open;
   int in_packet, offset;
   long long sent_packets, recv_packets, recv_beats, aborted, dropped, errors;
 } stream_t;
@@ -53,7 +52,7 @@ typedef struct {
   wbeat_t *far_w, *far_w_tail;
   txn_t *open_write;             /* write still taking W beats */
   int open_beat;
-  long long writes, reads, b_checked, r_checked, far_checked, errors;
+  long long writes, reads, b_checked, r_checked, far_checked, errors, cut;
 } mm_t;
 
 static stream_t streams[DIES][STREAMS];
@@ -100,6 +99,8 @@ void tbm_loss_begin(void) {
     for (c = 0; c < STREAMS; c++)
       for (p = streams[d][c].head; p; p = p->next) p->maybe_lost = 1;
     for (t = mm[d].outstanding; t; t = t->next) t->maybe_err = 1;
+    for (t = mm[d].far_aw; t; t = t->next) t->maybe_absent = 1;
+    for (t = mm[d].far_ar; t; t = t->next) t->maybe_absent = 1;
     for (w = mm[d].far_w; w; w = w->next) w->maybe_lost = 1;
   }
 }
@@ -111,25 +112,30 @@ void tbm_loss_end(void) { loss_window = 0; }
 void tbm_axis_sent(int die, int ch, const svBitVecVal *data, int keep, int last) {
   stream_t *s = &streams[die][ch];
   const uint8_t *bytes = (const uint8_t *)data;
+  packet_t *p = s->open;
   int k;
-  if (s->build_len + 32 > s->build_cap) {
-    s->build_cap = s->build_cap ? 2 * s->build_cap : 8192;
-    s->build = (uint8_t *)realloc(s->build, s->build_cap);
-  }
-  for (k = 0; k < 32; k++)
-    if ((uint32_t)keep >> k & 1) s->build[s->build_len++] = bytes[k];
-  if (last) {
-    packet_t *p = (packet_t *)calloc(1, sizeof(packet_t));
-    p->len = s->build_len;
-    p->bytes = (uint8_t *)malloc(p->len ? p->len : 1);
-    memcpy(p->bytes, s->build, p->len);
+
+  /* a packet is queued from its first beat, because the adapter forwards segments before the packet ends */
+  if (!p) {
+    p = (packet_t *)calloc(1, sizeof(packet_t));
     p->maybe_lost = loss_window;
     if (s->tail)
       s->tail->next = p;
     else
       s->head = p;
     s->tail = p;
-    s->build_len = 0;
+    s->open = p;
+  }
+  if (p->len + 32 > p->cap) {
+    p->cap = p->cap ? 2 * p->cap : 4096;
+    p->bytes = (uint8_t *)realloc(p->bytes, p->cap);
+  }
+  for (k = 0; k < 32; k++)
+    if ((uint32_t)keep >> k & 1) p->bytes[p->len++] = bytes[k];
+  if (loss_window) p->maybe_lost = 1;
+  if (last) {
+    p->complete = 1;
+    s->open = NULL;
     s->sent_packets++;
   }
 }
@@ -138,6 +144,7 @@ static void stream_pop(stream_t *s) {
   packet_t *p = s->head;
   s->head = p->next;
   if (!s->head) s->tail = NULL;
+  if (s->open == p) s->open = NULL;
   free(p->bytes);
   free(p);
   s->in_packet = 0;
@@ -156,7 +163,7 @@ int tbm_axis_recv(int die, int ch, const svBitVecVal *data, int keep, int last, 
   stream_t *s = &streams[1 - die][ch];
   const uint8_t *bytes = (const uint8_t *)data;
   packet_t *p;
-  int n, k, bad = 0;
+  int n, k, bad = 0, want_last;
   uint32_t want_keep;
 
   s->recv_beats++;
@@ -196,11 +203,14 @@ int tbm_axis_recv(int die, int ch, const svBitVecVal *data, int keep, int last, 
   p = s->head;
   n = p->len - s->offset;
   if (n > 32) n = 32;
+  if (n < 0) n = 0;
   want_keep = n == 32 ? 0xffffffffu : ((1u << n) - 1);
-  if (!beat_matches(p, s->offset, bytes) || (uint32_t)keep != want_keep || last != (s->offset + 32 >= p->len)) {
+  want_last = p->complete && s->offset + 32 >= p->len;
+  if (n == 0 || !beat_matches(p, s->offset, bytes) || (uint32_t)keep != want_keep || last != want_last) {
     if (report()) {
-      printf("Error: stream %d to die %d: packet %lld (length %d) byte %d: keep %08x want %08x, last %d want %d\n", ch,
-             die, s->recv_packets, p->len, s->offset, keep, want_keep, last, s->offset + 32 >= p->len);
+      printf("Error: stream %d to die %d: packet %lld (length %d%s) byte %d: keep %08x want %08x, last %d want %d\n",
+             ch, die, s->recv_packets, p->len, p->complete ? "" : " so far", s->offset, keep, want_keep, last,
+             want_last);
       for (k = 0; k < n; k++)
         if (p->bytes[s->offset + k] != bytes[k]) {
           printf("  first wrong byte %d: got %02x want %02x\n", k, bytes[k], p->bytes[s->offset + k]);
@@ -211,7 +221,7 @@ int tbm_axis_recv(int die, int ch, const svBitVecVal *data, int keep, int last, 
     bad = 1;
   }
   s->offset += 32;
-  if (last) {
+  if (last && p->complete) {
     s->recv_packets++;
     stream_pop(s);
   }
@@ -221,7 +231,8 @@ int tbm_axis_recv(int die, int ch, const svBitVecVal *data, int keep, int last, 
 int tbm_axis_pending(int die, int ch) {
   int n = 0;
   packet_t *p;
-  for (p = streams[die][ch].head; p; p = p->next) n++;
+  for (p = streams[die][ch].head; p; p = p->next)
+    if (!p->maybe_lost) n++;
   return n;
 }
 
@@ -403,6 +414,7 @@ int tbm_axi_b(int die, int id, int resp) {
   if (resp != t->resp) {
     if (t->maybe_err && resp == RESP_SLVERR) {
       forget_write(die, t);
+      mm[die].cut++;
     } else {
       if (report())
         printf("Error: die %d: B id %d addr %llx resp %d want %d\n", die, id, (unsigned long long)t->addr, resp,
@@ -426,7 +438,9 @@ int tbm_axi_r(int die, int id, const svBitVecVal *data, int resp, int last) {
     return 1;
   }
   if (last != (t->beat == t->len)) bad = 1;
-  if (!(t->maybe_err && resp == RESP_SLVERR)) {
+  if (t->maybe_err && resp == RESP_SLVERR && t->resp != RESP_SLVERR) {
+    if (last) mm[die].cut++;
+  } else {
     if (resp != t->resp) bad = 1;
     for (k = 0; k < 32; k++)
       if ((t->mask[t->beat] >> k & 1) && bytes[k] != t->expect[32 * t->beat + k]) {
@@ -498,20 +512,33 @@ int tbm_mem_ar(int die, int id, long long addr, int len, int size, int burst, in
   return far_match(die, &mm[1 - die].far_ar, &mm[1 - die].far_ar_tail, id, addr, len, size, burst, attr, "AR");
 }
 
+static int same_beat(const wbeat_t *w, const uint8_t *bytes, uint32_t strb) {
+  int k;
+  if (w->strb != strb) return 0;
+  for (k = 0; k < 32; k++)
+    if ((strb >> k & 1) && bytes[k] != w->data[k]) return 0;
+  return 1;
+}
+
 int tbm_mem_w(int die, const svBitVecVal *data, int strb, int last) {
   mm_t *m = &mm[1 - die];
   wbeat_t *w = m->far_w;
   const uint8_t *bytes = (const uint8_t *)data;
-  int k, bad = 0;
+  int bad = 0;
+  /* beats lost in a cut are skipped, and a burst cut short is finished with zero strobes */
+  while (w && w->maybe_lost && strb != 0 && !same_beat(w, bytes, (uint32_t)strb)) {
+    m->far_w = w->next;
+    if (!m->far_w) m->far_w_tail = NULL;
+    free(w);
+    w = m->far_w;
+  }
   if (!w) {
     if (loss_window && strb == 0) return 0;
     if (report()) printf("Error: die %d far W beat not sent\n", die);
     m->errors++;
     return 1;
   }
-  if ((uint32_t)strb != w->strb || last != w->last) bad = 1;
-  for (k = 0; k < 32; k++)
-    if ((w->strb >> k & 1) && bytes[k] != w->data[k]) bad = 1;
+  if (!same_beat(w, bytes, (uint32_t)strb) || last != w->last) bad = 1;
   if (bad && w->maybe_lost && strb == 0) bad = 0;
   if (bad) {
     if (report()) printf("Error: die %d far W beat: strb %08x want %08x, last %d want %d\n", die, strb, w->strb, last,
@@ -584,10 +611,10 @@ int tbm_final(void) {
     }
   for (d = 0; d < DIES; d++)
     if (mm[d].writes + mm[d].reads)
-      printf("model: manager die %d: writes %lld reads %lld, B %lld R beats %lld far checks %lld errors %lld, %d "
-             "outstanding\n",
-             d, mm[d].writes, mm[d].reads, mm[d].b_checked, mm[d].r_checked, mm[d].far_checked, mm[d].errors,
-             tbm_axi_outstanding(d));
+      printf("model: manager die %d: writes %lld reads %lld, B %lld R beats %lld far checks %lld, %lld ended by a cut, "
+             "errors %lld, %d outstanding\n",
+             d, mm[d].writes, mm[d].reads, mm[d].b_checked, mm[d].r_checked, mm[d].far_checked, mm[d].cut,
+             mm[d].errors, tbm_axi_outstanding(d));
   if (undelivered) {
     printf("Error: %d packets were never delivered\n", undelivered);
     total_errors++;

@@ -1,53 +1,55 @@
 `timescale 1ns / 1ps
 
 module tb_axi_manager #(
-  parameter int Die = 0
+    parameter int Die = 0
 ) (
-  input  logic                               clk,
-  input  logic                               rst_n,
-  input  tb_pkg::axi_manager_cfg_t           cfg,
-  output tb_pkg::axi_manager_stat_t          stat,
-  output logic [tb_pkg::IdWidth-1:0]         awid,
-  output logic [tb_pkg::AddrWidth-1:0]       awaddr,
-  output logic [7:0]                         awlen,
-  output logic [2:0]                         awsize,
-  output logic [1:0]                         awburst,
-  output logic                               awlock,
-  output logic [3:0]                         awcache,
-  output logic [2:0]                         awprot,
-  output logic [3:0]                         awqos,
-  output logic [3:0]                         awregion,
-  output logic                               awvalid,
-  input  logic                               awready,
-  output logic [tb_pkg::BeatWidth-1:0]       wdata,
-  output logic [tb_pkg::BeatBytes-1:0]       wstrb,
-  output logic                               wlast,
-  output logic                               wvalid,
-  input  logic                               wready,
-  input  logic [tb_pkg::IdWidth-1:0]         bid,
-  input  logic [1:0]                         bresp,
-  input  logic                               bvalid,
-  output logic                               bready,
-  output logic [tb_pkg::IdWidth-1:0]         arid,
-  output logic [tb_pkg::AddrWidth-1:0]       araddr,
-  output logic [7:0]                         arlen,
-  output logic [2:0]                         arsize,
-  output logic [1:0]                         arburst,
-  output logic                               arlock,
-  output logic [3:0]                         arcache,
-  output logic [2:0]                         arprot,
-  output logic [3:0]                         arqos,
-  output logic [3:0]                         arregion,
-  output logic                               arvalid,
-  input  logic                               arready,
-  input  logic [tb_pkg::IdWidth-1:0]         rid,
-  input  logic [tb_pkg::BeatWidth-1:0]       rdata,
-  input  logic [1:0]                         rresp,
-  input  logic                               rlast,
-  input  logic                               rvalid,
-  output logic                               rready
+    input  logic                                              clk,
+    input  logic                                              rst_n,
+    input  tb_pkg::axi_manager_cfg_t                          cfg,
+    output tb_pkg::axi_manager_stat_t                         stat,
+    output logic                      [  tb_pkg::IdWidth-1:0] awid,
+    output logic                      [tb_pkg::AddrWidth-1:0] awaddr,
+    output logic                      [                  7:0] awlen,
+    output logic                      [                  2:0] awsize,
+    output logic                      [                  1:0] awburst,
+    output logic                                              awlock,
+    output logic                      [                  3:0] awcache,
+    output logic                      [                  2:0] awprot,
+    output logic                      [                  3:0] awqos,
+    output logic                      [                  3:0] awregion,
+    output logic                                              awvalid,
+    input  logic                                              awready,
+    output logic                      [tb_pkg::BeatWidth-1:0] wdata,
+    output logic                      [tb_pkg::BeatBytes-1:0] wstrb,
+    output logic                                              wlast,
+    output logic                                              wvalid,
+    input  logic                                              wready,
+    input  logic                      [  tb_pkg::IdWidth-1:0] bid,
+    input  logic                      [                  1:0] bresp,
+    input  logic                                              bvalid,
+    output logic                                              bready,
+    output logic                      [  tb_pkg::IdWidth-1:0] arid,
+    output logic                      [tb_pkg::AddrWidth-1:0] araddr,
+    output logic                      [                  7:0] arlen,
+    output logic                      [                  2:0] arsize,
+    output logic                      [                  1:0] arburst,
+    output logic                                              arlock,
+    output logic                      [                  3:0] arcache,
+    output logic                      [                  2:0] arprot,
+    output logic                      [                  3:0] arqos,
+    output logic                      [                  3:0] arregion,
+    output logic                                              arvalid,
+    input  logic                                              arready,
+    input  logic                      [  tb_pkg::IdWidth-1:0] rid,
+    input  logic                      [tb_pkg::BeatWidth-1:0] rdata,
+    input  logic                      [                  1:0] rresp,
+    input  logic                                              rlast,
+    input  logic                                              rvalid,
+    output logic                                              rready
 );
   import tb_pkg::*;
+
+  longint unsigned rng = seed_for(4, Die);
 
   localparam int Outstanding = 32;
 
@@ -106,38 +108,40 @@ module tb_axi_manager #(
     int kind, max_size, page_room, nbytes, span;
     logic [AddrWidth-1:0] base;
     request = '0;
-    kind = int'($urandom % 20);
-    request.id = IdWidth'($urandom % (int'(cfg.id_range) + 1));
-    request.attr = 16'($urandom);
-    request.holdoff = chance(20) ? 5'($urandom) : 5'd0;
+    kind = int'(draw(rng) % 20);
+    request.id = IdWidth'(draw(rng) % (int'(cfg.id_range) + 1));
+    request.attr = 16'(draw(rng));
+    request.holdoff = chance(rng, 20) ? 5'(draw(rng)) : 5'd0;
     if (kind < 3) begin
       request.burst = BurstFixed;
-      request.len = 8'(fixed_sweep % 16);
+      request.len   = 8'(fixed_sweep % 16);
       fixed_sweep++;
-      request.size = 3'($urandom % 6);
+      request.size = 3'(draw(rng) % 6);
     end else if (kind < 6) begin
       request.burst = BurstWrap;
-      request.len = 8'((2 << (wrap_sweep % 4)) - 1);
+      request.len   = 8'((2 << (wrap_sweep % 4)) - 1);
       wrap_sweep++;
-      request.size = 3'($urandom % 6);
+      request.size = 3'(draw(rng) % 6);
     end else begin
       request.burst = BurstIncr;
-      if (chance(50)) begin
+      if (chance(rng, 75)) begin
         request.len = 8'(incr_sweep % 256);
         incr_sweep++;
       end else begin
-        request.len = 8'($urandom % 16);
+        request.len = 8'(draw(rng) % 16);
       end
       max_size = 5;
       while (max_size > 0 && (int'(request.len) + 1) << max_size > 4096) max_size--;
-      request.size = 3'(chance(50) ? max_size : int'($urandom % (max_size + 1)));
+      request.size = 3'(chance(rng, 50) ? max_size : int'(draw(rng) % (max_size + 1)));
     end
     if (cfg.max_length_log < 8) request.len &= 8'((1 << cfg.max_length_log) - 1);
     if (request.burst == BurstWrap && request.len == 0) request.len = 8'd1;
     nbytes = 1 << request.size;
 
-    base = AddrWidth'($urandom % 1024) << 10;
-    case ($urandom % 20)
+    base   = AddrWidth'(draw(rng) % 1024) << 10;
+    case (draw(
+        rng
+    ) % 20)
       0: base[21:20] = 2'd1;
       1: base[21:20] = 2'd2;
       default: base[21:20] = 2'd0;
@@ -145,12 +149,12 @@ module tb_axi_manager #(
     if (request.burst == BurstIncr) begin
       span = (int'(request.len) + 1) * nbytes;
       page_room = 4096 - span;
-      base[11:0] = 12'(($urandom % (page_room + 1)) & ~(nbytes - 1));
-      if (chance(30)) base[11:0] = base[11:0] | 12'($urandom % nbytes);
+      base[11:0] = 12'((draw(rng) % (page_room + 1)) & ~(nbytes - 1));
+      if (chance(rng, 30)) base[11:0] = base[11:0] | 12'(draw(rng) % nbytes);
     end else if (request.burst == BurstWrap) begin
-      base[11:0] = 12'($urandom & ~(nbytes - 1));
+      base[11:0] = 12'(draw(rng) & ~(nbytes - 1));
     end else begin
-      base[11:0] = 12'($urandom % (4096 - nbytes + 1));
+      base[11:0] = 12'(draw(rng) % (4096 - nbytes + 1));
     end
     request.addr = base;
     return request;
@@ -159,28 +163,40 @@ module tb_axi_manager #(
   always @(posedge clk) begin
     if (rst_n === 1'b1 && stat.issued < cfg.transactions) begin
       bit is_write;
-      is_write = cfg.write_only || chance(50);
+      is_write = cfg.write_only || chance(rng, 50);
       if (is_write ? writes_open < Outstanding + 4 : reads_open < Outstanding + 4) begin
         request_t request;
         bit free;
         free = 1'b0;
         for (int attempt = 0; attempt < 8 && !free; attempt++) begin
           request = make_request(is_write);
-          free = tbm_axi_conflict(Die, int'(is_write), longint'(request.addr), int'(request.len),
-                                  int'(request.size), int'(request.burst)) == 0;
+          free = tbm_axi_conflict(
+            Die,
+            int'(is_write),
+            longint'(request.addr),
+            int'(request.len),
+            int'(request.size),
+            int'(request.burst)
+          ) == 0;
         end
         if (free) begin
           stat.issued <= stat.issued + 1;
           if (is_write) begin
-            tbm_axi_write(Die, int'(request.id), longint'(request.addr), int'(request.len), int'(request.size),
-                          int'(request.burst), int'(request.attr));
+            tbm_axi_write(Die, int'(request.id), longint'(request.addr), int'(request.len),
+                          int'(request.size), int'(request.burst), int'(request.attr));
             for (int beat = 0; beat <= int'(request.len); beat++) begin
               wbeat_t wbeat;
               logic [BeatBytes-1:0] lanes;
-              lanes = BeatBytes'(tbm_lanes(longint'(request.addr), int'(request.len), int'(request.size),
-                                           int'(request.burst), beat));
-              for (int k = 0; k < BeatWidth / 32; k++) wbeat.data[32*k+:32] = $urandom;
-              wbeat.strb = chance(int'(cfg.partial_percent)) ? lanes & BeatBytes'($urandom) : lanes;
+              lanes = BeatBytes'(tbm_lanes(
+                longint'(request.addr),
+                int'(request.len),
+                int'(request.size),
+                int'(request.burst),
+                beat
+              ));
+              for (int k = 0; k < BeatWidth / 32; k++) wbeat.data[32*k+:32] = draw(rng);
+              wbeat.strb = chance(rng, int'(cfg.partial_percent)) ? lanes & BeatBytes'(draw(rng)) :
+                  lanes;
               wbeat.last = beat == int'(request.len);
               tbm_axi_wbeat(Die, wbeat.data, int'(wbeat.strb), int'(wbeat.last));
               w_queue.push_back(wbeat);
@@ -188,8 +204,8 @@ module tb_axi_manager #(
             aw_queue.push_back(request);
             writes_open++;
           end else begin
-            tbm_axi_read(Die, int'(request.id), longint'(request.addr), int'(request.len), int'(request.size),
-                         int'(request.burst), int'(request.attr));
+            tbm_axi_read(Die, int'(request.id), longint'(request.addr), int'(request.len),
+                         int'(request.size), int'(request.burst), int'(request.attr));
             ar_queue.push_back(request);
             reads_open++;
           end
@@ -204,13 +220,20 @@ module tb_axi_manager #(
     if (!aw_offer || (awvalid === 1'b1 && awready === 1'b1)) begin
       if (aw_queue.size() > 0 && holdoff_count < int'(aw_queue[0].holdoff)) begin
         holdoff_count++;
-      end else if (aw_queue.size() > 0 && chance(int'(cfg.valid_percent))) begin
+      end else if (aw_queue.size() > 0 && chance(rng, int'(cfg.valid_percent))) begin
         request_t request;
         request = aw_queue.pop_front();
         holdoff_count = 0;
-        {awid, awaddr, awlen, awsize, awburst} <= {request.id, request.addr, request.len, request.size, request.burst};
-        {awlock, awcache, awprot, awqos, awregion} <= {request.attr[0], request.attr[4:1], request.attr[7:5],
-                                                        request.attr[11:8], request.attr[15:12]};
+        {awid, awaddr, awlen, awsize, awburst} <= {
+          request.id, request.addr, request.len, request.size, request.burst
+        };
+        {awlock, awcache, awprot, awqos, awregion} <= {
+          request.attr[0],
+          request.attr[4:1],
+          request.attr[7:5],
+          request.attr[11:8],
+          request.attr[15:12]
+        };
         aw_offer <= 1'b1;
       end
     end
@@ -219,7 +242,7 @@ module tb_axi_manager #(
   always @(posedge clk) begin
     if (wvalid === 1'b1 && wready === 1'b1) w_offer <= 1'b0;
     if (!w_offer || (wvalid === 1'b1 && wready === 1'b1)) begin
-      if (w_queue.size() > 0 && chance(int'(cfg.valid_percent))) begin
+      if (w_queue.size() > 0 && chance(rng, int'(cfg.valid_percent))) begin
         wbeat_t wbeat;
         wbeat = w_queue.pop_front();
         {wdata, wstrb, wlast} <= {wbeat.data, wbeat.strb, wbeat.last};
@@ -231,26 +254,79 @@ module tb_axi_manager #(
   always @(posedge clk) begin
     if (arvalid === 1'b1 && arready === 1'b1) ar_offer <= 1'b0;
     if (!ar_offer || (arvalid === 1'b1 && arready === 1'b1)) begin
-      if (ar_queue.size() > 0 && chance(int'(cfg.valid_percent))) begin
+      if (ar_queue.size() > 0 && chance(rng, int'(cfg.valid_percent))) begin
         request_t request;
         request = ar_queue.pop_front();
-        {arid, araddr, arlen, arsize, arburst} <= {request.id, request.addr, request.len, request.size, request.burst};
-        {arlock, arcache, arprot, arqos, arregion} <= {request.attr[0], request.attr[4:1], request.attr[7:5],
-                                                        request.attr[11:8], request.attr[15:12]};
+        {arid, araddr, arlen, arsize, arburst} <= {
+          request.id, request.addr, request.len, request.size, request.burst
+        };
+        {arlock, arcache, arprot, arqos, arregion} <= {
+          request.attr[0],
+          request.attr[4:1],
+          request.attr[7:5],
+          request.attr[11:8],
+          request.attr[15:12]
+        };
         ar_offer <= 1'b1;
       end
     end
   end
 
+  // port occupancy and W ahead of AW
+  int   port_reads = 0;
+  int   port_writes = 0;
+  int   aw_taken = 0;
+  int   w_firsts = 0;
+  logic w_in_burst = 1'b0;
+
+  always @(posedge clk) begin
+    int reads_now, writes_now;
+    reads_now  = port_reads;
+    writes_now = port_writes;
+    if (rst_n === 1'b1) begin
+      if (arvalid === 1'b1 && arready === 1'b1) reads_now++;
+      if (rvalid === 1'b1 && rready === 1'b1 && rlast === 1'b1) reads_now--;
+      if (awvalid === 1'b1 && awready === 1'b1) writes_now++;
+      if (bvalid === 1'b1 && bready === 1'b1) writes_now--;
+      if (wvalid === 1'b1 && wready === 1'b1) begin
+        if (!w_in_burst && w_firsts >= aw_taken) stat.w_leads <= stat.w_leads + 1;
+        if (!w_in_burst) w_firsts++;
+        w_in_burst = !wlast;
+      end
+      if (awvalid === 1'b1 && awready === 1'b1) aw_taken++;
+    end
+    if (reads_now > 32 || writes_now > 32)
+      $display(
+          "Error: die %0d: %0d reads and %0d writes outstanding at the subordinate port (%0t: ar %b%b, r %b%b%b, aw %b%b, b %b%b)",
+          Die,
+          reads_now,
+          writes_now,
+          $time,
+          arvalid,
+          arready,
+          rvalid,
+          rready,
+          rlast,
+          awvalid,
+          awready,
+          bvalid,
+          bready
+      );
+    if (reads_now > int'(stat.most_reads)) stat.most_reads <= 8'(reads_now);
+    if (writes_now > int'(stat.most_writes)) stat.most_writes <= 8'(writes_now);
+    port_reads  = reads_now;
+    port_writes = writes_now;
+  end
+
   // responses
   always @(posedge clk) begin
     int done, failed;
-    done = 0;
+    done   = 0;
     failed = 0;
     if (rst_n === 1'b1 && bvalid === 1'b1 && bready === 1'b1) begin
       if (tbm_axi_b(Die, int'(bid), int'(bresp)) != 0) begin
         failed++;
-        $error("die %0d: B id %0d resp %0d differs from the model", Die, bid, bresp);
+        $display("Error: die %0d: B id %0d resp %0d differs from the model", Die, bid, bresp);
       end
       done++;
       stat.b_responses <= stat.b_responses + 1;
@@ -259,7 +335,8 @@ module tb_axi_manager #(
     if (rst_n === 1'b1 && rvalid === 1'b1 && rready === 1'b1) begin
       if (tbm_axi_r(Die, int'(rid), rdata, int'(rresp), int'(rlast)) != 0) begin
         failed++;
-        $error("die %0d: R id %0d resp %0d last %0d differs from the model", Die, rid, rresp, rlast);
+        $display("Error: die %0d: R id %0d resp %0d last %0d differs from the model", Die, rid,
+                 rresp, rlast);
       end
       if (rlast) begin
         done++;
@@ -268,8 +345,8 @@ module tb_axi_manager #(
     end
     stat.completed <= stat.completed + 32'(done);
     stat.errors <= stat.errors + 32'(failed);
-    bready <= chance(int'(cfg.ready_percent));
-    rready <= chance(int'(cfg.ready_percent));
+    bready <= chance(rng, int'(cfg.ready_percent));
+    rready <= chance(rng, int'(cfg.ready_percent));
   end
 
 endmodule

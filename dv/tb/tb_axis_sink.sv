@@ -1,21 +1,23 @@
 `timescale 1ns / 1ps
 
 module tb_axis_sink #(
-  parameter int Die = 0,
-  parameter int Channel = 0
+    parameter int Die = 0,
+    parameter int Channel = 0
 ) (
-  input  logic                              clk,
-  input  logic                              rst_n,
-  input  tb_pkg::axis_sink_cfg_t            cfg,
-  output tb_pkg::axis_sink_stat_t           stat,
-  input  logic [tb_pkg::BeatWidth-1:0]      tdata,
-  input  logic [tb_pkg::BeatBytes-1:0]      tkeep,
-  input  logic                              tlast,
-  input  logic                              tuser,
-  input  logic                              tvalid,
-  output logic                              tready
+    input  logic                                            clk,
+    input  logic                                            rst_n,
+    input  tb_pkg::axis_sink_cfg_t                          cfg,
+    output tb_pkg::axis_sink_stat_t                         stat,
+    input  logic                    [tb_pkg::BeatWidth-1:0] tdata,
+    input  logic                    [tb_pkg::BeatBytes-1:0] tkeep,
+    input  logic                                            tlast,
+    input  logic                                            tuser,
+    input  logic                                            tvalid,
+    output logic                                            tready
 );
   import tb_pkg::*;
+
+  longint unsigned rng = seed_for(3, Die * 4 + Channel);
 
   logic random_ready;
 
@@ -30,12 +32,13 @@ module tb_axis_sink #(
     if (rst_n === 1'b1 && tvalid === 1'b1 && tready === 1'b1) begin
       if (tbm_axis_recv(Die, Channel, tdata, int'(tkeep), int'(tlast), int'(tuser)) != 0) begin
         stat.errors <= stat.errors + 1;
-        $error("stream %0d to die %0d: delivered beat differs from the model", Channel, Die);
+        $display("Error: stream %0d to die %0d: delivered beat differs from the model", Channel,
+                 Die);
       end
       stat.bytes <= stat.bytes + 64'($countones(tkeep));
       if (tlast) stat.packets <= stat.packets + 1;
     end
-    random_ready <= chance(int'(cfg.ready_percent));
+    random_ready <= chance(rng, int'(cfg.ready_percent));
   end
 
 endmodule

@@ -1,20 +1,22 @@
 `timescale 1ns / 1ps
 
 module tb_axis_source #(
-  parameter int Die = 0,
-  parameter int Channel = 0
+    parameter int Die = 0,
+    parameter int Channel = 0
 ) (
-  input  logic                              clk,
-  input  logic                              rst_n,
-  input  tb_pkg::axis_source_cfg_t          cfg,
-  output tb_pkg::axis_source_stat_t         stat,
-  output logic [tb_pkg::BeatWidth-1:0]      tdata,
-  output logic [tb_pkg::BeatBytes-1:0]      tkeep,
-  output logic                              tlast,
-  output logic                              tvalid,
-  input  logic                              tready
+    input  logic                                              clk,
+    input  logic                                              rst_n,
+    input  tb_pkg::axis_source_cfg_t                          cfg,
+    output tb_pkg::axis_source_stat_t                         stat,
+    output logic                      [tb_pkg::BeatWidth-1:0] tdata,
+    output logic                      [tb_pkg::BeatBytes-1:0] tkeep,
+    output logic                                              tlast,
+    output logic                                              tvalid,
+    input  logic                                              tready
 );
   import tb_pkg::*;
+
+  longint unsigned rng = seed_for(2, Die * 4 + Channel);
 
   logic offer;
   int remaining;
@@ -44,16 +46,18 @@ module tb_axis_source #(
 
     if (!offer || accepted) begin
       offer <= 1'b0;
-      if (!cfg.pause && (remaining != 0 || started < int'(cfg.packets)) && chance(int'(cfg.valid_percent))) begin
+      if (!cfg.pause && (remaining != 0 || started < int'(cfg.packets)) && chance(
+              rng, int'(cfg.valid_percent)
+          )) begin
         logic [BeatWidth-1:0] data;
         if (remaining == 0) begin
           int span;
           span = int'(cfg.max_bytes) - int'(cfg.min_bytes) + 1;
-          remaining = int'(cfg.min_bytes) + (span > 1 ? int'($urandom % span) : 0);
+          remaining = int'(cfg.min_bytes) + (span > 1 ? int'(draw(rng) % span) : 0);
           if (remaining < 1) remaining = 1;
           started++;
         end
-        for (int k = 0; k < BeatWidth / 32; k++) data[32*k+:32] = $urandom;
+        for (int k = 0; k < BeatWidth / 32; k++) data[32*k+:32] = draw(rng);
         tdata <= data;
         tlast <= remaining <= BeatBytes;
         tkeep <= keep_of(remaining);

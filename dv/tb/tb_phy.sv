@@ -1,19 +1,21 @@
 `timescale 1ns / 1ps
 
 module tb_phy #(
-  parameter int Direction = 0
+    parameter int Direction = 0
 ) (
-  input  logic                                             tx_clk,
-  input  logic [tb_pkg::PhyLanes-1:0][tb_pkg::LaneWidth-1:0] tx_data,
-  input  logic                                             tx_valid,
-  input  logic                                             rx_clk,
-  output logic [tb_pkg::PhyLanes-1:0][tb_pkg::LaneWidth-1:0] rx_data,
-  output logic                                             rx_valid,
-  input  logic [tb_pkg::PhyLanes-1:0]                      stuck_zero,
-  input  logic [tb_pkg::PhyLanes-1:0]                      stuck_one,
-  input  int unsigned                                      error_ppm
+    input  logic                                                      tx_clk,
+    input  logic        [tb_pkg::PhyLanes-1:0][tb_pkg::LaneWidth-1:0] tx_data,
+    input  logic                                                      tx_valid,
+    input  logic                                                      rx_clk,
+    output logic        [tb_pkg::PhyLanes-1:0][tb_pkg::LaneWidth-1:0] rx_data,
+    output logic                                                      rx_valid,
+    input  logic        [tb_pkg::PhyLanes-1:0]                        stuck_zero,
+    input  logic        [tb_pkg::PhyLanes-1:0]                        stuck_one,
+    input  int unsigned                                               error_ppm
 );
   import tb_pkg::*;
+
+  longint unsigned rng = seed_for(1, Direction);
 
   typedef logic [PhyLanes-1:0][LaneWidth-1:0] lanes_t;
 
@@ -34,13 +36,14 @@ module tb_phy #(
     int slip_arg, skew_arg;
     slip_arg = 0;
     skew_arg = 0;
+
     void'($value$plusargs("phy_slip=%d", slip_arg));
     void'($value$plusargs("phy_skew=%d", skew_arg));
     void'($value$plusargs("phy_latency=%d", latency));
     void'($value$plusargs("phy_gap_ppm=%d", gap_ppm));
     for (int p = 0; p < PhyLanes; p++) begin
-      slip[p] = slip_arg < 0 ? int'($urandom % 16) : slip_arg;
-      skew[p] = skew_arg > 0 ? int'($urandom % (skew_arg + 1)) : 0;
+      slip[p] = slip_arg < 0 ? int'(draw(rng) % 16) : slip_arg;
+      skew[p] = skew_arg > 0 ? int'(draw(rng) % (skew_arg + 1)) : 0;
       previous[p] = '0;
       for (int k = 0; k < 4; k++) history[p][k] = '0;
     end
@@ -68,10 +71,10 @@ module tb_phy #(
         if (stuck_zero[p]) out[p] = '0;
         else if (stuck_one[p]) out[p] = '1;
       end
-      if (error_ppm != 0 && ($urandom % 1000000) < error_ppm) begin
+      if (error_ppm != 0 && (draw(rng) % 1000000) < error_ppm) begin
         int lane, bit_index;
-        lane = int'($urandom % PhyLanes);
-        bit_index = int'($urandom % LaneWidth);
+        lane = int'(draw(rng) % PhyLanes);
+        bit_index = int'(draw(rng) % LaneWidth);
         out[lane][bit_index] = ~out[lane][bit_index];
         errors_injected++;
       end
@@ -84,18 +87,18 @@ module tb_phy #(
   // receive side
   initial begin
     rx_valid = 1'b0;
-    rx_data = '0;
+    rx_data  = '0;
   end
 
   always @(posedge rx_clk) begin
     logic take;
     take = words.size() > 0 && $realtime - stamps[0] >= (latency - 0.5) * ClockPeriod;
-    if (take && gap_ppm != 0 && ($urandom % 1000000) < gap_ppm) begin
+    if (take && gap_ppm != 0 && (draw(rng) % 1000000) < gap_ppm) begin
       take = 1'b0;
       gaps_injected++;
     end
     if (take) begin
-      rx_data <= words[0];
+      rx_data  <= words[0];
       rx_valid <= 1'b1;
       tbw_word(Direction, 1, words[0]);
       void'(words.pop_front());

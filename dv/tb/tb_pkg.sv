@@ -36,6 +36,7 @@ package tb_pkg;
   localparam logic [11:0] RegCount = 12'h100;
   localparam logic [31:0] IdValue = 32'h5054_4432;
   localparam logic [3:0] StateActive = 4'd6;
+  localparam logic [3:0] StateFailed = 4'd8;
   localparam int ErrSessionLost = 0;
   localparam int CountCrcErrors = 0;
   localparam int CountReplays = 3;
@@ -86,6 +87,9 @@ package tb_pkg;
     logic [31:0] completed;
     logic [31:0] errors;
     logic [31:0] b_responses;
+    logic [7:0]  most_reads;
+    logic [7:0]  most_writes;
+    logic [31:0] w_leads;
   } axi_manager_stat_t;
 
   typedef struct packed {
@@ -247,8 +251,28 @@ package tb_pkg;
   localparam int WireProtocol = 8;
   localparam int WireTrainings = 9;
 
-  function automatic bit chance(input int percent);
-    return ($urandom % 100) < percent;
+  // Every unit draws from its own generator, seeded from +seed and its place in the bench, because the
+  // simulators need not give two instances of one module different $urandom streams.
+  function automatic longint unsigned seed_for(input int unit, input int index);
+    int seed;
+    longint unsigned state;
+    seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    state = (longint'(seed) + 64'd1) * 64'h9E37_79B9_7F4A_7C15 ^ (longint'(unit) << 40) ^ (longint'(index) << 20);
+    if (state == 0) state = 64'h2545_F491_4F6C_DD1D;
+    for (int k = 0; k < 8; k++) void'(draw(state));
+    return state;
+  endfunction
+
+  function automatic int unsigned draw(inout longint unsigned state);
+    state ^= state << 13;
+    state ^= state >> 7;
+    state ^= state << 17;
+    return state[63:32];
+  endfunction
+
+  function automatic bit chance(inout longint unsigned state, input int percent);
+    return (draw(state) % 100) < percent;
   endfunction
 
 endpackage

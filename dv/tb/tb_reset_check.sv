@@ -1,25 +1,34 @@
 `timescale 1ns / 1ps
 
 module tb_reset_check #(
-  parameter int Die = 0,
-  parameter int Width = 1
+    parameter int Die   = 0,
+    parameter int Width = 1
 ) (
-  input logic             clk,
-  input logic             rst_n,
-  input logic [Width-1:0] outputs,
-  output int              errors
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic [Width-1:0] outputs,
+    output int               errors
 );
 
   logic was_reset = 1'b1;
+  logic started = 1'b0;
 
   initial errors = 0;
 
-
   // every ready and valid output is low in reset and at the first edge after it
+  // The first edge after power-up is skipped. With a random start state, a flop whose reset comes from a
+  // synchronizer that starts at zero sees no reset edge, so it clears only at the first clock edge.
   always @(posedge clk) begin
-    if ((rst_n !== 1'b1 || was_reset) && outputs !== '0) begin
+    started <= 1'b1;
+    if (started && (rst_n !== 1'b1 || was_reset) && outputs !== '0) begin
       errors++;
-      if (errors <= 5) $error("die %0d: ready or valid output %b in reset or the first cycle after it", Die, outputs);
+      if (errors <= 5)
+        $display(
+            "Error: die %0d: ready or valid output %b in reset or at the first edge after it (%0t)",
+            Die,
+            outputs,
+            $time
+        );
     end
     was_reset <= rst_n !== 1'b1;
   end

@@ -1,33 +1,35 @@
 `timescale 1ns / 1ps
 
 module tb_test #(
-  parameter int Streams = 2,
-  parameter bit HasAxi = 1'b1
+    parameter int Streams = 2,
+    parameter bit HasAxi  = 1'b1
 ) (
-  output logic [1:0]                                           clk,
-  output logic [1:0]                                           rst_n,
-  output logic [1:0]                                           apb_psel,
-  output logic [1:0]                                           apb_penable,
-  output logic [1:0]                                           apb_pwrite,
-  output logic [1:0][11:0]                                     apb_paddr,
-  output logic [1:0][31:0]                                     apb_pwdata,
-  output logic [1:0][3:0]                                      apb_pstrb,
-  input  logic [1:0][31:0]                                     apb_prdata,
-  input  logic [1:0]                                           apb_pready,
-  input  logic [1:0]                                           apb_pslverr,
-  output logic [1:0][tb_pkg::PhyLanes-1:0]                     stuck_zero,
-  output logic [1:0][tb_pkg::PhyLanes-1:0]                     stuck_one,
-  output logic [1:0][31:0]                                     error_ppm,
-  output tb_pkg::axis_source_cfg_t [1:0][tb_pkg::MaxStreams-1:0] source_cfg,
-  input  tb_pkg::axis_source_stat_t [1:0][tb_pkg::MaxStreams-1:0] source_stat,
-  output tb_pkg::axis_sink_cfg_t [1:0][tb_pkg::MaxStreams-1:0]   sink_cfg,
-  input  tb_pkg::axis_sink_stat_t [1:0][tb_pkg::MaxStreams-1:0]  sink_stat,
-  output tb_pkg::axi_manager_cfg_t [1:0]                       manager_cfg,
-  input  tb_pkg::axi_manager_stat_t [1:0]                      manager_stat,
-  output tb_pkg::axi_memory_cfg_t [1:0]                        memory_cfg,
-  input  logic [1:0][31:0]                                     bench_errors
+    output logic                      [1:0]                         clk,
+    output logic                      [1:0]                         rst_n,
+    output logic                      [1:0]                         apb_psel,
+    output logic                      [1:0]                         apb_penable,
+    output logic                      [1:0]                         apb_pwrite,
+    output logic                      [1:0][                  11:0] apb_paddr,
+    output logic                      [1:0][                  31:0] apb_pwdata,
+    output logic                      [1:0][                   3:0] apb_pstrb,
+    input  logic                      [1:0][                  31:0] apb_prdata,
+    input  logic                      [1:0]                         apb_pready,
+    input  logic                      [1:0]                         apb_pslverr,
+    output logic                      [1:0][  tb_pkg::PhyLanes-1:0] stuck_zero,
+    output logic                      [1:0][  tb_pkg::PhyLanes-1:0] stuck_one,
+    output logic                      [1:0][                  31:0] error_ppm,
+    output tb_pkg::axis_source_cfg_t  [1:0][tb_pkg::MaxStreams-1:0] source_cfg,
+    input  tb_pkg::axis_source_stat_t [1:0][tb_pkg::MaxStreams-1:0] source_stat,
+    output tb_pkg::axis_sink_cfg_t    [1:0][tb_pkg::MaxStreams-1:0] sink_cfg,
+    input  tb_pkg::axis_sink_stat_t   [1:0][tb_pkg::MaxStreams-1:0] sink_stat,
+    output tb_pkg::axi_manager_cfg_t  [1:0]                         manager_cfg,
+    input  tb_pkg::axi_manager_stat_t [1:0]                         manager_stat,
+    output tb_pkg::axi_memory_cfg_t   [1:0]                         memory_cfg,
+    input  logic                      [1:0][                  31:0] bench_errors
 );
   import tb_pkg::*;
+
+  longint unsigned rng = seed_for(6, 0);
 
   localparam logic [17:0] AllLanes = 18'h3FFFF;
 
@@ -48,7 +50,7 @@ module tb_test #(
 
   initial begin
     int phase_ps;
-    phase_ps = int'($urandom % 15625);
+    phase_ps = int'(draw(rng) % 15625);
     void'($value$plusargs("phase_ps=%d", phase_ps));
     $display("die clock phase offset %0d ps", phase_ps);
     #(phase_ps * 1ps);
@@ -60,13 +62,13 @@ module tb_test #(
   // one ready pattern for every sink of a die in external mode
   always @(posedge clk_a) begin
     logic ready;
-    ready = chance(50);
+    ready = chance(rng, 50);
     for (int c = 0; c < MaxStreams; c++) sink_cfg[0][c].ready <= ready;
   end
 
   always @(posedge clk_b) begin
     logic ready;
-    ready = chance(50);
+    ready = chance(rng, 50);
     for (int c = 0; c < MaxStreams; c++) sink_cfg[1][c].ready <= ready;
   end
 
@@ -90,11 +92,11 @@ module tb_test #(
 
   task automatic fail(input string message);
     failures++;
-    $error("%s", message);
+    $display("Error: %s", message);
   endtask
 
-  task automatic apb_access(input int die, input bit write, input logic [11:0] addr, input logic [31:0] wdata,
-                            output logic [31:0] rdata, output bit slverr);
+  task automatic apb_access(input int die, input bit write, input logic [11:0] addr,
+                            input logic [31:0] wdata, output logic [31:0] rdata, output bit slverr);
     tick(die);
     apb_psel[die] <= 1'b1;
     apb_penable[die] <= 1'b0;
@@ -105,7 +107,7 @@ module tb_test #(
     tick(die);
     apb_penable[die] <= 1'b1;
     do tick(die); while (apb_pready[die] !== 1'b1);
-    rdata = apb_prdata[die];
+    rdata  = apb_prdata[die];
     slverr = apb_pslverr[die];
     apb_psel[die] <= 1'b0;
     apb_penable[die] <= 1'b0;
@@ -130,7 +132,9 @@ module tb_test #(
     reg_read(die, addr, data);
     checks++;
     if ((data & mask) !== (value & mask))
-      fail($sformatf("die %0d: %s reads 0x%08h, want 0x%08h under mask 0x%08h", die, what, data, value, mask));
+      fail($sformatf(
+           "die %0d: %s reads 0x%08h, want 0x%08h under mask 0x%08h", die, what, data, value, mask
+           ));
   endtask
 
   task automatic wait_active(input int die, input int limit, output int waited);
@@ -173,7 +177,8 @@ module tb_test #(
       expect_reg(1 - dir, RegRxLanes, 32'h3FFFF, 32'(AllLanes & ~broken[dir]), "RX_LANES");
       expect_reg(dir, RegTxLanes, 32'h3FFFF, 32'(AllLanes & ~broken[dir]), "TX_LANES");
     end
-    for (int d = 0; d < 2; d++) expect_reg(d, RegStatus, 32'h1F, {27'd0, 1'b1, StateActive}, "STATUS");
+    for (int d = 0; d < 2; d++)
+      expect_reg(d, RegStatus, 32'h1F, {27'd0, 1'b1, StateActive}, "STATUS");
   endtask
 
   // stream control
@@ -181,8 +186,8 @@ module tb_test #(
     return (1 << Streams) - 1;
   endfunction
 
-  task automatic start_streams(input int channels, input int packets, input int min_bytes, input int max_bytes,
-                               input int valid_percent);
+  task automatic start_streams(input int channels, input int packets, input int min_bytes,
+                               input int max_bytes, input int valid_percent);
     for (int d = 0; d < 2; d++)
       for (int c = 0; c < Streams; c++)
         if (channels >> c & 1) begin
@@ -210,17 +215,18 @@ module tb_test #(
 
   function automatic bit streams_drained();
     for (int d = 0; d < 2; d++)
-      for (int c = 0; c < Streams; c++)
-        if (source_stat[d][c].packets < source_cfg[d][c].packets || tbm_axis_pending(d, c) != 0) return 1'b0;
+    for (int c = 0; c < Streams; c++)
+    if (source_stat[d][c].packets < source_cfg[d][c].packets || tbm_axis_pending(d, c) != 0)
+      return 1'b0;
     return 1'b1;
   endfunction
 
   function automatic bit managers_drained();
     if (!HasAxi) return 1'b1;
     for (int d = 0; d < 2; d++)
-      if (manager_stat[d].issued < manager_cfg[d].transactions ||
+    if (manager_stat[d].issued < manager_cfg[d].transactions ||
           manager_stat[d].completed < manager_stat[d].issued)
-        return 1'b0;
+      return 1'b0;
     return 1'b1;
   endfunction
 
@@ -235,11 +241,24 @@ module tb_test #(
     if (waited >= limit) begin
       for (int d = 0; d < 2; d++) begin
         for (int c = 0; c < Streams; c++)
-          $display("die %0d stream %0d: %0d of %0d packets taken, %0d undelivered", d, c, source_stat[d][c].packets,
-                   source_cfg[d][c].packets, tbm_axis_pending(d, c));
+        $display(
+            "die %0d stream %0d: %0d of %0d packets taken, %0d undelivered",
+            d,
+            c,
+            source_stat[d][c].packets,
+            source_cfg[d][c].packets,
+            tbm_axis_pending(
+                d, c
+            )
+        );
         if (HasAxi)
-          $display("die %0d manager: %0d of %0d issued, %0d completed", d, manager_stat[d].issued,
-                   manager_cfg[d].transactions, manager_stat[d].completed);
+          $display(
+              "die %0d manager: %0d of %0d issued, %0d completed",
+              d,
+              manager_stat[d].issued,
+              manager_cfg[d].transactions,
+              manager_stat[d].completed
+          );
       end
       fail($sformatf("traffic not drained within %0d cycles", limit));
     end else begin
@@ -267,7 +286,8 @@ module tb_test #(
   function automatic longint delivered(input int die, input int channels);
     longint total;
     total = 0;
-    for (int c = 0; c < Streams; c++) if (channels >> c & 1) total += longint'(sink_stat[1-die][c].bytes);
+    for (int c = 0; c < Streams; c++)
+    if (channels >> c & 1) total += longint'(sink_stat[1-die][c].bytes);
     return total;
   endfunction
 
@@ -285,7 +305,7 @@ module tb_test #(
     tick(0, 20);
     @(negedge clk_a);
     rst_n[0] = 1'b1;
-    tick(1, int'($urandom % 4));
+    tick(1, int'(draw(rng) % 4));
     @(negedge clk_b);
     rst_n[1] = 1'b1;
   endtask
@@ -295,13 +315,14 @@ module tb_test #(
     logic [1:0][17:0] broken;
     broken = '0;
     for (int dir = 0; dir < 2; dir++)
-      while ($countones(broken[dir]) < bad_lanes) broken[dir][$urandom%LogicalLanes] = 1'b1;
+      while ($countones(broken[dir]) < bad_lanes) broken[dir][draw(rng)%LogicalLanes] = 1'b1;
     for (int dir = 0; dir < 2; dir++) begin
       logic [17:0] level;
-      level = 18'($urandom);
+      level = 18'(draw(rng));
       stuck_zero[dir] = broken[dir] & ~level;
       stuck_one[dir] = broken[dir] & level;
-      $display("direction %0d: stuck at zero %05h, stuck at one %05h", dir, stuck_zero[dir], stuck_one[dir]);
+      $display("direction %0d: stuck at zero %05h, stuck at one %05h", dir, stuck_zero[dir],
+               stuck_one[dir]);
     end
     release_resets();
     check_identity();
@@ -354,7 +375,7 @@ module tb_test #(
 
   task automatic test_goodput();
     real lower;
-    int window;
+    int  window;
     window = 20000;
     void'($value$plusargs("window=%d", window));
     release_resets();
@@ -387,7 +408,7 @@ module tb_test #(
       longint good[2], bad[2];
       for (int dir = 0; dir < 2; dir++) begin
         good[dir] = tbw_stat(dir, WireGood);
-        bad[dir] = tbw_stat(dir, WireBad);
+        bad[dir]  = tbw_stat(dir, WireBad);
       end
       measure(window, channel_mask_all(), percent);
       noisy = percent[0] < percent[1] ? percent[0] : percent[1];
@@ -405,7 +426,8 @@ module tb_test #(
     $display("goodput %0.2f%% with bit errors, %0.2f%% error-free, ratio %0.2f%%", noisy, clean,
              100.0 * noisy / clean);
     checks++;
-    if (noisy < 0.7 * clean) fail($sformatf("goodput with errors %0.2f%% is below 70%% of %0.2f%%", noisy, clean));
+    if (noisy < 0.7 * clean)
+      fail($sformatf("goodput with errors %0.2f%% is below 70%% of %0.2f%%", noisy, clean));
     stop_streams();
     wait_drained(100000);
     for (int d = 0; d < 2; d++) begin
@@ -417,13 +439,23 @@ module tb_test #(
 
   task automatic test_axi();
     int transactions;
-    transactions = 300;
+    transactions = 600;
     void'($value$plusargs("transactions=%d", transactions));
     release_resets();
     check_identity();
     wait_both_active(40000);
-    start_axi(transactions, 80, 1'b0, 8, 24);
+    start_axi(transactions, 80, 1'b0, 8, 64);
     wait_drained(transactions * 400);
+    for (int d = 0; d < 2; d++) begin
+      $display("die %0d: at most %0d reads and %0d writes outstanding, W ahead of AW on %0d writes",
+               d, manager_stat[d].most_reads, manager_stat[d].most_writes, manager_stat[d].w_leads);
+      checks++;
+      if (manager_stat[d].most_reads != 32 || manager_stat[d].most_writes != 32 || manager_stat[d].w_leads == 0)
+        fail($sformatf(
+             "die %0d: the subordinate port was not driven to 32 reads and 32 writes with W ahead of AW",
+             d
+             ));
+    end
   endtask
 
   task automatic test_credit_pair();
@@ -441,16 +473,18 @@ module tb_test #(
     tick(0, 2000);
     windows = 10;
     for (int w = 0; w < windows; w++) begin
-      for (int d = 0; d < 2; d++) for (int c = 0; c < 2; c++) last[d][c] = longint'(sink_stat[d][c].bytes);
+      for (int d = 0; d < 2; d++)
+      for (int c = 0; c < 2; c++) last[d][c] = longint'(sink_stat[d][c].bytes);
       tick(0, 1000);
       for (int d = 0; d < 2; d++)
-        for (int c = 0; c < 2; c++) begin
-          longint moved;
-          moved = longint'(sink_stat[d][c].bytes) - last[d][c];
-          checks++;
-          if (moved < 6400)
-            fail($sformatf("window %0d: stream %0d to die %0d moved %0d bytes in 1000 cycles", w, c, d, moved));
-        end
+      for (int c = 0; c < 2; c++) begin
+        longint moved;
+        moved = longint'(sink_stat[d][c].bytes) - last[d][c];
+        checks++;
+        if (moved < 6400)
+          fail($sformatf(
+               "window %0d: stream %0d to die %0d moved %0d bytes in 1000 cycles", w, c, d, moved));
+      end
     end
     stop_streams();
     for (int d = 0; d < 2; d++) for (int c = 0; c < 2; c++) sink_cfg[d][c].external = 1'b0;
@@ -458,17 +492,41 @@ module tb_test #(
   endtask
 
   task automatic test_pause();
-    real alone[2], busy_full[2], busy_half[2];
+    real alone[2], full[2], half[2];
     int paused;
     paused = Streams > 2 ? 2 : 1;
     release_resets();
     check_identity();
     wait_both_active(40000);
     set_sinks(100);
+
+    // full-rate stream alone
     start_streams(1, 1000000, 64, 4096, 100);
     tick(0, 2000);
     measure(5000, 1, alone);
+
+    // beside a half-rate stream
     start_streams(2, 1000000, 64, 4096, 50);
+    tick(0, 500);
+    fork
+      measure(5000, 1, full);
+      measure(5000, 2, half);
+    join
+    for (int d = 0; d < 2; d++) begin
+      $display(
+          "die %0d: full-rate stream %0.2f%% alone, %0.2f%% beside a half-rate stream at %0.2f%%",
+          d, alone[d], full[d], half[d]);
+      checks++;
+      if (full[d] + half[d] < 0.9 * alone[d])
+        fail($sformatf(
+             "die %0d: the link carried %0.2f%% with a half-rate stream, %0.2f%% without",
+             d,
+             full[d] + half[d],
+             alone[d]
+             ));
+    end
+
+    // beside a source paused in the middle of a packet
     if (paused != 1) start_streams(1 << paused, 1000000, 64, 4096, 100);
     for (int d = 0; d < 2; d++) begin
       while (!source_stat[d][paused].mid_packet) tick(d);
@@ -476,16 +534,19 @@ module tb_test #(
     end
     tick(0, 500);
     fork
-      measure(5000, 1, busy_full);
-      measure(5000, 2, busy_half);
+      measure(5000, 1, full);
+      measure(5000, 2, half);
     join
     for (int d = 0; d < 2; d++) begin
-      $display("die %0d: full-rate stream %0.2f%% alone, %0.2f%% beside a half-rate stream at %0.2f%% and a paused one",
-               d, alone[d], busy_full[d], busy_half[d]);
+      $display("die %0d: full-rate stream %0.2f%% beside a paused source%s", d, full[d],
+               paused == 1 ? "" : $sformatf(" and a half-rate stream at %0.2f%%", half[d]));
       checks++;
-      if (paused == 1 ? busy_full[d] < 0.9 * alone[d] : busy_full[d] + busy_half[d] < 0.9 * alone[d])
-        fail($sformatf("die %0d: the full-rate stream dropped to %0.2f%% from %0.2f%%", d, busy_full[d], alone[d]));
+      if (paused == 1 ? full[d] < 0.9 * alone[d] : full[d] + half[d] < 0.9 * alone[d])
+        fail($sformatf(
+             "die %0d: the full-rate stream dropped to %0.2f%% from %0.2f%%", d, full[d], alone[d]
+             ));
     end
+
     for (int d = 0; d < 2; d++) source_cfg[d][paused].pause = 1'b0;
     stop_streams();
     wait_drained(100000);
@@ -511,7 +572,7 @@ module tb_test #(
     wait_both_active(40000);
     for (int d = 0; d < 2; d++) reg_read(d, RegCount + 4 * CountRetrains, retrains[d]);
     tick(0, 200);
-    lane = int'($urandom % LogicalLanes);
+    lane = int'(draw(rng) % LogicalLanes);
     broken = '0;
     broken[0][lane] = 1'b1;
     stuck_zero[0][lane] = 1'b1;
@@ -527,7 +588,8 @@ module tb_test #(
       end
     end
     checks++;
-    if (detect < 0 || detect > 2048) fail($sformatf("stuck lane detected after %0d cycles", detect));
+    if (detect < 0 || detect > 2048)
+      fail($sformatf("stuck lane detected after %0d cycles", detect));
     else $display("stuck lane detected after %0d cycles", detect);
     wait_both_active(20000 - waited);
     check_lanes(broken);
@@ -557,7 +619,8 @@ module tb_test #(
     join
     for (int d = 0; d < 2; d++) begin
       checks++;
-      if (id[d] !== IdValue) fail($sformatf("die %0d: ID read in the first cycle returned 0x%08h", d, id[d]));
+      if (id[d] !== IdValue)
+        fail($sformatf("die %0d: ID read in the first cycle returned 0x%08h", d, id[d]));
     end
     wait_both_active(40000);
     wait_drained(100000);
@@ -608,10 +671,90 @@ module tb_test #(
     if (!status[ErrSessionLost]) fail("die 0 did not see the reset of die 1 as a loss");
     wait_both_active(40000);
     tbm_loss_end();
-    for (int d = 0; d < 2; d++) expect_reg(d, RegStatus, 32'h1F, {27'd0, 1'b1, StateActive}, "STATUS");
+    for (int d = 0; d < 2; d++)
+      expect_reg(d, RegStatus, 32'h1F, {27'd0, 1'b1, StateActive}, "STATUS");
     start_streams(channel_mask_all(), 16, 64, 4096, 100);
     if (HasAxi) start_axi(40, 80, 1'b0, 8, 8);
     wait_drained(100000);
+  endtask
+
+  task automatic stop_axi();
+    for (int d = 0; d < 2; d++) manager_cfg[d].transactions = manager_stat[d].issued;
+  endtask
+
+  task automatic wait_state(input int die, input logic [3:0] state, input int limit,
+                            output int waited);
+    logic [31:0] status;
+    waited = 0;
+    forever begin
+      reg_read(die, RegStatus, status);
+      if (status[3:0] == state) break;
+      tick(die, 64);
+      waited += 67;
+      if (waited > limit) begin
+        waited = -1;
+        break;
+      end
+    end
+  endtask
+
+  task automatic test_loss_traffic();
+    logic [31:0] status;
+    int waited[2];
+    allow_bad_flits = 1'b1;
+    release_resets();
+    check_identity();
+    wait_both_active(40000);
+    set_sinks(80);
+    start_streams(channel_mask_all(), 1000000, 64, 4096, 100);
+    if (HasAxi) start_axi(3000, 80, 1'b0, 8, 16);
+    tick(0, 3000);
+
+    // three dead lanes leave too few for any training, so the link fails and the session is cut
+    tbm_loss_begin();
+    stuck_zero[0] = 18'h7 << (draw(rng) % 16);
+    $display("direction 0: lanes %05h stuck at zero at cycle %0d", stuck_zero[0], cycle);
+    fork
+      wait_state(0, StateFailed, 150000, waited[0]);
+      wait_state(1, StateFailed, 150000, waited[1]);
+    join
+    for (int d = 0; d < 2; d++) begin
+      checks++;
+      if (waited[d] < 0) fail($sformatf("die %0d: link not failed within 150000 cycles", d));
+      reg_read(d, RegErrStatus, status);
+      checks++;
+      if (!status[ErrSessionLost])
+        fail($sformatf("die %0d: session-lost bit not set after the link failed", d));
+    end
+    $display("link failed on both dies at cycle %0d", cycle);
+    tick(0, 500);
+
+    // repaired lanes and a retrain request bring a new session
+    stuck_zero[0] = '0;
+    reg_write(0, RegCtrl, 32'h7);
+    reg_write(1, RegCtrl, 32'h7);
+    wait_both_active(40000);
+    tick(0, 3000);
+    tbm_loss_end();
+    for (int d = 0; d < 2; d++)
+      expect_reg(d, RegStatus, 32'h1F, {27'd0, 1'b1, StateActive}, "STATUS");
+    tick(0, 5000);
+    stop_streams();
+    if (HasAxi) stop_axi();
+    wait_drained(100000);
+    for (int d = 0; d < 2; d++)
+      for (int c = 0; c < Streams; c++)
+        $display(
+            "stream %0d from die %0d: %0d packets cut, %0d lost",
+            c,
+            d,
+            tbm_stream_count(
+                d, c, 3
+            ),
+            tbm_stream_count(
+                d, c, 4
+            )
+        );
   endtask
 
   // ending
@@ -620,26 +763,31 @@ module tb_test #(
     tick(0, 100);
     for (int dir = 0; dir < 2; dir++) tbw_report(dir);
     model_errors = tbm_final();
-    if (model_errors != 0) fail($sformatf("%0d mismatches against the reference model", model_errors));
+    if (model_errors != 0)
+      fail($sformatf("%0d mismatches against the reference model", model_errors));
     for (int d = 0; d < 2; d++) begin
       for (int c = 0; c < Streams; c++)
-        if (source_cfg[d][c].packets != 0) begin
-          checks++;
-          if (tbm_stream_count(d, c, 1) == 0) fail($sformatf("stream %0d from die %0d delivered nothing", c, d));
-        end
+      if (source_cfg[d][c].packets != 0) begin
+        checks++;
+        if (tbm_stream_count(d, c, 1) == 0)
+          fail($sformatf("stream %0d from die %0d delivered nothing", c, d));
+      end
       if (HasAxi && manager_cfg[d].transactions != 0) begin
         checks++;
         if (tbm_mm_count(d, 1) == 0 || tbm_mm_count(d, 3) == 0)
           fail($sformatf("manager of die %0d compared no response", d));
       end
-      if (bench_errors[d] != 0) fail($sformatf("die %0d: %0d testbench checks failed", d, bench_errors[d]));
+      if (bench_errors[d] != 0)
+        fail($sformatf("die %0d: %0d testbench checks failed", d, bench_errors[d]));
     end
     for (int dir = 0; dir < 2; dir++) begin
       checks++;
       if (tbw_stat(dir, WireGood) == 0) fail($sformatf("wire %0d: no good flit seen", dir));
-      if (tbw_stat(dir, WireProtocol) != 0) fail($sformatf("wire %0d: protocol errors in good flits", dir));
+      if (tbw_stat(dir, WireProtocol) != 0)
+        fail($sformatf("wire %0d: protocol errors in good flits", dir));
       if (!allow_bad_flits && tbw_stat(dir, WireBad) != 0)
-        fail($sformatf("wire %0d: %0d bad flits on an error-free link", dir, tbw_stat(dir, WireBad)));
+        fail($sformatf("wire %0d: %0d bad flits on an error-free link", dir, tbw_stat(dir, WireBad)
+             ));
     end
     if (checks == 0) fail("nothing was checked");
     if (failures == 0) $display("TEST PASSED (%0d checks)", checks);
@@ -664,7 +812,8 @@ module tb_test #(
     manager_cfg = '0;
     memory_cfg = '0;
     for (int d = 0; d < 2; d++)
-      for (int c = 0; c < MaxStreams; c++) sink_cfg[d][c] = '{ready_percent: 7'd100, external: 1'b0, ready: 1'b0};
+    for (int c = 0; c < MaxStreams; c++)
+    sink_cfg[d][c] = '{ready_percent: 7'd100, external: 1'b0, ready: 1'b0};
     tbm_init();
     tbw_init();
     if (!$value$plusargs("test=%s", test_name)) test_name = "train";
@@ -683,6 +832,7 @@ module tb_test #(
       "idle_stuck": test_idle_stuck();
       "reset_first": test_reset_first();
       "reset_die": test_reset_die();
+      "loss_traffic": test_loss_traffic();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

@@ -37,47 +37,47 @@ module tb_top_s4;
   logic [1:0] sb_tx_data;
 
   tb_test #(
-    .Streams(Streams),
-    .HasAxi (1'b0)
+      .Streams(Streams),
+      .HasAxi (1'b0)
   ) u_test (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .apb_psel    (apb_psel),
-    .apb_penable (apb_penable),
-    .apb_pwrite  (apb_pwrite),
-    .apb_paddr   (apb_paddr),
-    .apb_pwdata  (apb_pwdata),
-    .apb_pstrb   (apb_pstrb),
-    .apb_prdata  (apb_prdata),
-    .apb_pready  (apb_pready),
-    .apb_pslverr (apb_pslverr),
-    .stuck_zero  (stuck_zero),
-    .stuck_one   (stuck_one),
-    .error_ppm   (error_ppm),
-    .source_cfg  (source_cfg),
-    .source_stat (source_stat),
-    .sink_cfg    (sink_cfg),
-    .sink_stat   (sink_stat),
-    .manager_cfg (manager_cfg),
-    .manager_stat(manager_stat),
-    .memory_cfg  (memory_cfg),
-    .bench_errors(bench_errors)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .apb_psel    (apb_psel),
+      .apb_penable (apb_penable),
+      .apb_pwrite  (apb_pwrite),
+      .apb_paddr   (apb_paddr),
+      .apb_pwdata  (apb_pwdata),
+      .apb_pstrb   (apb_pstrb),
+      .apb_prdata  (apb_prdata),
+      .apb_pready  (apb_pready),
+      .apb_pslverr (apb_pslverr),
+      .stuck_zero  (stuck_zero),
+      .stuck_one   (stuck_one),
+      .error_ppm   (error_ppm),
+      .source_cfg  (source_cfg),
+      .source_stat (source_stat),
+      .sink_cfg    (sink_cfg),
+      .sink_stat   (sink_stat),
+      .manager_cfg (manager_cfg),
+      .manager_stat(manager_stat),
+      .memory_cfg  (memory_cfg),
+      .bench_errors(bench_errors)
   );
 
   // lanes, one model per direction
   for (genvar dir = 0; dir < 2; dir++) begin : g_phy
     tb_phy #(
-      .Direction(dir)
+        .Direction(dir)
     ) u_phy (
-      .tx_clk    (clk[dir]),
-      .tx_data   (phy_tx_data[dir]),
-      .tx_valid  (phy_tx_valid[dir]),
-      .rx_clk    (clk[1-dir]),
-      .rx_data   (phy_rx_data[1-dir]),
-      .rx_valid  (phy_rx_valid[1-dir]),
-      .stuck_zero(stuck_zero[dir]),
-      .stuck_one (stuck_one[dir]),
-      .error_ppm (error_ppm[dir])
+        .tx_clk    (clk[dir]),
+        .tx_data   (phy_tx_data[dir]),
+        .tx_valid  (phy_tx_valid[dir]),
+        .rx_clk    (clk[1-dir]),
+        .rx_data   (phy_rx_data[1-dir]),
+        .rx_valid  (phy_rx_valid[1-dir]),
+        .stuck_zero(stuck_zero[dir]),
+        .stuck_one (stuck_one[dir]),
+        .error_ppm (error_ppm[dir])
     );
   end
 
@@ -101,113 +101,115 @@ module tb_top_s4;
 
 
     ptd_top_s4 u_dut (
-      .clk           (clk[d]),
-      .rst_n         (rst_n[d]),
-      .phy_tx_data   (phy_tx_data[d]),
-      .phy_tx_valid  (phy_tx_valid[d]),
-      .sb_tx_clk     (sb_tx_clk[d]),
-      .sb_tx_data    (sb_tx_data[d]),
-      .phy_rx_data   (phy_rx_data[d]),
-      .phy_rx_valid  (phy_rx_valid[d]),
-      .sb_rx_clk     (sb_tx_clk[1-d]),
-      .sb_rx_data    (sb_tx_data[1-d]),
-      .apb_psel      (apb_psel[d]),
-      .apb_penable   (apb_penable[d]),
-      .apb_pwrite    (apb_pwrite[d]),
-      .apb_paddr     (apb_paddr[d]),
-      .apb_pwdata    (apb_pwdata[d]),
-      .apb_pstrb     (apb_pstrb[d]),
-      .apb_prdata    (apb_prdata[d]),
-      .apb_pready    (apb_pready[d]),
-      .apb_pslverr   (apb_pslverr[d]),
-      .irq           (irq[d]),
-      .s_axis0_tdata (s_tdata[0]),
-      .s_axis0_tkeep (s_tkeep[0]),
-      .s_axis0_tlast (s_tlast[0]),
-      .s_axis0_tvalid(s_tvalid[0]),
-      .s_axis0_tready(s_tready[0]),
-      .s_axis1_tdata (s_tdata[1]),
-      .s_axis1_tkeep (s_tkeep[1]),
-      .s_axis1_tlast (s_tlast[1]),
-      .s_axis1_tvalid(s_tvalid[1]),
-      .s_axis1_tready(s_tready[1]),
-      .s_axis2_tdata (s_tdata[2]),
-      .s_axis2_tkeep (s_tkeep[2]),
-      .s_axis2_tlast (s_tlast[2]),
-      .s_axis2_tvalid(s_tvalid[2]),
-      .s_axis2_tready(s_tready[2]),
-      .s_axis3_tdata (s_tdata[3]),
-      .s_axis3_tkeep (s_tkeep[3]),
-      .s_axis3_tlast (s_tlast[3]),
-      .s_axis3_tvalid(s_tvalid[3]),
-      .s_axis3_tready(s_tready[3]),
-      .m_axis0_tdata (m_tdata[0]),
-      .m_axis0_tkeep (m_tkeep[0]),
-      .m_axis0_tlast (m_tlast[0]),
-      .m_axis0_tuser (m_tuser[0]),
-      .m_axis0_tvalid(m_tvalid[0]),
-      .m_axis0_tready(m_tready[0]),
-      .m_axis1_tdata (m_tdata[1]),
-      .m_axis1_tkeep (m_tkeep[1]),
-      .m_axis1_tlast (m_tlast[1]),
-      .m_axis1_tuser (m_tuser[1]),
-      .m_axis1_tvalid(m_tvalid[1]),
-      .m_axis1_tready(m_tready[1]),
-      .m_axis2_tdata (m_tdata[2]),
-      .m_axis2_tkeep (m_tkeep[2]),
-      .m_axis2_tlast (m_tlast[2]),
-      .m_axis2_tuser (m_tuser[2]),
-      .m_axis2_tvalid(m_tvalid[2]),
-      .m_axis2_tready(m_tready[2]),
-      .m_axis3_tdata (m_tdata[3]),
-      .m_axis3_tkeep (m_tkeep[3]),
-      .m_axis3_tlast (m_tlast[3]),
-      .m_axis3_tuser (m_tuser[3]),
-      .m_axis3_tvalid(m_tvalid[3]),
-      .m_axis3_tready(m_tready[3])
+        .clk           (clk[d]),
+        .rst_n         (rst_n[d]),
+        .phy_tx_data   (phy_tx_data[d]),
+        .phy_tx_valid  (phy_tx_valid[d]),
+        .sb_tx_clk     (sb_tx_clk[d]),
+        .sb_tx_data    (sb_tx_data[d]),
+        .phy_rx_data   (phy_rx_data[d]),
+        .phy_rx_valid  (phy_rx_valid[d]),
+        .sb_rx_clk     (sb_tx_clk[1-d]),
+        .sb_rx_data    (sb_tx_data[1-d]),
+        .apb_psel      (apb_psel[d]),
+        .apb_penable   (apb_penable[d]),
+        .apb_pwrite    (apb_pwrite[d]),
+        .apb_paddr     (apb_paddr[d]),
+        .apb_pwdata    (apb_pwdata[d]),
+        .apb_pstrb     (apb_pstrb[d]),
+        .apb_prdata    (apb_prdata[d]),
+        .apb_pready    (apb_pready[d]),
+        .apb_pslverr   (apb_pslverr[d]),
+        .irq           (irq[d]),
+        .s_axis0_tdata (s_tdata[0]),
+        .s_axis0_tkeep (s_tkeep[0]),
+        .s_axis0_tlast (s_tlast[0]),
+        .s_axis0_tvalid(s_tvalid[0]),
+        .s_axis0_tready(s_tready[0]),
+        .s_axis1_tdata (s_tdata[1]),
+        .s_axis1_tkeep (s_tkeep[1]),
+        .s_axis1_tlast (s_tlast[1]),
+        .s_axis1_tvalid(s_tvalid[1]),
+        .s_axis1_tready(s_tready[1]),
+        .s_axis2_tdata (s_tdata[2]),
+        .s_axis2_tkeep (s_tkeep[2]),
+        .s_axis2_tlast (s_tlast[2]),
+        .s_axis2_tvalid(s_tvalid[2]),
+        .s_axis2_tready(s_tready[2]),
+        .s_axis3_tdata (s_tdata[3]),
+        .s_axis3_tkeep (s_tkeep[3]),
+        .s_axis3_tlast (s_tlast[3]),
+        .s_axis3_tvalid(s_tvalid[3]),
+        .s_axis3_tready(s_tready[3]),
+        .m_axis0_tdata (m_tdata[0]),
+        .m_axis0_tkeep (m_tkeep[0]),
+        .m_axis0_tlast (m_tlast[0]),
+        .m_axis0_tuser (m_tuser[0]),
+        .m_axis0_tvalid(m_tvalid[0]),
+        .m_axis0_tready(m_tready[0]),
+        .m_axis1_tdata (m_tdata[1]),
+        .m_axis1_tkeep (m_tkeep[1]),
+        .m_axis1_tlast (m_tlast[1]),
+        .m_axis1_tuser (m_tuser[1]),
+        .m_axis1_tvalid(m_tvalid[1]),
+        .m_axis1_tready(m_tready[1]),
+        .m_axis2_tdata (m_tdata[2]),
+        .m_axis2_tkeep (m_tkeep[2]),
+        .m_axis2_tlast (m_tlast[2]),
+        .m_axis2_tuser (m_tuser[2]),
+        .m_axis2_tvalid(m_tvalid[2]),
+        .m_axis2_tready(m_tready[2]),
+        .m_axis3_tdata (m_tdata[3]),
+        .m_axis3_tkeep (m_tkeep[3]),
+        .m_axis3_tlast (m_tlast[3]),
+        .m_axis3_tuser (m_tuser[3]),
+        .m_axis3_tvalid(m_tvalid[3]),
+        .m_axis3_tready(m_tready[3])
     );
 
     for (genvar c = 0; c < Streams; c++) begin : g_stream
       tb_axis_source #(
-        .Die    (d),
-        .Channel(c)
+          .Die    (d),
+          .Channel(c)
       ) u_source (
-        .clk   (clk[d]),
-        .rst_n (rst_n[d]),
-        .cfg   (source_cfg[d][c]),
-        .stat  (source_stat[d][c]),
-        .tdata (s_tdata[c]),
-        .tkeep (s_tkeep[c]),
-        .tlast (s_tlast[c]),
-        .tvalid(s_tvalid[c]),
-        .tready(s_tready[c])
+          .clk   (clk[d]),
+          .rst_n (rst_n[d]),
+          .cfg   (source_cfg[d][c]),
+          .stat  (source_stat[d][c]),
+          .tdata (s_tdata[c]),
+          .tkeep (s_tkeep[c]),
+          .tlast (s_tlast[c]),
+          .tvalid(s_tvalid[c]),
+          .tready(s_tready[c])
       );
 
       tb_axis_sink #(
-        .Die    (d),
-        .Channel(c)
+          .Die    (d),
+          .Channel(c)
       ) u_sink (
-        .clk   (clk[d]),
-        .rst_n (rst_n[d]),
-        .cfg   (sink_cfg[d][c]),
-        .stat  (sink_stat[d][c]),
-        .tdata (m_tdata[c]),
-        .tkeep (m_tkeep[c]),
-        .tlast (m_tlast[c]),
-        .tuser (m_tuser[c]),
-        .tvalid(m_tvalid[c]),
-        .tready(m_tready[c])
+          .clk   (clk[d]),
+          .rst_n (rst_n[d]),
+          .cfg   (sink_cfg[d][c]),
+          .stat  (sink_stat[d][c]),
+          .tdata (m_tdata[c]),
+          .tkeep (m_tkeep[c]),
+          .tlast (m_tlast[c]),
+          .tuser (m_tuser[c]),
+          .tvalid(m_tvalid[c]),
+          .tready(m_tready[c])
       );
     end
 
     tb_reset_check #(
-      .Die  (d),
-      .Width(2 * Streams + 5)
+        .Die  (d),
+        .Width(2 * Streams + 5)
     ) u_reset_check (
-      .clk    (clk[d]),
-      .rst_n  (rst_n[d]),
-      .outputs({s_tready, m_tvalid, apb_pready[d], phy_tx_valid[d], sb_tx_clk[d], sb_tx_data[d], irq[d]}),
-      .errors (reset_errors)
+        .clk(clk[d]),
+        .rst_n(rst_n[d]),
+        .outputs({
+          s_tready, m_tvalid, apb_pready[d], phy_tx_valid[d], sb_tx_clk[d], sb_tx_data[d], irq[d]
+        }),
+        .errors(reset_errors)
     );
   end
 

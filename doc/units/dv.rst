@@ -1,0 +1,208 @@
+Top-level verification
+======================
+
+The top-level testbench joins two adapters of one build back to back, as they sit in the package. Each die
+has its own clock, reset, APB driver and fabric models, and the lanes between the dies pass through a PHY
+model, one per direction. A reference model in C predicts every delivered stream packet and every AXI4
+response, and an independent wire checker decodes every flit on the lanes. The testbench uses plain modules,
+queues and DPI-C, so that both simulators build and run it unchanged.
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - module or file
+     - role
+   * - ``tb_top_ms``, ``tb_top_s4``
+     - testbench tops, two instances of ``ptd_top_ms`` or ``ptd_top_s4`` with their fabric models
+   * - ``tb_test``
+     - clocks, resets, APB accesses, the test sequences, the watchdog and the final verdict
+   * - ``tb_phy``
+     - PHY model of one direction, from the clock of the sending die to that of the receiving die
+   * - ``tb_axis_source``, ``tb_axis_sink``
+     - AXI4-Stream driver and monitor of one channel
+   * - ``tb_axi_manager``
+     - AXI4 manager model on the ``s_axi_`` port of a die (MS)
+   * - ``tb_axi_memory``
+     - memory model on the ``m_axi_`` port of a die (MS)
+   * - ``tb_reset_check``
+     - checks that every ready and valid output is low in reset and at the first clock edge after it
+   * - ``tb_pkg``
+     - testbench constants, control structures and the DPI-C imports
+   * - ``dv/model/tb_model.c``
+     - reference model and the memory behind the manager ports
+   * - ``dv/model/tb_wire.c``
+     - wire checker
+
+The file lists ``dv/tb_ms.f`` and ``dv/tb_s4.f`` take the design and its checker lists, so every bound
+assertion of the design is active in every top-level test. Die 0 is the first instance, and direction 0 runs
+from die 0 to die 1. The clock of die 1 lags that of die 0 by a random phase (``+phase_ps``), and both run at
+15.625 ns. The two resets are released on falling clock edges a few cycles apart.
+
+PHY model
+---------
+
+The transmit side of ``tb_phy`` takes a word on every clock edge of the sending die where ``phy_tx_valid`` is
+high, applies the lane faults in the order below, and queues it with its time. The receive side presents the
+head of the queue on the receiving die's clock once it is ``latency`` cycles old, so the queue is the small
+elastic buffer between the two clocks.
+
+1. Skew: lane ``p`` is delayed by ``skew[p]`` words.
+2. Slip: ``r[n] = ({w[n], w[n-1]} >> (16 - slip[p]))[15:0]``, serial order bit 0 first.
+3. Stuck lanes: forced to zero or to all ones.
+4. Bit errors: one bit of one random lane is inverted.
+
+A valid gap holds the queue for one receive cycle and drives ``phy_rx_valid`` low, which delays every lane by
+one word. Gaps add to the latency, because the transmitter never pauses.
+
+.. list-table:: PHY knobs
+   :header-rows: 1
+   :widths: 22 14 64
+
+   * - knob
+     - default
+     - effect
+   * - ``+phy_slip=N``
+     - 0
+     - slip of every lane in bits, ``-1`` draws each lane from 0 to 15
+   * - ``+phy_skew=N``
+     - 0
+     - each lane is delayed by a random 0 to ``N`` words (``N`` up to 3)
+   * - ``+phy_latency=N``
+     - 2
+     - cycles from the sending edge to the receiving die's port
+   * - ``+phy_gap_ppm=N``
+     - 0
+     - probability of a valid gap per receive cycle, in parts per million
+   * - ``error_ppm``
+     - 0
+     - probability per word of a single bit error, in parts per million (set by the test, ``+error_ppm``)
+   * - ``stuck_zero``, ``stuck_one``
+     - none
+     - 18-bit masks of stuck lanes (set by the test at any time)
+
+The slips and skews drawn are printed at the start of the run. A corruption rate of one flit in a hundred
+needs about 2,800 ppm, because a flit takes four words and two of the 18 lanes carry no flit data.
+
+Fabric models
+-------------
+
+A stream source sends packets of ``min_bytes`` to ``max_bytes`` bytes with random data. TKEEP is all ones
+except on the last beat, where it holds the packet's remaining bytes from byte 0. The source raises TVALID with
+a set probability per cycle and holds the beat until it is taken. A test can pause a source in the middle of a
+packet. The beat is prepared while the die is in reset and offered from the moment reset is released. A sink
+drives TREADY from its own random pattern or from a pattern shared by all sinks of its die.
+
+The manager model draws FIXED, INCR and WRAP bursts of every size from 1 to 32 bytes. INCR lengths step
+through 1 to 256 beats on half of the bursts, and WRAP lengths through 2, 4, 8 and 16. Bursts never cross a
+4 KB boundary. Addresses may be unaligned, IDs are random within a set range, and a set share of W beats has
+partial strobes. Write data is queued at once, while an AW can be held back for up to 31 cycles, so W often
+leads AW. At most 36 reads and 36 writes are in flight, a little above the port's limit of 32, so that the
+limit is reached. A new transaction never overlaps an outstanding write, and a write never overlaps any
+outstanding transaction, because the order of such accesses is free at the far fabric.
+
+The memory model accepts AW, W and AR with random ready, writes into a 1 MB memory in the C model, and
+returns B and R after a random delay. It picks a random ID among the pending responses and takes that ID's
+oldest, so responses of different IDs come out of order and R beats of different IDs interleave beat by beat.
+Bits 21:20 of the address select the response code: 1 gives SLVERR and 2 gives DECERR for the whole burst,
+and such writes leave the memory unchanged. Every AW, AR and W beat that reaches a manager port is compared
+with the request that the far manager model issued, including lock, cache, prot, qos and region.
+
+Reference model
+---------------
+
+The reference model works at transaction level. For streams it keeps, per direction and channel, the queue of
+packets that the source handed to the adapter, and compares every delivered beat with the head packet (data
+within TKEEP, TKEEP, TLAST). For the manager ports it keeps a byte image of the far memory, updated when a
+write is issued, and per ID the queue of outstanding transactions. Every B is compared for its response code,
+and every R beat for data on its active byte lanes, response code and RLAST. A response that arrives for an
+ID must belong to the oldest outstanding transaction of that ID, which checks the ordering per ID.
+
+A test that cuts the session declares a loss window. Packets and transactions that are outstanding when the
+window opens, or that start inside it, may then be lost: a packet may be missing or end with the abort beat
+(TLAST and TUSER set, TKEEP and TDATA zero), and a transaction may end with SLVERR. The bytes of a write that
+ended with SLVERR become unknown and are not compared by later reads. Outside a loss window the model accepts
+no loss, no TUSER and no error response that the memory did not give.
+
+Wire checker
+------------
+
+The wire checker sees the words that the receiving die sees, after the PHY faults. It has its own word
+aligner per physical lane, which locks on eight consecutive alignment words at one offset. It takes the
+deskew marker only directly after an alignment word, and 8 words after the first marker it maps the logical
+lanes onto the lanes that showed a marker, in order. It then descrambles every logical lane from its seed,
+builds beats and flits, and checks each flit's CRC with zlib's ``crc32``. A flit whose CRC field is the inverse
+of the CRC is counted apart. It counts good and bad flits, IDLE and DATA flits, new and replayed sequence
+numbers and NAKs, and it flags an IDLE flit with a non-zero payload or a good flit with reserved header bits
+set. When half of the lanes show alignment words again, it returns to the marker search for the next training.
+
+Passing a test
+--------------
+
+A test passes when the final line reads ``TEST PASSED``. This requires that no assertion fired, that every
+channel that sent traffic delivered at least one packet, that every active manager model compared responses
+and far requests, that both directions carried good flits without protocol errors (and no bad flit in a test
+that injects no fault), that every model queue is empty, and that no mismatch was found. A watchdog in
+cycles (``+cycles``) ends a hung test with ``TEST FAILED``. Every test has a fixed seed and starts the design
+from a random state.
+
+Tests
+-----
+
+Every test runs on both builds, except the memory-mapped one. All of them use a random slip on every lane and
+a random skew of up to three words.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - test
+     - checks
+   * - ``top_train``
+     - the link reaches the active state on both dies, STATUS, TX_LANES and RX_LANES read all 18 lanes good,
+       and a short run of traffic on every channel is delivered
+   * - ``top_repair1``, ``top_repair2``
+     - one or two random data lanes per direction are stuck at a random level, the link trains onto the
+       spares, RX_LANES of the receiver and TX_LANES of the transmitter both read the broken lanes cleared,
+       and the repair counter is non-zero on both dies
+   * - ``top_stream_one``, ``top_stream_one_bp``
+     - 150 random packets of 64 to 4,096 bytes on stream 0, without and with backpressure (TVALID 70%,
+       TREADY 40%)
+   * - ``top_stream_all``, ``top_stream_all_bp``
+     - 60 packets on every stream channel in both directions, without backpressure (and with valid gaps) and
+       with backpressure
+   * - ``top_goodput``
+     - every stream channel busy with packets of 64 to 4,096 bytes, no backpressure: the delivered payload over
+       20,000 cycles against 32 bytes per cycle must be at least 85% in each direction, and the lower figure is
+       printed as ``goodput``
+   * - ``top_axi_ms``
+     - 300 transactions per die with every burst type and length, IDs 0 to 7, 30% partial strobes, random
+       ready and valid at 80%, and responses out of order from the memory
+   * - ``top_credit_pair``
+     - streams 0 and 1 busy while both sinks of a die share one TREADY pattern, so both channels free
+       credits in the same cycles; each channel must move at least 6,400 bytes in every window of 1,000
+       cycles
+   * - ``top_pause``
+     - stream 0 at full rate first alone, then beside stream 1 at 50% TVALID and a source paused in the middle
+       of a packet (stream 2, or stream 1 on MS); the full-rate stream plus the half-rate one must keep 90% of
+       the full-rate stream's rate alone (on MS the full-rate stream alone must keep 90%)
+   * - ``top_short``
+     - 400 back-to-back packets of 1 to 64 bytes on every channel, and on MS 400 back-to-back single-beat
+       writes per die with immediate B responses
+   * - ``top_idle_stuck``
+     - with only IDLE flits on the lanes, a used lane of direction 0 is stuck at zero: a die must leave the
+       active state, or count a retrain, within 2,048 cycles, both must be active again within 20,000 cycles
+       with the lane removed from the masks, and traffic then passes
+   * - ``top_reset_first``
+     - every stream source and manager offers a transfer, and an APB read of ID starts, from the moment reset
+       ends; no ready is high in reset, and every transfer completes correctly
+   * - ``top_reset_die``
+     - with both dies idle, die 1 is reset; die 0 must set the session-lost bit, both must train again with a
+       new session, and traffic on every channel is then delivered
+   * - ``top_bit_errors``
+     - goodput is measured error-free, then with one flit in a hundred corrupted in each direction; no
+       packet may be lost, no session may be cut, and the goodput with errors must be at least 70% of the
+       error-free figure (both are printed)
