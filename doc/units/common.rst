@@ -220,24 +220,34 @@ ones, and the BIST inputs at 0. A single-port macro reads with
      - 128 x 72 (9,216)
      - ``RM_IHPSG13_1P_256x64_c2_bm_bist`` and
        ``RM_IHPSG13_1P_256x8_c3_bm_bist``, upper half unused
-   * - receive buffer
-     - 4
+   * - receive buffer, memory-mapped channel
+     - per channel
+     - 64 x 346 (22,144)
+     - 11 x ``RM_IHPSG13_2P_64x32_c2``
+   * - receive buffer, stream channel
+     - per channel
+     - 64 x 304 (19,456)
+     - 9 x ``RM_IHPSG13_2P_64x32_c2`` and 1 x ``RM_IHPSG13_2P_64x22_c2``
+   * - receive buffer, largest entry
+     - per channel
      - 64 x 432 (27,648)
      - 13 x ``RM_IHPSG13_2P_64x32_c2`` and 1 x ``RM_IHPSG13_2P_64x22_c2``
-   * - ingress buffer, 32 entries
+   * - stream ingress buffer
+     - per stream bridge
+     - 16 x 288 (4,608)
+     - 9 x ``RM_IHPSG13_2P_64x32_c2``, three quarters unused
+   * - ingress buffer, largest entry
      - per bridge
      - 32 x 336 (10,752)
      - 10 x ``RM_IHPSG13_2P_64x32_c2`` and 1 x ``RM_IHPSG13_2P_64x22_c2``,
        upper half unused
-   * - ingress buffer, 16 entries
-     - per bridge
-     - 16 x 336 (5,376)
-     - as for 32 entries, three quarters unused
 
-A receive or ingress buffer narrower than the widths above uses fewer 32-bit
-macros by the same rule. The single-port 128 x 72 bank has no exact macro, and
-the pair above (about 0.11 mm\ :sup:`2`) is smaller than any other
-combination of the available macros.
+The two receive buffers and the stream ingress buffer above have the widths
+that the flit and bridge units now use (four SECDED-coded qwords plus side
+bits). The rows marked largest entry give the mapping at the upper bound of
+each buffer, and any other width follows the same rule. The single-port
+128 x 72 bank has no exact macro, and the pair above (about 0.11 mm\ :sup:`2`)
+is smaller than any other combination of the available macros.
 
 Assertions
 ----------

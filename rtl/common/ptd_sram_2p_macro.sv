@@ -9,7 +9,7 @@
   .A_ADDR(wr_addr), \
   .A_DIN (wr_data), \
   .A_DLY (1'b1), \
-  .A_DOUT(), \
+  .A_DOUT(unused_write_dout), \
   .B_CLK (clk), \
   .B_MEN (rd_en), \
   .B_WEN (1'b0), \
@@ -52,6 +52,8 @@ module ptd_sram_2p_macro #(
     input  logic [$clog2(WORDS)-1:0] rd_addr,
     output logic [        WIDTH-1:0] rd_data
 );
+
+  logic [WIDTH-1:0] unused_write_dout;
 
   if (WORDS == 64 && WIDTH == 22) begin : g_64x22
     RM_IHPSG13_2P_64x22_c2 u_sram (`PTD_SRAM_2P_PINS);
