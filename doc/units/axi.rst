@@ -101,9 +101,11 @@ list in acceptance order, with a head and tail pointer and a count per ID. A rea
 slot holds the number of beats still to come. A write slot holds a 7-bit write
 sequence number, which is compared with the number of WLAST beats accepted so
 far to tell whether all of its data has arrived. A per-ID doomed count marks the
-oldest entries of the list as failed. AWREADY and ARREADY are registered and
-fall when the next count reaches 32, so at most 32 reads and 32 writes are
-outstanding.
+oldest entries of the list as failed. A slot is freed when the last response is
+loaded into the output register, and that transaction is counted until the
+manager takes the response. AWREADY and ARREADY are registered and fall when
+this count reaches 32, so at most 32 reads and 32 writes are outstanding as seen
+from the port.
 
 Response path
 ~~~~~~~~~~~~~
@@ -262,14 +264,14 @@ Assertions
    * - Checker
      - Property
    * - ``ptd_axi_sub_chk``
-     - Readies low in and directly after reset. AW, W and AR stable until
+     - Readies low in the first cycle after reset. AW, W and AR stable until
        accepted. B and R stable until accepted. At most 32 reads and 32 writes
-       tracked. Write data buffer within 16 entries. Every normal R or B has an
+       outstanding, counting a response held in the output register. Write data buffer within 16 entries. Every normal R or B has an
        outstanding, not doomed transaction at the head of its ID. RLAST matches
        the remaining beat count. Offer ``held`` at most 8, grant length between 1
        and ``held``, pop only with a committed beat.
    * - ``ptd_axi_mgr_chk``
-     - Readies low in and directly after reset. RREADY and BREADY never both
+     - Readies low in the first cycle after reset. RREADY and BREADY never both
        high. AW, W and AR stable until accepted. B and R stable until accepted.
        At most 32 reads and 32 writes outstanding. Every R and B matches an
        outstanding transaction of its ID. Response ingress within 16 entries. A
@@ -311,7 +313,9 @@ a read, and sends the second half only after the read data has returned. The cut
 phase cuts the session with reads and writes outstanding, including a write with
 a 600-cycle response latency whose burst is only half sent. Every transaction
 outstanding at the cut must complete with its normal response or SLVERR in
-per-ID order, and none may complete twice. A new-session write to the same
+per-ID order, and none may complete twice. The testbench also counts
+outstanding transactions at the subordinate port and fails above 32 of either
+kind. A new-session write to the same
 addresses must land after the orphaned one, and the orphaned burst must be
 finished with zero-strobe beats. The failed phase checks that every request
 accepted while ``fsm_failed`` is high completes with SLVERR before the link

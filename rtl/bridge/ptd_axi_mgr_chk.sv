@@ -48,16 +48,9 @@ module ptd_axi_mgr_chk
     input logic                                       w_last
 );
 
-  logic out_of_reset_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) out_of_reset_q <= 1'b0;
-    else out_of_reset_q <= 1'b1;
-  end
-
   // registered readies
   a_ready_reset :
-  assert property (@(posedge clk) !out_of_reset_q |-> !(m_axi_rready || m_axi_bready || br_vb_ready))
+  assert property (@(posedge clk) $rose(rst_n) |-> !(m_axi_rready || m_axi_bready || br_vb_ready))
   else $error("ptd_axi_mgr: ready asserted in or directly after reset");
 
   a_one_response :

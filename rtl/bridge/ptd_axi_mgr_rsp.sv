@@ -44,7 +44,7 @@ module ptd_axi_mgr_rsp
   logic [LOOK-1:0] in_run;
   logic [SEG_LEN_W:0] run_len;
   logic [SEG_LEN_W-1:0] held;
-  logic run_end;
+  logic run_end, run_last;
   meta_t pop_meta;
   /* verilator lint_off UNUSEDSIGNAL */  // only the kind and id of the head are compared
   meta_t head_meta;
@@ -88,11 +88,15 @@ module ptd_axi_mgr_rsp
 
   // a run ends at RLAST or where the next held beat belongs to another burst
   always_comb begin
+    run_last = 1'b0;
+    for (int j = 0; j < MAX_SEG_BEATS; j++) begin
+      if (run_len == (SEG_LEN_W + 1)'(j + 1)) run_last = look[j].last;
+    end
     run_end = 1'b0;
     held = '0;
     if (run_len != '0 && run_len <= (SEG_LEN_W + 1)'(MAX_SEG_BEATS)) begin
       held = SEG_LEN_W'(run_len);
-      run_end = look[run_len[SEG_LEN_W-1:0]-1'b1].last || (avail > (IDX_W + 1)'(run_len));
+      run_end = run_last || (avail > (IDX_W + 1)'(run_len));
     end else if (run_len != '0) begin
       held = SEG_LEN_W'(MAX_SEG_BEATS);
     end

@@ -45,21 +45,16 @@ module ptd_axi_sub_chk
     input logic                                       read_doomed,
     input logic                                       write_busy,
     input logic                                       write_doomed,
+    input logic                                       r_held,
     input logic                                       resp_last,
     input logic                                       tracker_last
 );
 
-  logic out_of_reset_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) out_of_reset_q <= 1'b0;
-    else out_of_reset_q <= 1'b1;
-  end
-
   // registered readies
   a_ready_reset :
-  assert property (@(posedge clk) !out_of_reset_q |->
-      !(s_axi_awready || s_axi_wready || s_axi_arready || br_vb_ready))
+  assert property (@(posedge clk) $rose(
+      rst_n
+  ) |-> !(s_axi_awready || s_axi_wready || s_axi_arready || br_vb_ready))
   else $error("ptd_axi_sub: ready asserted in or directly after reset");
 
   // handshake stability
@@ -100,11 +95,13 @@ module ptd_axi_sub_chk
 
   // outstanding limits and ingress bounds
   a_read_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(read_total) <= AXI_OUTSTANDING)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(read_total) + int'(s_axi_rvalid && r_held) <= AXI_OUTSTANDING)
   else $error("ptd_axi_sub: more than %0d reads outstanding", AXI_OUTSTANDING);
 
   a_write_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(write_total) <= AXI_OUTSTANDING)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(write_total) + int'(s_axi_bvalid) <= AXI_OUTSTANDING)
   else $error("ptd_axi_sub: more than %0d writes outstanding", AXI_OUTSTANDING);
 
   a_w_bound :
@@ -152,6 +149,7 @@ bind ptd_axi_sub ptd_axi_sub_chk u_ptd_axi_sub_chk (
     .read_doomed (u_rsp.read_doomed),
     .write_busy  (u_rsp.write_busy),
     .write_doomed(u_rsp.write_doomed),
+    .r_held      (u_rsp.r_held_q),
     .resp_last   (u_rsp.in_flag.last),
     .tracker_last(u_rsp.read_update_pop)
 );

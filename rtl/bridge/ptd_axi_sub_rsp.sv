@@ -71,6 +71,7 @@ module ptd_axi_sub_rsp
   logic write_data_done;
 
   logic r_free, b_free;
+  logic r_held_q, r_held_next, b_held_next;
   logic r_drain_go, r_resp_go, b_drain_go, b_resp_go;
 
   assign in_valid = in_wr_q != in_rd_q;
@@ -123,6 +124,7 @@ module ptd_axi_sub_rsp
       .alloc_id    (axi_ar_id),
       .alloc_info  (READ_INFO_W'(axi_ar_len) + 1'b1),
       .alloc_doomed(fsm_failed),
+      .held_next   (r_held_next),
       .room_q      (read_room),
       .look_id     (in_head.id),
       .look_busy   (read_busy),
@@ -151,6 +153,7 @@ module ptd_axi_sub_rsp
       .alloc_id    (axi_aw_id),
       .alloc_info  (aw_seq_q),
       .alloc_doomed(fsm_failed),
+      .held_next   (b_held_next),
       .room_q      (write_room),
       .look_id     (in_head.id),
       .look_busy   (write_busy),
@@ -209,6 +212,18 @@ module ptd_axi_sub_rsp
     read_update_pop = read_update_info == '0;
     write_update = b_drain_go || b_resp_go;
     write_update_id = b_drain_go ? write_drain_id : in_head.id;
+  end
+
+  // a completed transaction counts as outstanding until its last response is taken
+  always_comb begin
+    r_held_next = r_held_q && !axi_r_ready;
+    if (r_drain_go || r_resp_go) r_held_next = read_update_pop;
+    b_held_next = (axi_b_valid_q && !axi_b_ready) || b_drain_go || b_resp_go;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) r_held_q <= 1'b0;
+    else r_held_q <= r_held_next;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -12,6 +12,7 @@ module ptd_axi_sub_tracker
     input  logic [         AXI_ID_W-1:0] alloc_id,
     input  logic [           INFO_W-1:0] alloc_info,
     input  logic                         alloc_doomed,
+    input  logic                         held_next,
     output logic                         room_q,
     // lookup by id
     input  logic [         AXI_ID_W-1:0] look_id,
@@ -112,7 +113,7 @@ module ptd_axi_sub_tracker
       end
     end else begin
       total_q <= total_next;
-      room_q  <= total_next < TRACK_W'(SLOTS);
+      room_q  <= total_next + TRACK_W'(held_next) < TRACK_W'(SLOTS);
       if (fsm_cut) begin
         for (int i = 0; i < IDS; i++) doomed_q[i] <= count_q[i];
       end

@@ -225,6 +225,13 @@ module ptd_axi_tb;
       .pop_rate   (pop_rate)
   );
 
+  // Loop bounds are variables so that the simulator does not unroll the byte loops, which
+  // otherwise multiplies the size of the compiled model several times.
+  int unsigned id_count = IDS;
+  int unsigned byte_count = AXI_STRB_W;
+  int unsigned word_count = AXI_DATA_W / 32;
+  int unsigned page_count = PAGES;
+
   // random numbers, identical in every simulator
   int unsigned rng_gen, rng_drv, rng_mem;
 
@@ -311,12 +318,12 @@ module ptd_axi_tb;
   int page_readers[PAGES];
   bit page_dirty[PAGES];
   int unsigned issued = 0, completed = 0;
+  int port_reads = 0, port_writes = 0;
   int unsigned checked_bytes = 0, checked_resp = 0, checked_fail = 0, errors = 0;
   longint unsigned last_progress = 0;
   bit gen_enable = 1'b0;
   int unsigned gen_target = 0, gen_count = 0;
   int unsigned gen_max_len = 256;
-  bit failed_seen;
 
   task automatic fail(string msg);
     $error("%s", msg);
@@ -380,13 +387,13 @@ module ptd_axi_tb;
       mask = lanes(t, i);
       t.resp[i] = page_resp(page, write, i);
       if (write) begin
-        for (int w = 0; w < AXI_DATA_W / 32; w++) t.data[i][32*w+:32] = xorshift(rng_gen);
+        for (int w = 0; w < word_count; w++) t.data[i][32*w+:32] = xorshift(rng_gen);
         t.strb[i] = mask;
         if (pick(rng_gen, 3) == 0) begin
-          for (int w = 0; w < AXI_STRB_W / 32; w++) t.strb[i][32*w+:32] &= xorshift(rng_gen);
+          for (int w = 0; w < 1; w++) t.strb[i][32*w+:32] &= xorshift(rng_gen);
         end
       end else begin
-        for (int b = 0; b < AXI_STRB_W; b++) begin
+        for (int b = 0; b < byte_count; b++) begin
           if (mask[b])
             t.data[i][8*b+:8] = ref_byte(beat_addr(t, i) - 64'(beat_addr(t, i) % 32) + 64'(b));
         end
@@ -451,6 +458,7 @@ module ptd_axi_tb;
         t = aw_queue.pop_front();
         if (fsm_failed) t.must_fail = 1'b1;
         exp_b[t.id].push_back(t);
+        port_writes++;
         aw_wait = 0;
       end
       if (s_arvalid && s_arready) begin
@@ -458,6 +466,7 @@ module ptd_axi_tb;
         t = ar_queue.pop_front();
         if (fsm_failed) t.must_fail = 1'b1;
         exp_r[t.id].push_back(t);
+        port_reads++;
       end
       if (s_wvalid && s_wready) begin
         w_queue[0].w_sent++;
@@ -465,8 +474,12 @@ module ptd_axi_tb;
       end
       if (s_bvalid && s_bready) check_b();
       if (s_rvalid && s_rready) check_r();
+      if (port_reads > AXI_OUTSTANDING || port_writes > AXI_OUTSTANDING) begin
+        fail($sformatf("%0d reads and %0d writes outstanding at the port", port_reads, port_writes
+             ));
+      end
       if (fsm_cut) begin
-        for (int i = 0; i < IDS; i++) begin
+        for (int i = 0; i < id_count; i++) begin
           for (int k = 0; k < exp_b[i].size(); k++) exp_b[i][k].may_fail = 1'b1;
           for (int k = 0; k < exp_r[i].size(); k++) exp_r[i][k].may_fail = 1'b1;
         end
@@ -547,13 +560,14 @@ module ptd_axi_tb;
       for (int i = 0; i <= t.len; i++) begin
         bit [63:0] base;
         base = beat_addr(t, i) & ~64'h1F;
-        for (int b = 0; b < AXI_STRB_W; b++)
+        for (int b = 0; b < byte_count; b++)
         if (t.strb[i][b]) ref_mem[base+64'(b)] = t.data[i][8*b+:8];
       end
     end
     t.done = 1'b1;
     unlock(t);
     completed++;
+    port_writes--;
     last_progress = cycle;
   endtask
 
@@ -573,7 +587,7 @@ module ptd_axi_tb;
     if (s_rresp == RESP_SLVERR && (t.may_fail || t.must_fail)) begin
       checked_fail++;
     end else begin
-      for (int b = 0; b < AXI_STRB_W; b++) begin
+      for (int b = 0; b < byte_count; b++) begin
         if (t.strb[i][b] && t.page < NORMAL_PAGES) begin
           if (s_rdata[8*b+:8] !== t.data[i][8*b+:8]) begin
             fail($sformatf(
@@ -595,6 +609,7 @@ module ptd_axi_tb;
     t.beat++;
     if (i == t.len) begin
       void'(exp_r[s_rid].pop_front());
+      port_reads--;
       t.done = 1'b1;
       unlock(t);
       completed++;
@@ -702,7 +717,7 @@ module ptd_axi_tb;
         for (int i = 0; i <= c.len; i++) begin
           bit [63:0] base;
           base = beat_addr(r.shape, i) & ~64'h1F;
-          for (int b = 0; b < AXI_STRB_W; b++) r.data[i][8*b+:8] = mem_byte(base + 64'(b));
+          for (int b = 0; b < byte_count; b++) r.data[i][8*b+:8] = mem_byte(base + 64'(b));
         end
         r.due = cycle + 64'(pick(rng_mem, 40));
         mem_r[c.id].push_back(r);
@@ -743,7 +758,7 @@ module ptd_axi_tb;
           for (int i = 0; i <= b.shape.len; i++) begin
             bit [63:0] base;
             base = beat_addr(b.shape, i) & ~64'h1F;
-            for (int k = 0; k < AXI_STRB_W; k++)
+            for (int k = 0; k < byte_count; k++)
             if (b.strb[i][k]) mem[base+64'(k)] = b.data[i][8*k+:8];
           end
         end
@@ -753,7 +768,7 @@ module ptd_axi_tb;
         int unsigned start;
         m_bvalid <= 1'b0;
         start = pick(rng_mem, IDS);
-        for (int k = 0; k < IDS; k++) begin
+        for (int k = 0; k < id_count; k++) begin
           int unsigned id;
           id = (start + k) % IDS;
           if (mem_b[id].size() > 0 && mem_b[id][0].due <= cycle && pick(rng_mem, 3) != 0) begin
@@ -780,7 +795,7 @@ module ptd_axi_tb;
         m_rvalid <= 1'b0;
         start = pick(rng_mem, IDS);
         if (r_active && pick(rng_mem, 3) != 0 && mem_r[r_choice].size() > 0) start = r_choice;
-        for (int k = 0; k < IDS; k++) begin
+        for (int k = 0; k < id_count; k++) begin
           int unsigned id;
           id = (start + k) % IDS;
           if (mem_r[id].size() > 0 && mem_r[id][0].due <= cycle && pick(rng_mem, 4) != 0) begin
@@ -789,8 +804,8 @@ module ptd_axi_tb;
             bit [AXI_STRB_W-1:0] mask;
             r = mem_r[id][0];
             mask = lanes(r.shape, r.beat);
-            for (int w = 0; w < AXI_DATA_W / 32; w++) noise[32*w+:32] = xorshift(rng_mem);
-            for (int b = 0; b < AXI_STRB_W; b++)
+            for (int w = 0; w < word_count; w++) noise[32*w+:32] = xorshift(rng_mem);
+            for (int b = 0; b < byte_count; b++)
             if (!mask[b]) r.data[r.beat][8*b+:8] = noise[8*b+:8];
             m_rvalid <= 1'b1;
             m_rid <= AXI_ID_W'(id);
@@ -828,7 +843,7 @@ module ptd_axi_tb;
           w_queue[0].w_sent,
           w_queue[0].w_gate
       );
-    for (int i = 0; i < IDS; i++) begin
+    for (int i = 0; i < id_count; i++) begin
       if (exp_b[i].size() > 0) $display("id %0d: %0d writes open", i, exp_b[i].size());
       if (exp_r[i].size() > 0)
         $display(
@@ -885,7 +900,7 @@ module ptd_axi_tb;
 
   task automatic resync();
     foreach (mem[a]) ref_mem[a] = mem[a];
-    for (int p = 0; p < PAGES; p++) begin
+    for (int p = 0; p < page_count; p++) begin
       page_dirty[p]  = 1'b0;
       page_writer[p] = 0;
     end
@@ -923,7 +938,7 @@ module ptd_axi_tb;
     w.strb = new[128];
     w.resp = new[128];
     for (int i = 0; i < 128; i++) begin
-      for (int k = 0; k < AXI_DATA_W / 32; k++) w.data[i][32*k+:32] = xorshift(rng_gen);
+      for (int k = 0; k < word_count; k++) w.data[i][32*k+:32] = xorshift(rng_gen);
       w.strb[i] = '1;
       w.resp[i] = RESP_OKAY;
     end
@@ -976,7 +991,7 @@ module ptd_axi_tb;
     old_write.strb = new[16];
     old_write.resp = new[16];
     for (int i = 0; i < 16; i++) begin
-      for (int k = 0; k < AXI_DATA_W / 32; k++) old_write.data[i][32*k+:32] = xorshift(rng_gen);
+      for (int k = 0; k < word_count; k++) old_write.data[i][32*k+:32] = xorshift(rng_gen);
       old_write.strb[i] = '1;
       old_write.resp[i] = RESP_OKAY;
     end
@@ -997,7 +1012,7 @@ module ptd_axi_tb;
     new_write.strb = new[16];
     new_write.resp = new[16];
     for (int i = 0; i < 16; i++) begin
-      for (int k = 0; k < AXI_DATA_W / 32; k++) new_write.data[i][32*k+:32] = xorshift(rng_gen);
+      for (int k = 0; k < word_count; k++) new_write.data[i][32*k+:32] = xorshift(rng_gen);
       new_write.strb[i] = '1;
       new_write.resp[i] = RESP_OKAY;
     end
@@ -1012,7 +1027,7 @@ module ptd_axi_tb;
     wait_quiet();
     if (zero_strobe_beats == zero_before) fail("cut burst was not finished with zero strobes");
     for (int i = 0; i < 16; i++) begin
-      for (int b = 0; b < AXI_STRB_W; b++) begin
+      for (int b = 0; b < byte_count; b++) begin
         if (mem_byte(page_base(PAGE_SLOW) + 64'(32 * i + b)) != new_write.data[i][8*b+:8]) begin
           fail($sformatf("orphaned write overtook the new-session write at beat %0d", i));
           break;
@@ -1057,7 +1072,7 @@ module ptd_axi_tb;
   string phases;
 
   initial begin
-    for (int p = 0; p < PAGES; p++) begin
+    for (int p = 0; p < page_count; p++) begin
       page_writer[p]  = 0;
       page_readers[p] = 0;
       page_dirty[p]   = 1'b0;
@@ -1069,7 +1084,7 @@ module ptd_axi_tb;
     rng_mem = 32'h1B87_3593 ^ (seed * 32'hC2B2_AE35);
     #1 rst_n = 1'b0;
     repeat (4) @(posedge clk);
-    rst_n = 1'b1;
+    @(negedge clk) rst_n = 1'b1;
     repeat (4) @(posedge clk);
     fsm_link_up = 1'b1;
     for (int k = 0; k < phases.len(); k++) begin
