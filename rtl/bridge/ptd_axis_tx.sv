@@ -20,7 +20,9 @@ module ptd_axis_tx
     // control
     input  logic                        fsm_cut,
     input  logic                        fsm_failed,
-    output logic                        br_reg_keep_error
+    output logic                        br_reg_keep_error,
+    output logic                        br_reg_corrected,
+    output logic                        br_reg_uncorrectable
 );
 
   localparam int unsigned ADDR_W = $clog2(DEPTH);
@@ -54,7 +56,7 @@ module ptd_axis_tx
 
   // per-beat flags
   logic [          DEPTH-1:0] beat_last_q;
-  logic [     BYTE_CNT_W-1:0] beat_bytes_q         [DEPTH];
+  logic [     BYTE_CNT_W-1:0] beat_bytes_q      [DEPTH];
 
   // ram
   logic [    CODE_BEAT_W-1:0] ram_wr_code;
@@ -67,8 +69,6 @@ module ptd_axis_tx
   logic [QWORDS_PER_BEAT-1:0] dec_single;
   logic [QWORDS_PER_BEAT-1:0] dec_double;
   // verilator lint_off UNUSEDSIGNAL // ecc events have no port yet
-  logic                       br_reg_corrected;
-  logic                       br_reg_uncorrectable;
   // verilator lint_on UNUSEDSIGNAL
 
   // output stage
