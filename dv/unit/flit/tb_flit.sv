@@ -125,6 +125,7 @@ module tb_flit;
   int unsigned                  gap_pct = 0;
   int unsigned                  drop_pct = 0;
   int unsigned                  flag_pct = 15;
+  bit                           long_packets            [NUM_VC];
   bit                           link_up = 1'b0;
   int unsigned                  errors = 0;
 
@@ -223,6 +224,7 @@ module tb_flit;
     bit          needs_flag;
     beats = $urandom_range(MAX_PACKET_BEATS, 1);
     if (chance(30)) beats = $urandom_range(3, 1);
+    if (long_packets[vc]) beats = 200;
     packet_beats[vc]      = beats;
     packet_granted[vc]    = 0;
     packet_arrived[vc]    = 0;
@@ -652,11 +654,13 @@ module tb_flit;
     // cut with a full stream buffer
     $display("phase: cut with a full stream buffer");
     set_traffic(100, 100);
-    ready_pct[2] = 0;
+    ready_pct[2]    = 0;
+    long_packets[2] = 1'b1;
     repeat (1500) @(posedge clk);
     cut_session();
     repeat (200) @(posedge clk);
-    ready_pct[2] = 100;
+    ready_pct[2]    = 100;
+    long_packets[2] = 1'b0;
     repeat (3000) @(posedge clk);
 
     wait_drained();

@@ -1,0 +1,4 @@
+-f rtl/common/common.f
+-f rtl/flit/flit.f
+-f rtl/flit/chk.f
+dv/unit/flit/tb_rx_vc_buffer.sv

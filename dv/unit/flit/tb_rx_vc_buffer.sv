@@ -1,0 +1,268 @@
+module tb_rx_vc_buffer;
+  import ptd_pkg::*;
+
+  localparam int unsigned BUFFERS = 2;
+  localparam int unsigned DATA_CODE_W = 4 * CODE_W;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  logic      [BUFFERS-1:0]               write;
+  rx_entry_t [BUFFERS-1:0]               write_entry;
+  logic      [BUFFERS-1:0][CREDIT_W-1:0] freed;
+  rx_entry_t [BUFFERS-1:0]               read_entry;
+  logic      [BUFFERS-1:0]               read_valid;
+  logic      [BUFFERS-1:0]               read_ready;
+  logic      [BUFFERS-1:0]               corrected;
+  logic      [BUFFERS-1:0]               uncorrectable;
+  logic                                  fsm_cut = 1'b0;
+
+  // buffer 0 is a stream buffer, buffer 1 a memory-mapped one
+  ptd_rx_vc_buffer #(
+      .STREAM(1'b1)
+  ) u_stream (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .up_vb_write         (write[0]),
+      .up_vb_entry         (write_entry[0]),
+      .vb_up_freed         (freed[0]),
+      .vb_br_entry         (read_entry[0]),
+      .vb_br_valid         (read_valid[0]),
+      .br_vb_ready         (read_ready[0]),
+      .fsm_cut             (fsm_cut),
+      .vb_reg_corrected    (corrected[0]),
+      .vb_reg_uncorrectable(uncorrectable[0])
+  );
+
+  ptd_rx_vc_buffer #(
+      .STREAM(1'b0)
+  ) u_mapped (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .up_vb_write         (write[1]),
+      .up_vb_entry         (write_entry[1]),
+      .vb_up_freed         (freed[1]),
+      .vb_br_entry         (read_entry[1]),
+      .vb_br_valid         (read_valid[1]),
+      .br_vb_ready         (read_ready[1]),
+      .fsm_cut             (fsm_cut),
+      .vb_reg_corrected    (corrected[1]),
+      .vb_reg_uncorrectable(uncorrectable[1])
+  );
+
+  int unsigned                cycle = 0;
+  int unsigned                errors = 0;
+  int unsigned                write_pct = 0;
+  int unsigned                ready_pct = 0;
+  rx_entry_t                  expected           [BUFFERS] [$];
+  bit                         skip_compare       [BUFFERS] [$];
+  int unsigned                written            [BUFFERS];
+  int unsigned                held               [BUFFERS];
+  int unsigned                checked            [BUFFERS];
+  int unsigned                corrected_count    [BUFFERS];
+  int unsigned                uncorrectable_count[BUFFERS];
+  int unsigned                pops               [BUFFERS];
+  logic        [CREDIT_W-1:0] freed_model        [BUFFERS];
+
+  task automatic fail(string message);
+    $error("%0d: %s", cycle, message);
+    errors++;
+  endtask
+
+  function automatic rx_entry_t random_entry(int buffer);
+    rx_entry_t entry;
+    for (int w = 0; w < BEAT_W / 32; w++) entry.data[w*32+:32] = $urandom;
+    entry.flag       = '0;
+    entry.sop        = 1'($urandom);
+    entry.eop        = 1'($urandom);
+    entry.last_bytes = BYTE_CNT_W'($urandom);
+    entry.abort      = 1'b0;
+    entry.kind       = 1'b0;
+    entry.id         = '0;
+    if (buffer == 1) begin
+      entry.flag[AXI_STRB_W+2:0] = {$urandom, $urandom};
+      entry.kind                 = 1'($urandom);
+      entry.id                   = AXI_ID_W'($urandom);
+    end
+    return entry;
+  endfunction
+
+  function automatic int unsigned depth(int buffer);
+    return (buffer == 0) ? RX_DEPTH - 1 : RX_DEPTH;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle++;
+      for (int b = 0; b < BUFFERS; b++) begin
+        if (freed[b] != freed_model[b]) begin
+          fail($sformatf("buffer %0d: freed %0d, model %0d", b, freed[b], freed_model[b]));
+          freed_model[b] = freed[b];
+        end
+        if (read_valid[b] && read_ready[b]) begin
+          pops[b]++;
+          held[b]--;
+          freed_model[b]++;
+          if (expected[b].size() == 0) begin
+            fail($sformatf("buffer %0d: entry with none expected", b));
+          end else begin
+            if (!skip_compare[b][0] && read_entry[b] != expected[b][0]) begin
+              fail($sformatf(
+                   "buffer %0d: entry differs, got %h want %h",
+                   b,
+                   read_entry[b].data[63:0],
+                   expected[b][0].data[63:0]
+                   ));
+            end
+            void'(expected[b].pop_front());
+            void'(skip_compare[b].pop_front());
+            checked[b]++;
+          end
+        end
+        if (write[b]) begin
+          written[b]++;
+          held[b]++;
+        end
+        corrected_count[b] += corrected[b];
+        uncorrectable_count[b] += uncorrectable[b];
+      end
+    end
+  end
+
+  // writes within the advertised space, random readers
+  always @(posedge clk) begin
+    #1;
+    for (int b = 0; b < BUFFERS; b++) begin
+      write[b] = 1'b0;
+      if (held[b] < depth(b) && $urandom_range(99) < write_pct) begin
+        write[b]       = 1'b1;
+        write_entry[b] = random_entry(b);
+        expected[b].push_back(write_entry[b]);
+        skip_compare[b].push_back(1'b0);
+      end
+      read_ready[b] = $urandom_range(99) < ready_pct;
+    end
+  end
+
+  // flip stored bits of the entry that the next write of a buffer went to
+  task automatic flip(int buffer, int unsigned entry_index, int unsigned bit_a, int unsigned bit_b);
+    int unsigned address;
+    address = entry_index % RX_DEPTH;
+    if (buffer == 0) begin
+      u_stream.u_ram.g_model.memory_q[address][bit_a] = ~u_stream.u_ram.g_model.memory_q[address][bit_a];
+      if (bit_b != bit_a) begin
+        u_stream.u_ram.g_model.memory_q[address][bit_b] = ~u_stream.u_ram.g_model.memory_q[address][bit_b];
+      end
+    end else begin
+      u_mapped.u_ram.g_model.memory_q[address][bit_a] = ~u_mapped.u_ram.g_model.memory_q[address][bit_a];
+      if (bit_b != bit_a) begin
+        u_mapped.u_ram.g_model.memory_q[address][bit_b] = ~u_mapped.u_ram.g_model.memory_q[address][bit_b];
+      end
+    end
+  endtask
+
+  task automatic wait_empty();
+    int unsigned pending;
+    do begin
+      @(posedge clk);
+      pending = expected[0].size() + expected[1].size();
+    end while (pending != 0);
+  endtask
+
+  initial begin
+    int unsigned seed;
+    int unsigned first;
+    int unsigned start_cycle;
+    int unsigned side_bit;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    write          = '0;
+    write_entry    = '0;
+    read_ready     = '0;
+    freed_model[0] = CREDIT_W'(RX_DEPTH - 1);
+    freed_model[1] = CREDIT_W'(RX_DEPTH);
+    repeat (4) @(posedge clk);
+    #2 rst_n = 1'b1;
+
+    // random traffic
+    write_pct = 60;
+    ready_pct = 50;
+    repeat (4000) @(posedge clk);
+    write_pct = 90;
+    ready_pct = 20;
+    repeat (1000) @(posedge clk);
+    write_pct = 30;
+    ready_pct = 90;
+    repeat (1000) @(posedge clk);
+    write_pct = 0;
+    ready_pct = 100;
+    wait_empty();
+
+    // full buffer read back to back
+    ready_pct = 0;
+    write_pct = 100;
+    repeat (80) @(posedge clk);
+    write_pct = 0;
+    if (held[0] != RX_DEPTH - 1 || held[1] != RX_DEPTH)
+      fail("buffers not filled to the advertised depth");
+    repeat (5) @(posedge clk);
+    ready_pct = 100;
+    @(posedge clk);
+    pops[0] = 0;
+    pops[1] = 0;
+    repeat (40) @(posedge clk);
+    $display("back to back: %0d and %0d entries in 40 cycles", pops[0], pops[1]);
+    if (pops[0] != 40 || pops[1] != 40) fail("one entry per cycle not sustained");
+    wait_empty();
+
+    // stored bit errors, one entry each: data, side field, check bits, then a double error
+    for (int b = 0; b < BUFFERS; b++) begin
+      corrected_count[b]     = 0;
+      uncorrectable_count[b] = 0;
+    end
+    ready_pct = 0;
+    first     = written[0];
+    write_pct = 100;
+    repeat (10) @(posedge clk);
+    #3 write_pct = 0;
+    repeat (20) @(posedge clk);
+    if (written[0] - first < 8) fail("too few entries written for the error phase");
+    side_bit = DATA_CODE_W + 1;
+    for (int b = 0; b < BUFFERS; b++) begin
+      first = written[b] - held[b];
+      flip(b, first + 3, 17, 17);
+      flip(b, first + 4, side_bit, side_bit);
+      flip(b, first + 5, DATA_CODE_W + ((b == 0) ? 8 : 50) + 2,
+           DATA_CODE_W + ((b == 0) ? 8 : 50) + 2);
+      flip(b, first + 6, CODE_W + 5, CODE_W + 40);
+      skip_compare[b][6] = 1'b1;
+    end
+    ready_pct = 100;
+    wait_empty();
+    repeat (4) @(posedge clk);
+    for (int b = 0; b < BUFFERS; b++) begin
+      $display("buffer %0d: %0d corrected, %0d uncorrectable", b, corrected_count[b],
+               uncorrectable_count[b]);
+      if (corrected_count[b] != 3 || uncorrectable_count[b] != 1)
+        fail("error counts differ from the injected errors");
+    end
+
+    for (int b = 0; b < BUFFERS; b++) begin
+      $display("buffer %0d: %0d entries checked", b, checked[b]);
+      if (checked[b] < 1000) fail("too few entries checked");
+    end
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+  initial begin
+    #1000000;
+    $error("watchdog: test did not finish");
+    $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule
