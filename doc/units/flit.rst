@@ -1,0 +1,376 @@
+Flit unit
+=========
+
+The flit unit moves channel data between the bridges and the retry unit. On
+the transmit side ``ptd_tx_arbiter`` chooses segments of the packets that the
+bridges hold, within the credits of each virtual channel, and
+``ptd_flit_packer`` turns them into the payload qword stream of DATA flits. On
+the receive side ``ptd_flit_unpacker`` parses the accepted payload stream back
+into entries and writes them into four ``ptd_rx_vc_buffer`` instances, one per
+channel. The unpacker also chooses the credit report that goes into every
+outgoing flit header (``ptd_credit_report``). The whole path carries one
+256-bit beat per cycle, with no idle cycle at segment or flit boundaries.
+
+Transmit arbiter
+----------------
+
+Credits
+~~~~~~~
+
+Each channel has two 8-bit counters, both modulo 256. The consumed count
+``C`` grows by the segment length in the cycle of the grant. The reported
+count ``R`` is loaded from ``rr_ta_credit_count`` whenever
+``rr_ta_credit_valid`` is high for that channel. The credits available are
+``(R - C) mod 256``. Both counters are zero after reset and after
+``fsm_cut``, so no segment is granted in a new session before the first
+report for its channel arrives. Because the peer never advertises more than
+64 entries, a correct stream keeps the available count between 0 and 64.
+
+Segment sizing
+~~~~~~~~~~~~~~
+
+``reg_ta_max_seg`` is clamped to 1..8 (0 counts as 1, 9 to 15 count as 8).
+For every channel the arbiter computes
+
+``L = min(held, available, max)``
+
+and the channel is ready when ``L`` is at least 1 and one of these holds:
+
+* ``L`` equals the maximum segment,
+* ``eop_held`` is set and ``L`` equals ``held`` (the packet ends inside the
+  segment),
+* ``L`` equals the available credits.
+
+A segment is therefore never granted while further held beats could still
+make it longer. Among the ready channels the grant goes round robin,
+starting with the channel after the one granted last. A grant pulses
+``ta_br_grant`` for that channel with ``ta_br_grant_len`` = ``L``. The bridge
+commits those beats in the same cycle and offers the rest from the next
+cycle, so one channel can be granted in consecutive cycles.
+
+The descriptor built at the grant takes ``sop``, ``kind``, ``id`` and
+``last_bytes`` from the offer. Its ``eop`` is ``eop_held`` and ``L == held``,
+and its ``flags`` bit is the OR of ``flag_mask[L-1:0]``.
+
+Descriptor queue
+~~~~~~~~~~~~~~~~
+
+Descriptors wait in a two-entry queue whose head drives ``ta_pk_desc`` and
+``ta_pk_valid``. A grant is made only while the queue holds fewer than two
+descriptors and never in the cycle of ``fsm_cut``. The condition uses the
+registered queue count, so the grant does not depend on ``pk_ta_ready``. The
+packer takes at most one descriptor per cycle and each descriptor occupies
+the packer for at least one cycle, so two entries keep the packer supplied
+whenever a credited segment exists.
+
+Packer
+------
+
+Payload stream
+~~~~~~~~~~~~~~
+
+The packer writes every segment as its header qword (``seg_hdr_t``) followed
+by its beats. A beat is four qwords (beat bits [63:0] first) and is followed
+by the beat's flag qword from ``br_pk_beat`` when the segment's ``flags`` bit
+is set. Beats are popped from the committed queue of the segment's channel
+with ``pk_br_pop``, one per cycle.
+
+In each cycle the packer appends one chunk to a residue buffer of 12 qwords.
+A chunk is the next beat with its flag qword, and for the first beat of a
+segment also the segment header, so it holds 4, 5 or 6 qwords. A new
+descriptor is taken (``pk_ta_ready``) in the cycle its first chunk is
+written.
+
+Retry handshake
+~~~~~~~~~~~~~~~
+
+``pk_rt_payload`` comes straight from the first four residue registers, so
+the CRC step of the retry transmitter sees it early in the cycle. In every
+cycle with ``rt_pk_take`` the residue shifts by the qwords used (4, or 3 for
+beat 3), and the new chunk lands behind the qwords that remain. A chunk is
+written only when at most 6 qwords remain after this cycle's take, which
+keeps the buffer within 12 qwords. Under this rule the residue never drops
+below 4 qwords while the current segment still has beats to pop, so a DATA
+flit that has started is always supplied.
+
+``pk_rt_avail`` is high when the residue holds at least 4 qwords, or when it
+holds the tail of the last segment and no descriptor is waiting. The second
+case lets the tail go out in a flit that is completed with padding. When a
+descriptor has just arrived and the residue is short, ``pk_rt_avail`` stays
+low for the one cycle that the first chunk needs.
+
+Padding
+~~~~~~~
+
+If a take finds fewer qwords than it needs, the segment has ended and no
+descriptor was ready in time. The missing qwords are sent as zero, and every
+later beat of the same flit is all zero, even if a descriptor arrives in the
+meantime. The next segment then starts at qword 0 of a later flit.
+
+Unpacker
+--------
+
+Parsing
+~~~~~~~
+
+``rr_up_payload`` is registered first. In the next cycle the valid qwords of
+the beat (4, or qwords 0 to 2 of beat 3) pass through four copies of the
+parse step, in qword order. The parser has three phases.
+
+.. list-table:: Unpacker parse phases
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Phase
+     - Action on a qword
+   * - header
+     - A zero qword is padding and is skipped. Any other qword is taken as
+       a segment header, which sets the remaining beat count to ``len``.
+   * - data
+     - The qword goes into the next of four assembly slots. After the fourth
+       the entry is complete if ``flags`` is clear, otherwise the flag phase
+       follows.
+   * - flag
+     - The qword is the entry's flag qword and the entry is complete.
+
+After the last beat of a segment the parser returns to the header phase.
+Segments span flits freely, since the parse state is kept between beats and
+gaps in ``rr_up_valid`` simply hold it.
+
+An entry needs at least four qwords after the one that completed the
+previous entry, so at most one entry completes per received beat. The
+completed entry uses the segment fields held at the start of the cycle.
+Its fields are set as follows.
+
+.. list-table:: Entry fields written by the unpacker
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Field
+     - Value
+   * - ``data``
+     - the four assembled qwords
+   * - ``flag``
+     - the received flag qword, or when ``flags`` is clear the implied one
+       (``strb`` all ones, ``resp`` OKAY, ``last`` = segment ``eop`` and
+       last beat of the segment)
+   * - ``sop``
+     - segment ``sop`` and first beat of the segment
+   * - ``eop``
+     - segment ``eop`` and last beat of the segment
+   * - ``last_bytes``, ``kind``, ``id``
+     - from the segment header
+   * - ``abort``
+     - 0
+
+The entry is registered, and ``up_vb_write`` is one-hot on the segment's
+channel in the following cycle. A received beat therefore reaches the buffer
+write port two cycles after it is presented. The write is suppressed in the
+cycle of ``fsm_cut``, so an entry that completes just before the cut is
+dropped along with the partial segment.
+
+Credit report
+~~~~~~~~~~~~~
+
+The unpacker presents ``cr_rt_vc`` and ``cr_rt_count`` to the retry
+transmitter at all times. ``cr_rt_vc`` is a register and ``cr_rt_count`` is
+the live freed counter of that channel. When ``rt_cr_sent`` is high the
+presented count is recorded as the last value reported for the channel.
+
+A channel is dirty when its freed counter differs from the last value
+reported for it, or when its force bit is set. All force bits are set at
+reset and on the rising edge of ``fsm_link_up`` (the end of every training),
+and a channel's force bit clears when it is reported. The channel for the
+next header is chosen in each cycle from the state that follows any header
+sent in that cycle, by these rules in order:
+
+#. Every eighth header (``CREDIT_FORCE_PERIOD``) reports the next channel of
+   the rotation 0, 1, 2, 3, dirty or not.
+#. Otherwise the first dirty channel after the round-robin turn is reported.
+#. With no channel dirty the last channel reported is repeated.
+
+The header count and the rotation restart at ``fsm_cut``. The round-robin
+turn advances only on headers chosen by rule 2. If a forced header moved the
+turn as well, it could send the turn back behind a channel that is waiting,
+and that channel would wait up to three more headers. With the separate turn
+a dirty channel is reported within five headers (four headers at most pass
+it by), and two channels that free entries in every cycle are reported
+alternately.
+
+Receive buffer
+--------------
+
+Organisation
+~~~~~~~~~~~~
+
+Each buffer holds ``RX_DEPTH`` (64) entries in one ``ptd_ram_2p``, with one
+write port and one read port, and is written and read in the same cycle at
+different entries. The write and read pointers are 7 bits (6 address bits
+and a wrap bit) and, like the freed counter, are held in ``ptd_tmr_reg``. An
+upset in a pointer would otherwise lose or repeat entries without any sign.
+
+Every entry is SECDED protected in 64-bit words with the common code. The
+data beat is four code words. The remaining fields form one side word whose
+unused upper bits are zero. Zero bits add nothing to the check bits, so only
+the used bits and the 8 check bits are stored, and the decoder sees the zeros
+restored. A single error that the decoder places in one of these unstored bits
+can only come from a multiple error, and it is reported as uncorrectable.
+
+.. list-table:: Stored entry
+   :header-rows: 1
+   :widths: 20 50 15
+
+   * - Buffer
+     - Side word fields
+     - RAM width
+   * - stream
+     - ``sop``, ``eop``, ``abort``, ``last_bytes``
+     - 64 x 304
+   * - request and response (MS)
+     - the above, ``kind``, ``id`` and flag bits [34:0] (``strb``, ``resp``,
+       ``last``)
+     - 64 x 346
+
+A stream buffer outputs ``flag``, ``kind`` and ``id`` as zero. An MS buffer
+outputs the reserved flag bits [63:35] as zero.
+
+Output stage
+~~~~~~~~~~~~
+
+The buffer reads ahead into a two-entry output stage whose head drives
+``vb_br_entry`` and ``vb_br_valid`` (first word falls through). A RAM read
+is issued whenever the RAM holds an entry and the output stage, counting the
+read already in flight and this cycle's pop, has room. Read data is decoded
+in the cycle after the read and written into the output stage, so the path
+from the RAM output through the decoder ends at a register. An entry written
+in cycle ``t`` is valid at the output in cycle ``t + 3`` at the earliest, and
+a full buffer delivers one entry per cycle while ``br_vb_ready`` stays high.
+
+``vb_reg_corrected`` pulses for one cycle, one cycle after the decode, for
+every entry in which at least one word was corrected, and
+``vb_reg_uncorrectable`` in the same way for an entry with an uncorrectable
+word. Such an entry is passed on as read.
+
+Freed counter
+~~~~~~~~~~~~~
+
+``vb_up_freed`` starts at 63 for a stream buffer (one entry is kept for the
+abort marker) and at 64 for an MS buffer, and grows by one, modulo 256, for
+every entry that leaves on ``vb_br_valid`` and ``br_vb_ready``.
+
+Session cut
+-----------
+
+``fsm_cut`` acts in the cycle it is high.
+
+.. list-table:: State at a cut
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Block
+     - Action
+   * - arbiter
+     - No grant in the cut cycle. The descriptor queue is emptied and the
+       consumed and reported counters of every channel return to zero.
+   * - packer
+     - The residue, the current segment and the padding state are dropped.
+       Committed beats that were not popped stay with the bridges, which
+       empty their own ingress at the cut.
+   * - unpacker
+     - The input register, the partial segment and the entry completing in
+       the cut cycle are dropped. The parser restarts in the header phase.
+       The credit report restarts its header count and rotation.
+   * - stream buffer
+     - Every entry written stays. If the last entry written has ``eop``
+       clear, an abort marker (``abort`` = 1, ``eop`` = 1, all other fields
+       zero) is written in the cut cycle.
+   * - MS buffer
+     - The RAM, the read in flight and the output stage are emptied.
+
+Every buffer then rebases its freed counter to the space it advertises to
+the new session. An MS buffer restarts at 64. A stream buffer that holds
+``n`` entries after the marker restarts at ``63 - n``. When ``n`` is 64 it
+restarts at 0 and does not count the next entry released, which restores the
+reserved entry. An entry popped in the cut cycle counts as released before
+the rebase. Every channel is marked dirty again at the end of the training
+that follows, so the rebased counts reach the peer.
+
+Assertions
+----------
+
+Each block has a bound checker (``ptd_<module>_chk``).
+
+.. list-table:: Checked properties
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Checker
+     - Property
+   * - arbiter
+     - One grant at most per cycle. The grant length is 1..max and at most
+       ``held``, and the segment is whole. The length never exceeds the
+       available credits, and the available count of every channel stays
+       at or below 64, so consumed never passes reported. No grant in the
+       cut cycle. A ready channel with room in the queue is always granted.
+       A waiting descriptor holds steady until taken and has a length of
+       1..8.
+   * - packer
+     - One pop at most per cycle. A DATA flit starts only with
+       ``pk_rt_avail``. Beats are taken in order 0 to 3. The residue stays
+       within 12 qwords. A take runs short only once the segment has been
+       popped whole, and after the first padding qword the rest of the flit
+       is zero.
+   * - unpacker
+     - At most one entry completes per cycle and ``up_vb_write`` is one-hot
+       or zero (design review case R7). No write in the cut cycle. Every
+       segment header has a length of 1..8. Payload beats arrive in order.
+   * - receive buffer
+     - A write finds fewer than 64 entries held (63 for a stream buffer, so
+       the reserve is kept). The abort marker finds room. A RAM read finds
+       an entry. The held count stays within 64 and the output stage within
+       two. No write in the cut cycle. A presented entry holds steady until
+       taken.
+
+Verification
+------------
+
+Two tests drive the unit, and both pass on both simulators.
+
+``flit`` (and ``flit_seed11`` with another seed) connects the arbiter and the
+packer through a retry transmitter model to the unpacker and four buffers
+(channels 0 and 1 MS, 2 and 3 stream). Four bridge models offer random
+packets of 1 to 24 beats with held counts that grow at random rates and an
+ingress limit of 16 beats. The MS channels set flag masks, and every packet
+has a random ``last_bytes``. The transmitter model starts a DATA flit whenever
+``pk_rt_avail`` is high, with random IDLE flits. The payload reaches the
+unpacker with random invalid cycles, and the credit report of every header
+returns to the arbiter 36 cycles later, with 3 % of reports lost in the first
+phase. A scoreboard written from the packet model checks every entry read
+from the buffers in order, and the freed counters against their own model in
+every cycle. The phases cover mixed traffic with maximum segments of 8, 3 and
+the clamped values 1 and 8, a throughput window with every channel busy, two
+stream channels freeing entries in the same cycles (R1), a cut in the middle
+of traffic and a cut with a full stream buffer. In every header the test
+requires each dirty channel to be reported within five headers.
+
+``flit_buffer`` drives a stream and an MS buffer directly with random traffic,
+fills both to their advertised depth and reads them back one entry per cycle,
+and flips stored RAM bits to check correction and detection in the data words,
+the side word and the check bits.
+
+.. list-table:: Results
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Measure
+     - Result
+   * - payload efficiency, every channel busy, no flag qwords, no IDLE flits
+     - 0.896 beats per cycle (bound 0.909 for 8-beat segments)
+   * - padding qwords and IDLE flits in that window
+     - 0 and 0
+   * - reports to each of the two busy channels in 3,000 cycles (R1)
+     - about 350 each
+   * - back-to-back read of a full buffer
+     - 40 entries in 40 cycles
+   * - injected errors (3 single, 1 double per buffer)
+     - 3 corrected and 1 uncorrectable reported
