@@ -181,10 +181,13 @@ module ptd_retry_rx
   // flit store, two flits
   always_ff @(posedge clk) begin
     if (beat_take) begin
+      for (int b = 0; b < BEATS_PER_FLIT - 1; b++) begin
+        if (lr_rr_beat_idx == FLIT_BEAT_W'(b)) begin
+          store_q[asm_sel_q][b] <= lr_rr_beat;
+        end
+      end
       if (lr_rr_beat_idx == LAST_BEAT) begin
         store_tail_q[asm_sel_q] <= lr_rr_beat[TAIL_W-1:0];
-      end else begin
-        store_q[asm_sel_q][lr_rr_beat_idx] <= lr_rr_beat;
       end
     end
   end
@@ -253,11 +256,12 @@ module ptd_retry_rx
 
   always_comb begin
     up_payload = '0;
-    if (up_idx == LAST_BEAT) begin
-      up_payload[TAIL_W-1:0] = store_tail_q[up_sel];
-    end else begin
-      up_payload = store_q[up_sel][up_idx];
-    end
+    case (up_idx)
+      2'd0: up_payload = store_q[up_sel][0];
+      2'd1: up_payload = store_q[up_sel][1];
+      2'd2: up_payload = store_q[up_sel][2];
+      default: up_payload[TAIL_W-1:0] = store_tail_q[up_sel];
+    endcase
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -306,6 +306,7 @@ module tb_retry;
   int ab_corrupt_beat = 0;
   bit ba_drop = 0;
   int unsigned corrupted_flits = 0;
+  logic [3:0][BEAT_W-1:0] ba_flit;
   int unsigned dropped_flits = 0;
 
   function automatic logic [BEAT_W-1:0] flip_one(logic [BEAT_W-1:0] beat);
@@ -355,6 +356,15 @@ module tb_retry;
       ab_beat = (ab_beat + 1) % 4;
     end
     if (b_ready) begin
+      ba_flit[ba_beat] = b_beat;
+      if (ba_beat == 3) begin
+        checks++;
+        if (b_beat[BEAT_W-1-:CRC_W] != flit_crc(ba_flit)) begin
+          $error("die B flit crc %08x, zlib gives %08x", b_beat[BEAT_W-1-:CRC_W], flit_crc(ba_flit
+                 ));
+          errors++;
+        end
+      end
       entry.due  = cycle + longint'(delay_ba);
       entry.idx  = FLIT_BEAT_W'(ba_beat);
       entry.beat = b_beat;
@@ -406,6 +416,11 @@ module tb_retry;
   bit session_lost = 0;
   bit wire_killed = 0;
   int unsigned wire_idle_run = 0;
+  longint unsigned wire_start = 0;
+  longint unsigned nak_edge = 0;
+  bit nak_waiting = 0;
+  int nak_latency_min = 1000;
+  int nak_latency_max = 0;
 
   function automatic int unsigned flit_crc(logic [3:0][BEAT_W-1:0] flit);
     retry_crc_reset();
@@ -427,6 +442,7 @@ module tb_retry;
         errors++;
       end
       wire_flit[wire_beat] = a_beat;
+      if (wire_beat == 0) wire_start = cycle;
       if (wire_beat == 3) begin
         flit_hdr_t hdr;
         int unsigned crc;
@@ -485,6 +501,13 @@ module tb_retry;
             next_new++;
           end else begin
             wire_replays++;
+            if (wire_prev_idle && nak_waiting) begin
+              int latency;
+              latency = int'(wire_start - nak_edge);
+              nak_waiting = 0;
+              if (latency < nak_latency_min) nak_latency_min = latency;
+              if (latency > nak_latency_max) nak_latency_max = latency;
+            end
             n = next_new - 32'(8'(8'(next_new) - hdr.seq));
             if (!(wire_prev_idle || (wire_prev_replay && hdr.seq == 8'(wire_prev_seq + 1)))) begin
               $error("replay of seq %0d not after an IDLE or its predecessor", hdr.seq);
@@ -576,10 +599,18 @@ module tb_retry;
   int unsigned n_crc_error = 0;
   int unsigned n_nak_sent = 0;
   int unsigned n_nak_mid_replay = 0;
+  int unsigned n_tmr_mismatch = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
       if (a_ev_replay) n_replay++;
+      if (a_ack_valid && a_nak && !nak_waiting && !u_a_tx.win_q.restart &&
+          !u_a_tx.win_q.replay_on) begin
+        nak_edge = cycle;
+        nak_waiting = 1;
+      end
+      if (cut || a_loss) nak_waiting = 0;
+      if (u_a_tx.win_mismatch != '0 || u_b_rx.st_mismatch != '0) n_tmr_mismatch++;
       if (a_ev_nak_received) n_nak_received++;
       if (a_ev_scrub_correct) n_scrub_correct++;
       if (a_ev_uncorrectable) n_uncorrectable++;
@@ -739,6 +770,7 @@ module tb_retry;
   endtask
 
   task automatic case_wrap();
+    delay_ba = 14;
     target_seq  = '{255, 0};
     target_left = '{1, 3};
     target_hit  = '{0, 0};
@@ -746,6 +778,7 @@ module tb_retry;
     drain();
     check(target_hit[0] == 1 && target_hit[1] == 1, "flits 255 and 0 corrupted");
     check(n_nak_received >= 2, "naks at the wrap");
+    check(nak_latency_min >= 6 && nak_latency_max <= 9, "nak to replay latency");
   endtask
 
   task automatic case_midreplay();
@@ -861,6 +894,37 @@ module tb_retry;
     check(n_loss == 0, "no loss across retrains");
   endtask
 
+  // single upsets in one copy of the triplicated sequence state
+  task automatic case_upset();
+    int unsigned upsets;
+    upsets = 0;
+    corrupt_ab_permille = 10;
+    corrupt_ba_permille = 5;
+    while (delivered < 3000 && upsets < 2000) begin
+      step(37 + $urandom % 80);
+      #1;
+      case ($urandom % 6)
+        0: u_a_tx.u_window.copy0_q[$urandom%35] ^= 1'b1;
+        1: u_a_tx.u_window.copy1_q[$urandom%35] ^= 1'b1;
+        2: u_a_tx.u_window.copy2_q[$urandom%35] ^= 1'b1;
+        3: u_b_rx.u_state.copy0_q[$urandom%9] ^= 1'b1;
+        4: u_b_rx.u_state.copy1_q[$urandom%9] ^= 1'b1;
+        default: u_b_rx.u_state.copy2_q[$urandom%9] ^= 1'b1;
+      endcase
+      upsets++;
+    end
+    corrupt_ab_permille = 0;
+    corrupt_ba_permille = 0;
+    $display("upset: %0d single upsets in the sequence state", upsets);
+    step(2);
+    check(delivered >= 3000, "stream kept going through the upsets");
+    // the simulators differ in when a forced copy is seen by the sampling block
+    check(n_tmr_mismatch >= upsets / 2 && n_tmr_mismatch <= upsets, $sformatf(
+          "%0d of %0d upsets seen by the voters", n_tmr_mismatch, upsets));
+    drain();
+    check(n_loss == 0, "no loss from upsets");
+  endtask
+
   task automatic case_cut();
     for (int i = 0; i < 3; i++) begin
       wait_delivered(150 + $urandom % 100, 20000);
@@ -893,6 +957,7 @@ module tb_retry;
       "scrub": case_scrub();
       "resume": case_resume();
       "cut": case_cut();
+      "upset": case_upset();
       default: begin
         $error("unknown case %s", test_case);
         errors++;
@@ -900,6 +965,8 @@ module tb_retry;
     endcase
     $display("case %s: %0d cycles, %0d wire flits (%0d data, %0d replayed), %0d delivered",
              test_case, cycle, wire_flits, wire_data, wire_replays, delivered);
+    if (nak_latency_max > 0)
+      $display("nak to first replayed beat: %0d to %0d cycles", nak_latency_min, nak_latency_max);
     $display(
         "events: replay %0d, nak received %0d, nak sent %0d, crc error %0d, scrub %0d, uncorrectable %0d, replay corrected %0d, loss %0d",
         n_replay, n_nak_received, n_nak_sent, n_crc_error, n_scrub_correct, n_uncorrectable,

@@ -1,0 +1,383 @@
+Retry unit
+==========
+
+The retry unit makes the flit stream reliable. ``ptd_retry_tx`` numbers the
+DATA flits, builds the header and the CRC, keeps every unacknowledged flit in
+the replay buffer (``ptd_replay_buffer``) and replays on a NAK, on a timeout
+or after a retrain. The scrubber (``ptd_scrubber``) keeps the SECDED protected
+replay RAM free of accumulated upsets. ``ptd_retry_rx`` checks each received
+flit, delivers in-order DATA payloads to the unpacker and produces the
+acknowledge and NAK that go back in the other direction.
+
+The sequence state of both directions is held in ``ptd_tmr_reg`` registers
+(three voted copies, each reloaded from the vote every cycle). On the
+transmit side one register holds the next sequence number, the last
+acknowledged sequence number, the replay pointer, the sequence number of the
+flit being sent, and the replay, restart and loss flags. On the receive side
+one register holds the last sequence number received in order and the
+pending-NAK flag. The expected sequence number is always the last received
+plus one, so it has no register of its own. A single upset in any copy is
+outvoted in the cycle it occurs, so it can neither drop nor duplicate a flit.
+
+Transmit pipeline
+-----------------
+
+``rt_lt_beat`` is a register. In every cycle in which ``lt_rt_ready`` is high
+the lane transmitter takes that beat and the next beat is loaded. When
+``lt_rt_ready`` is low nothing in the unit advances. The ready signal only
+changes at flit boundaries, so a stall always falls between beat 0 and beat 1
+of a flit. After reset the register holds beat 0 of an IDLE flit.
+
+The kind of the next flit is chosen in the cycle its beat 0 is loaded, in
+this order:
+
+#. IDLE after ``fsm_cut``, after a loss, or when a replay restart is waiting
+   (this is the IDLE flit before every replay).
+#. IDLE while ``fsm_rt_data_en`` is low or the scrubber requests an IDLE flit.
+#. A replay flit when a replay is running and its first two beats have been
+   read ahead for the sequence number at the replay pointer.
+#. A new DATA flit when no replay is running, ``pk_rt_avail`` is high, fewer
+   than 32 flits are unacknowledged and the initial RAM fill has finished.
+#. IDLE otherwise.
+
+For a new DATA flit ``rt_pk_take`` is high in each of the four load cycles
+and ``pk_rt_payload`` is taken in that cycle, with ``rt_pk_beat_idx`` giving
+the beat. Beat 3 uses qwords 0 to 2 of the payload. In the same cycle each
+qword is SECDED encoded and written to the replay RAM. The sequence number
+counts as sent when beat 3 has been written, so a flit cut short by
+``fsm_cut`` is never committed and goes out with an IDLE header.
+
+Each load cycle advances the CRC state by one 256-bit step. Beat 3 takes a
+single 224-bit step over payload qwords 12 to 14 and the header, starting from
+the registered state after beat 2, and its result is inverted into bits
+[255:224]. The header is assembled in the same cycle from ``rr_rt_tx_nak``,
+``rr_rt_tx_ack``, ``cr_rt_vc`` and ``cr_rt_count``. ``rt_rr_nak_sent`` (when
+the nak bit is set) and ``rt_cr_sent`` are pulsed in that cycle, which is the
+cycle before the header appears on ``rt_lt_beat``. An IDLE header carries the
+last DATA sequence number sent (255 at the start of a session).
+
+Acknowledges and replay
+-----------------------
+
+An acknowledge ``a`` from ``rr_rt_ack_valid`` is used only when ``a`` lies
+between the last acknowledged flit and the newest flit sent. It frees every
+flit up to and including ``a`` and pulses ``rt_fsm_ack_advance`` when it moves
+the window. If a running replay has not yet reached ``a``, the replay pointer
+skips to ``a+1``.
+
+A replay is started by a NAK (``rr_rt_nak`` with the acknowledge ``a``, from
+``a+1``), by the replay timeout or by ``fsm_rt_resume`` (both from the oldest
+unacknowledged flit). A start only records the restart. At the next flit
+boundary an IDLE flit is sent and the replay begins, so a NAK that arrives
+during a replay abandons the flits already read ahead and restarts after one
+IDLE flit. Replay flits go out back to back up to the newest flit sent, and
+new DATA flits follow. ``rt_reg_replay`` counts each start.
+
+Replay read pipeline
+--------------------
+
+The replay path reads the RAM two load cycles ahead of the output:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - r
+     - RAM read of one beat (four banks, three for beat 3)
+   * - r+1
+     - SECDED decode of every qword, rotation into qword order, push into a
+       two-entry queue
+   * - r+2
+     - pop in the load cycle, CRC step, output register
+
+Beats 0 and 1 of the next replay flit are read in the load cycles of beats 2
+and 3 of the current flit, which must be an IDLE or a replay flit. Beats 2
+and 3 of a replay flit are read in its own load cycles 0 and 1. The IDLE flit
+before a replay gives the lead time for the first flit and keeps the banks
+free of new-flit writes. The queue holds the one beat that arrives during a
+lane stall. Read-ahead data that is not used at a flit boundary is flushed
+together with any read still in flight.
+
+A single-bit error is corrected in the decode stage and pulses
+``rt_reg_replay_correct`` once per beat that needed a correction. A double
+error in any qword of the flit, or a poison mark on its slot, makes the flit
+go out with its CRC inverted. ``rt_fsm_loss`` and ``rt_reg_uncorrectable``
+pulse in the next cycle, the replay stops, and only IDLE flits are sent until
+``fsm_cut``.
+
+From the cycle in which ``rr_rt_ack_valid`` shows a NAK, the first replayed
+beat appears on ``rt_lt_beat`` 6 to 9 cycles later, depending on where the
+current flit is. This is the wait for the flit boundary, the four beats of the
+IDLE flit and the output register. A lane stall adds its own length.
+
+Replay RAM and bank schedule
+----------------------------
+
+The buffer has 32 slots (slot = sequence number mod 32) in four single-port
+banks of 128 words of 72 bits (``ptd_ram_1p``). Qword ``k`` of slot ``s`` is
+placed in bank ``((k mod 4) + s) mod 4`` at row ``4s + k/4``. Each beat of a
+flit therefore uses one row in every bank, and beat 3, with its three qwords,
+leaves bank ``(3 + s) mod 4`` free. That word is never written by a flit.
+
+Each bank port is given, in this order of priority, to the new-flit write,
+the replay read and the scrubber. The write and the replay read never meet in
+one cycle because a replay flit is never sent in place of a new one and always
+follows an IDLE flit. The write is never delayed.
+
+Scrubber
+--------
+
+After reset the scrubber writes the valid code word of zero to every row of
+every bank, one row of all four banks per cycle (128 cycles, not counted).
+New DATA flits wait for this fill.
+
+The walk then reads every word with its own row pointer per bank, using
+cycles in which that bank has neither a write nor a replay read. A read is
+decoded in the next cycle, and the bank issues no other scrub read meanwhile.
+The result is handled as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Decode
+     - Word
+     - Action
+   * - single error
+     - any
+     - corrected word written back in a later free cycle, ``rt_reg_scrub_correct``
+   * - double error
+     - used word of an unacknowledged slot
+     - slot marked poisoned, ``rt_reg_uncorrectable``
+   * - double error
+     - any other
+     - zero word written in a later free cycle, ``rt_reg_uncorrectable``
+
+A write-back or a poison mark is dropped when a new flit has written that row
+of that bank since the read. A poison mark is cleared when its slot is
+written and by ``fsm_cut``. A poisoned word is counted once, although later
+passes read it again. The walk, but not the fill, stops while
+``reg_rt_scrub_en`` is low, and the pass starts again from row 0 when it is
+set.
+
+A pass ends when every bank has read all 128 rows and has no write-back
+waiting. Each pass has a budget of 4,096 cycles. A row costs at most three
+free cycles of its bank (read, decode, write-back). When the cycles left in
+the budget fall to three per remaining row plus a margin of 32 for any bank,
+the scrubber requests IDLE flits, which leave every bank free. Because two
+consecutive passes both end within 4,096 cycles of their start, any word is
+read again within 8,192 cycles.
+
+Under continuous DATA traffic the free bank of beat 3 rotates with the
+sequence number, so every bank has one free cycle per four flits (16 cycles)
+and a pass takes about 2,048 cycles without any IDLE request. While the link
+is idle or stalled a pass takes about 256 cycles.
+
+Receive pipeline
+----------------
+
+Beats arrive with ``lr_rr_valid`` and ``lr_rr_beat_idx`` and may be separated
+by invalid cycles. Each beat advances the CRC state by one step as it arrives
+and is written into one of two flit stores, so a flit can arrive while the
+previous one is delivered. A beat out of order aborts the flit and counts as a
+CRC error. The cycle after beat 3 holds the CRC result and the header, and the
+flit is classified:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Flit
+     - Action
+   * - bad CRC or reserved type
+     - dropped, NAK unless one is pending
+   * - DATA, expected seq, ``fsm_rr_accept_en`` high
+     - delivered, last in-order seq advances, pending NAK cleared
+   * - DATA, expected seq, ``fsm_rr_accept_en`` low
+     - dropped
+   * - DATA, one of the 32 seq below the expected one
+     - duplicate, dropped
+   * - DATA, any other seq
+     - dropped, NAK unless one is pending
+   * - IDLE, seq equal to the last in-order seq
+     - pending NAK cleared
+   * - IDLE, seq 1 to 32 above the last in-order seq
+     - NAK unless one is pending
+
+The ack, nak and credit fields of every flit with a good CRC are passed on
+(``rr_rt_ack_valid``, ``rr_ta_credit_valid``, ``rr_fsm_good_flit``) one cycle
+after the classification. A delivered flit goes to the unpacker as four beats
+on consecutive cycles, starting one cycle after the classification, with the
+upper qword of beat 3 set to zero.
+
+``rr_rt_tx_nak`` is high while a NAK waits to be sent and is cleared by
+``rt_rr_nak_sent``. ``rr_rt_tx_ack`` is the last in-order sequence number.
+``fsm_cut`` resets the last in-order seq to 255, clears the NAK state, drops a
+flit being assembled and stops a delivery.
+
+Timeouts
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Default
+     - Counts
+     - On expiry
+   * - ``reg_rt_replay_timeout``
+     - 384
+     - cycles with flits outstanding, ``fsm_rt_data_en`` high and no loss,
+       restarted by every acknowledge advance and every replay start
+     - replay from the oldest unacknowledged flit
+   * - ``reg_rr_nak_timeout``
+     - 256
+     - cycles after a NAK was sent while it is still pending
+     - the NAK is sent again
+
+A value of zero disables the timeout.
+
+Events
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Pulses once per
+   * - ``rt_reg_replay``
+     - replay started (NAK, timeout, resume)
+   * - ``rt_reg_nak_received``
+     - good flit received with the nak bit set
+   * - ``rt_reg_scrub_correct``
+     - cycle in which the scrubber found one or more single errors
+   * - ``rt_reg_uncorrectable``
+     - loss, or cycle in which the scrubber found new double errors
+   * - ``rt_reg_replay_correct``
+     - replayed beat with one or more corrected words
+   * - ``rt_reg_flit_sent``
+     - flit sent (IDLE or DATA)
+   * - ``rr_reg_flit_received``
+     - flit received with a good CRC
+   * - ``rr_reg_crc_error``
+     - flit with a bad CRC, a reserved type or a broken beat order
+   * - ``rr_reg_nak_sent``
+     - NAK placed in an outgoing header
+
+Assertions
+----------
+
+The bound checkers hold the following properties.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Property
+   * - ``ptd_retry_tx_chk``
+     - at most 32 flits outstanding
+   * -
+     - a slot is never written while its flit is unacknowledged
+   * -
+     - the acknowledge only moves forward, within the window
+   * -
+     - the next sequence number changes only by a commit or a cut
+   * -
+     - the replay pointer stays inside the window
+   * -
+     - a replay flit follows an IDLE flit or the replay flit before it
+   * -
+     - no DATA flit is chosen after a loss
+   * -
+     - an inverted CRC always comes with a loss pulse, and the reverse
+   * -
+     - a flit is taken only with ``pk_rt_avail``, and a replay beat is always
+       ready when it is loaded
+   * -
+     - no new-flit write meets a replay read
+   * - ``ptd_replay_buffer_chk``
+     - the scrubber only uses free banks, and write and replay read never
+       share a bank
+   * -
+     - no access during the initial fill
+   * -
+     - the read queue is never popped empty, and no read is issued with a
+       flush
+   * - ``ptd_scrubber_chk``
+     - every pass ends within its 4,096-cycle budget
+   * - ``ptd_retry_rx_chk``
+     - the last in-order sequence number advances by one and only with a
+       delivery
+   * -
+     - payload beats 0 to 3 are delivered on consecutive cycles
+   * -
+     - a NAK is requested only while pending, and sent only when requested
+
+Implementation
+--------------
+
+Both blocks were synthesized for the slow corner of the IHP SG13G2 cells
+(1.08 V, 125 C) at the 15.6 ns clock, with the replay banks mapped to SRAM
+macros. The slack is the synthesis estimate of the layout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Cells
+     - Registers
+     - Slack
+     - Latest path
+   * - ``ptd_retry_tx`` with buffer and scrubber
+     - 15,994
+     - 1,370
+     - 0.4 ns
+     - voted window state to the replay timer reset
+   * - ``ptd_retry_rx``
+     - 12,798
+     - 2,317
+     - 4.0 ns
+     - ``fsm_cut`` to the flit store enable
+
+Verification
+------------
+
+The unit testbench connects die A's transmitter to die B's receiver through a
+channel model with a set delay, random gaps, corruption of whole flits and
+flit drops. Die B's transmitter sends IDLE flits that return B's acknowledges
+and NAKs to die A's receiver. A packer model offers numbered payloads. Every
+flit leaving either transmitter is checked against zlib's ``crc32``, and every
+DATA payload on the wire and at B's unpacker is compared with the number it
+must carry, so each flit must arrive exactly once and in order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+   * - ``retry_stream``
+     - error-free streaming, 0.25 flits per cycle (one flit every four
+       cycles)
+   * - ``retry_errors``
+     - 1 % of flits corrupted and 0.2 % dropped toward B, 1 % corrupted
+       toward A, no loss
+   * - ``retry_wrap``
+     - NAKs of seq 254 and 255, with the replay crossing the wrap to 0
+   * - ``retry_midreplay``
+     - a lost NAK, a replay of a full window, and a NAK that arrives during
+       that replay
+   * - ``retry_ecc``
+     - single-bit upset in the RAM word being replayed (corrected and
+       counted), then a double-bit upset (loss, inverted CRC, no further
+       DATA) and a cut
+   * - ``retry_scrub``
+     - single-bit errors found and corrected within 8,192 cycles under full
+       traffic and while idle, a double error in an idle word cleared, and a
+       poisoned live slot ending in a loss
+   * - ``retry_resume``
+     - three simulated retrains with lost flits in flight, followed by a
+       resume
+   * - ``retry_cut``
+     - three cuts at random points, each new session starting at seq 0
+   * - ``retry_upset``
+     - single upsets in one copy of the triplicated sequence state with 1 %
+       corruption, no loss and no duplicate
