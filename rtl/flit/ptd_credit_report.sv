@@ -66,8 +66,8 @@ module ptd_credit_report
     end
   end
 
-  // A forced header leaves the round-robin turn alone. Otherwise it could send the turn back behind a dirty
-  // channel and delay that channel by up to three more headers.
+  // a forced header leaves the round-robin turn alone, because moving the turn back behind a dirty channel
+  // would delay that channel by up to three more headers
   always_comb begin
     logic [VC_W-1:0] candidate;
     for (int vc = 0; vc < NUM_VC; vc++) begin

@@ -59,8 +59,8 @@ module ptd_flit_packer
 
   assign kept         = count_q - consumed;
 
-  // Space is checked against the largest chunk, with this cycle's take already removed. The residue then
-  // never runs short while beats of a granted segment are still unpopped.
+  // room is checked for the largest chunk after this cycle's take, so the residue never runs short while
+  // beats of a granted segment wait
   assign space_ok     = kept <= FILL_W'(RESIDUE_QWORDS - CHUNK_QWORDS);
 
   // next beat from the bridge

@@ -79,8 +79,8 @@ module ptd_flit_unpacker
     end
   end
 
-  // Parse the qwords of one beat in order. An entry needs at least four qwords, so at most one completes per
-  // beat and the segment fields it uses are those held at the start of the cycle.
+  // an entry needs four qwords after the previous one, so at most one completes per beat and it uses the
+  // segment fields held at the start of the cycle
   always_comb begin
     logic        [QWORD_W-1:0] qword;
     flag_qword_t               implied;
@@ -195,8 +195,7 @@ module ptd_flit_unpacker
     end
   end
 
-  // An entry completed just before the cut is dropped with the partial segment, so the buffers never see a write
-  // in the cut cycle.
+  // the entry completing at the cut goes with the partial segment, so a buffer never sees a write in the cut cycle
   assign up_vb_write = write_q & {NUM_VC{!fsm_cut}};
 
   ptd_credit_report u_credit_report (

@@ -159,7 +159,7 @@ module ptd_rx_vc_buffer
       wr_data = wr_entry.data[w*QWORD_W+:QWORD_W];
       wr_store[w*CODE_W+:CODE_W] = {ptd_secded_pkg::check_bits(wr_data), wr_data};
     end
-    // The unused side bits are zero and add nothing to the check bits, so they are not stored.
+    // unused side bits are zero and add nothing to the check bits, so they are not stored
     wr_store[STORE_W-1:DATA_WORDS*CODE_W] = {
       ptd_secded_pkg::check_bits(QWORD_W'(wr_side)), wr_side
     };
@@ -273,8 +273,8 @@ module ptd_rx_vc_buffer
     end
   end
 
-  // Rebase at the cut. A stream buffer advertises its free space less the reserve. A full one advertises zero
-  // and withholds the next release, which restores the reserve.
+  // a stream buffer rebases to its free space less the reserve, and a full one to zero with its next release
+  // withheld to win the reserve back
   assign held_after_cut = STREAM ? HELD_W'(ram_count) + HELD_W'(inflight_q) + HELD_W'(out_count_q)
                                    - HELD_W'(pop) + HELD_W'(marker)
                                  : '0;
