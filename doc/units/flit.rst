@@ -342,7 +342,8 @@ packer through a retry transmitter model to the unpacker and four buffers
 packets of 1 to 24 beats with held counts that grow at random rates and an
 ingress limit of 16 beats. The MS channels set flag masks, and every packet
 has a random ``last_bytes``. The transmitter model starts a DATA flit whenever
-``pk_rt_avail`` is high, with random IDLE flits. The payload reaches the
+``pk_rt_avail`` is high, with random IDLE flits and random stalls between
+beats 0 and 1 of a flit. The payload reaches the
 unpacker with random invalid cycles, and the credit report of every header
 returns to the arbiter 36 cycles later, with 3 % of reports lost in the first
 phase. A scoreboard written from the packet model checks every entry read
@@ -365,7 +366,8 @@ the side word and the check bits.
    * - Measure
      - Result
    * - payload efficiency, every channel busy, no flag qwords, no IDLE flits
-     - 0.896 beats per cycle (bound 0.909 for 8-beat segments)
+     - 0.895 to 0.897 beats per cycle, depending on the random traffic of
+       each simulator (bound 0.909 for 8-beat segments)
    * - padding qwords and IDLE flits in that window
      - 0 and 0
    * - reports to each of the two busy channels in 3,000 cycles (R1)

@@ -123,6 +123,7 @@ module tb_flit;
   bit                           generate_on             [NUM_VC];
   int unsigned                  idle_pct = 0;
   int unsigned                  gap_pct = 0;
+  int unsigned                  stall_pct = 0;
   int unsigned                  drop_pct = 0;
   int unsigned                  flag_pct = 15;
   bit                           long_packets            [NUM_VC];
@@ -188,8 +189,11 @@ module tb_flit;
   bit                         drive_data = 1'b0;
   bit                         drive_idle = 1'b0;
   bit                         drive_link = 1'b0;
+  bit                         drive_stall = 1'b0;
 
-  assign rt_pk_take = drive_link && !fsm_cut && ((drive_pos == 0) ? (pk_rt_avail && !drive_idle) : drive_data);
+  // the lane transmitter may stall a flit between its beats 0 and 1
+  assign rt_pk_take = drive_link && !fsm_cut && !drive_stall
+      && ((drive_pos == 0) ? (pk_rt_avail && !drive_idle) : drive_data);
   assign rt_pk_beat_idx = FLIT_BEAT_W'(drive_pos);
   assign rt_cr_sent = drive_link && !fsm_cut && drive_pos == BEATS_PER_FLIT - 1;
 
@@ -445,7 +449,7 @@ module tb_flit;
             reports.push_back(report);
           end
         end
-        if (link_up) begin
+        if (link_up && !drive_stall) begin
           if (flit_pos == 0) begin
             flit_data = rt_pk_take;
             if (rt_pk_take) data_flits++;
@@ -533,6 +537,7 @@ module tb_flit;
     drive_data  = flit_data;
     drive_idle  = flit_idle_choice;
     drive_link  = link_up;
+    drive_stall = link_up && flit_pos == 1 && chance(stall_pct);
   end
 
   task automatic set_traffic(int unsigned arrive, int unsigned ready);
@@ -597,9 +602,10 @@ module tb_flit;
 
     // mixed traffic, random rates, idle flits, gaps and lost reports
     $display("phase: mixed traffic");
-    idle_pct = 10;
-    gap_pct  = 20;
-    drop_pct = 3;
+    idle_pct  = 10;
+    stall_pct = 20;
+    gap_pct   = 20;
+    drop_pct  = 3;
     set_traffic(0, 0);
     repeat (3000) @(posedge clk);
     #2 reg_ta_max_seg = 4'd3;
@@ -613,10 +619,11 @@ module tb_flit;
 
     // every channel busy, no idle flits, no gaps
     $display("phase: efficiency");
-    idle_pct = 0;
-    gap_pct  = 0;
-    drop_pct = 0;
-    flag_pct = 0;
+    idle_pct  = 0;
+    stall_pct = 0;
+    gap_pct   = 0;
+    drop_pct  = 0;
+    flag_pct  = 0;
     set_traffic(100, 100);
     repeat (500) @(posedge clk);
     measure = 1'b1;
@@ -644,8 +651,9 @@ module tb_flit;
 
     // cut in the middle of traffic
     $display("phase: cut mid-stream");
-    idle_pct = 10;
-    gap_pct  = 10;
+    idle_pct  = 10;
+    stall_pct = 20;
+    gap_pct   = 10;
     set_traffic(0, 0);
     repeat (1500) @(posedge clk);
     cut_session();
