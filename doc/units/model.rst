@@ -145,12 +145,29 @@ Sizes and run time
      - 4 beats per flit, 2 slots, sequence numbers 0 to 3, read lead 2
      - 277,628
 
-``model/run.sh`` measured each verifier on the 8-core development machine
-while other simulations shared it (load average between 100 and 180): 808 s
-for ``msg``, 60 s for ``msg_window``, 42 s for ``msg_stream``, 36 s for
-``pipe``, and under 2 s for each unsafe variant. The ``msg`` verifier alone,
-timed with ``time`` at a lower load, took 34 s. Most of its time is the
-liveness proof, which suffers most from a loaded machine.
+``bash model/run.sh`` measured each verifier with the shell's ``SECONDS``
+on the 8-core development machine. The whole script took 2 min 24 s of wall
+time at a load average that fell from about 90 to 9 during the run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Time (s)
+   * - ``msg``
+     - 50
+   * - ``msg_window``
+     - 37
+   * - ``msg_stream``
+     - 19
+   * - ``pipe``
+     - 9
+   * - each unsafe variant
+     - 1 or less
+
+Most of the ``msg`` time is the liveness proof, which suffers most when the
+machine is shared. An earlier run at a load average near 170 took 808 s for
+``msg`` alone.
 
 What had to be decided
 ----------------------
