@@ -14,6 +14,7 @@ module ptd_lane_test
 
   localparam int unsigned WINDOW_W = $clog2(PRBS_WINDOW_WORDS);
   localparam int unsigned ERR_W = $clog2(PRBS_WINDOW_WORDS + 1);
+  localparam int unsigned START_GUARD_WORDS = 8;
 
   typedef enum logic [1:0] {
     TEST_WAIT  = 2'd0,
@@ -25,12 +26,16 @@ module ptd_lane_test
   logic [WINDOW_W-1:0] words_q;
   logic seen_lock_q;
   logic prime;
+  logic false_start;
   logic check;
   logic [ERR_W-1:0] err_count;
   logic prbs_locked;
 
   assign prime = state_q == TEST_WAIT && al_valid && al_locked && start_open && al_word != ALIGN_WORD;
   assign check = state_q == TEST_CHECK && al_valid;
+
+  // a bit error in the align stream looks like the first prbs word, so an align word soon after it cancels the start
+  assign false_start = check && words_q < WINDOW_W'(START_GUARD_WORDS) && al_word == ALIGN_WORD;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -48,14 +53,18 @@ module ptd_lane_test
           else if (!start_open) state_q <= TEST_DONE;
         end
         TEST_CHECK: begin
-          if (check) begin
+          if (false_start) begin
+            state_q <= TEST_WAIT;
+            words_q <= '0;
+          end else if (check) begin
             words_q <= words_q + 1'b1;
             if (words_q == '1) state_q <= TEST_DONE;
           end
         end
         default: ;
       endcase
-      if (prbs_locked) seen_lock_q <= 1'b1;
+      if (false_start) seen_lock_q <= 1'b0;
+      else if (prbs_locked) seen_lock_q <= 1'b1;
     end
   end
 
@@ -64,7 +73,7 @@ module ptd_lane_test
   ) u_check (
       .clk      (clk),
       .rst_n    (rst_n),
-      .clear    (!test_en || prime),
+      .clear    (!test_en || prime || false_start),
       .prime    (prime),
       .check    (check),
       .word     (al_word),

@@ -402,7 +402,7 @@ module tb_lane;
     fsm_lt_lane_mask <= good;
     fsm_lt_mode <= LANE_TX_LINK;
     waited = 0;
-    while (!lr_fsm_deskew_done && waited < 2000) begin
+    while (!lr_fsm_deskew_done && waited < 2000 + phy_q.size()) begin
       @(posedge clk);
       waited++;
     end
