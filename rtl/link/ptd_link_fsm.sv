@@ -166,7 +166,14 @@ module ptd_link_fsm
     end
   end
 
-  assign fsm_reg_tmr_mismatch = state_mismatch | next_mismatch;
+  // mismatch event one cycle late, off the voter paths
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fsm_reg_tmr_mismatch <= '0;
+    end else begin
+      fsm_reg_tmr_mismatch <= state_mismatch | next_mismatch;
+    end
+  end
 
   // lane adapter
   assign fsm_lt_mode = voted_q.tx_mode;

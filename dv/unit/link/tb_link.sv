@@ -570,6 +570,7 @@ module tb_link;
       cycles++;
     end
     $display("reset: die a left ACTIVE %0d cycles after die b's reset", cycles);
+    check(cycles < WATCHDOG_DEFAULT, "die a retrains on die b's HELLO, ahead of its watchdog");
     wait_both_active(4 * TRAIN_BUDGET, cycles);
     $display("reset: both dies ACTIVE again after %0d cycles", cycles);
     check(a_link_up && b_link_up, "both dies ACTIVE again");
