@@ -1,0 +1,468 @@
+Link state machine and sideband
+===============================
+
+The link state machine trains the lanes, holds the session and starts a
+retrain when the link stops making progress. It talks to the far die over the
+sideband, a slow serial link with one clock and one data wire per direction.
+``ptd_sb_engine`` sends and receives the sideband messages, and
+``ptd_link_fsm`` decides what to send, drives the lane modes and tells the
+retry, flit and bridge units about session changes. The state machine is
+triplicated and voted every cycle.
+
+Sideband
+--------
+
+``ptd_sb_phy`` serialises one 64-bit ``sb_msg_t`` at a time. The field bits
+[55:0] are taken from the engine and the CRC-8 in bits [63:56] is computed on
+loading, so the ``crc`` field offered by the state machine is ignored. Each bit
+occupies four cycles: two with ``sb_tx_clk`` low, in which ``sb_tx_data``
+changes, and two with the clock high. Bit 0 is sent first and a message takes
+256 cycles. Both pins come straight from flops, are low while idle, and at
+least ``SB_GAP_CYCLES`` (32) idle cycles separate two messages.
+
+The receiver passes ``sb_rx_clk`` and ``sb_rx_data`` through one two-stage
+``ptd_sync`` and samples the synchronised data on the rising edge of the
+synchronised clock. Both pins see the same synchronizer delay, and the data is
+stable for two cycles on either side of the edge. After 16 cycles without a
+rising edge the bit count restarts, so a message cut short by a reset of the
+far die is dropped. The CRC is checked in the cycle after the 64th bit, and
+one cycle later either the received-message strobe or the CRC-error strobe is
+asserted. The message output holds its value until the next message has been
+received completely.
+
+``ptd_sb_engine`` places the phy and arbitrates between two sources:
+
+* Answers. Each ``lf_sb_ans_valid`` pulse is queued in a two-entry queue and
+  sent once. Answers are sent before requests.
+* The request. While ``lf_sb_req_valid`` is asserted the request is sent at
+  once, and again every ``SB_REPEAT_CYCLES`` (384) counted from the start of the
+  previous send. A change of any field restarts the schedule, so a new request
+  goes out as soon as the transmitter is free. Dropping the valid clears the
+  schedule.
+
+The engine parameter ``REPEAT_CYCLES`` defaults to ``SB_REPEAT_CYCLES``.
+
+Engine ports toward the state machine
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both modules carry these ports after the comment "sideband engine (ports below
+are the designer's)". The integrator connects them by equal names, one net per
+port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Net
+     - Type
+     - Driven by
+     - Meaning
+   * - ``lf_sb_req_valid``
+     - ``logic``
+     - ``ptd_link_fsm``
+     - request to send and repeat
+   * - ``lf_sb_req_msg``
+     - ``sb_msg_t``
+     - ``ptd_link_fsm``
+     - the request, ``answer`` = 0
+   * - ``lf_sb_ans_valid``
+     - ``logic``
+     - ``ptd_link_fsm``
+     - one-cycle pulse, send ``lf_sb_ans_msg`` once
+   * - ``lf_sb_ans_msg``
+     - ``sb_msg_t``
+     - ``ptd_link_fsm``
+     - the answer, ``answer`` = 1
+   * - ``sb_lf_rx_valid``
+     - ``logic``
+     - ``ptd_sb_engine``
+     - one-cycle pulse, a message with a good CRC is on ``sb_lf_rx_msg``
+   * - ``sb_lf_rx_msg``
+     - ``sb_msg_t``
+     - ``ptd_sb_engine``
+     - last received message
+   * - ``sb_lf_crc_error``
+     - ``logic``
+     - ``ptd_sb_engine``
+     - one-cycle pulse, a message with a bad CRC was dropped
+
+Every message from the state machine carries its own session flag, its own
+receive good mask in ``lane_mask``, the attempt number and, for RETRAIN and
+LOSS, the cause code.
+
+.. list-table:: Cause codes
+   :header-rows: 1
+
+   * - Code
+     - Cause
+   * - 1
+     - acknowledge watchdog
+   * - 2
+     - receive watchdog
+   * - 3
+     - retrain control bit
+   * - 4
+     - uncorrectable replay (LOSS)
+
+Training
+--------
+
+Reset leaves the machine in DISABLED. With ``reg_enable`` set it enters HELLO
+in the next cycle and starts attempt 1. An attempt walks through five steps,
+and each step ends when the own request of the step has been answered and the
+peer's request of the same type has been received. The peer flags are kept
+for the whole attempt, because a fast peer can send the request of the next
+step before the local step has ended.
+
+.. list-table:: States
+   :header-rows: 1
+
+   * - State
+     - Request sent
+     - Leaves to
+     - When
+   * - DISABLED
+     - none
+     - HELLO
+     - ``reg_enable`` is set
+   * - HELLO
+     - RETRAIN or LOSS while a notice is pending, then HELLO
+     - LANE_TEST
+     - no notice pending, own HELLO answered, peer HELLO received and the lane
+       transmitter reports ALIGN
+   * - LANE_TEST
+     - none
+     - LANE_REPORT
+     - the lane receiver reports its test done (the good mask is taken then)
+   * - LANE_REPORT
+     - LANE_REPORT
+     - DESKEW
+     - own report answered, peer report received, and both masks hold at least
+       16 good lanes (otherwise the attempt fails)
+   * - DESKEW
+     - DESKEW_DONE, once the receiver has deskewed and then seen a good flit
+     - LINK_UP
+     - own DESKEW_DONE answered and the peer's received
+   * - LINK_UP
+     - LINK_UP
+     - ACTIVE
+     - own LINK_UP answered and the peer's received
+   * - ACTIVE
+     - none
+     - HELLO
+     - retrain or loss (see below)
+   * - BACKOFF
+     - none
+     - HELLO
+     - ``BACKOFF_CYCLES`` have passed, the next attempt starts
+   * - FAILED
+     - none
+     - HELLO
+     - a HELLO request from the peer or ``reg_retrain``
+
+A step that reaches its timeout, or a lane report with fewer than 16 good
+lanes in either mask, fails the attempt. The machine then enters BACKOFF, or
+FAILED if the failed attempt was attempt ``MAX_ATTEMPTS``. Clearing
+``reg_enable`` enters DISABLED from any state and cuts a held session. Each
+step timer starts at zero on entry and counts every cycle.
+
+.. list-table:: Timeouts and counts
+   :header-rows: 1
+
+   * - Name
+     - Value
+     - Use
+   * - ``HELLO_TIMEOUT``
+     - 1536
+     - HELLO step, including a pending notice
+   * - ``LANE_TEST_TIMEOUT``
+     - 1280
+     - LANE_TEST step
+   * - ``LANE_REPORT_TIMEOUT``
+     - 1280
+     - LANE_REPORT step
+   * - ``DESKEW_TIMEOUT``
+     - 1024
+     - DESKEW step
+   * - ``LINK_UP_TIMEOUT``
+     - 1024
+     - LINK_UP step
+   * - ``BACKOFF_CYCLES``
+     - 512
+     - wait before the next attempt
+   * - ``MAX_ATTEMPTS``
+     - 8
+     - failed attempts in a row before FAILED
+   * - ``reg_watchdog``
+     - 1024 after reset
+     - watchdog period in ACTIVE, 0 turns the watchdog off
+   * - ``SB_REPEAT_CYCLES``
+     - 384
+     - request repeat period
+
+The attempt number is 1 for a training that starts from DISABLED, ACTIVE or
+FAILED and grows by one with every further attempt, up to ``MAX_ATTEMPTS``. A
+restart of the training in the middle of an attempt, by the peer or by
+``reg_retrain``, also counts as a new attempt.
+
+The lane test result and the deskew result are taken only after they have
+been seen low in the current attempt. A level left high from an earlier
+training is therefore never taken as a new result.
+
+Lane modes
+~~~~~~~~~~
+
+The transmitter mode is a request. The lane transmitter changes mode at the
+next flit boundary and reports the mode in force on ``lt_fsm_mode``. A HELLO
+request is only sent, and the HELLO step only ends, while ``lt_fsm_mode`` shows
+ALIGN, so the peer never sees a HELLO before the lanes carry the alignment
+pattern. A RETRAIN or LOSS notice does not wait for the lanes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - ``fsm_lt_mode``
+     - ``fsm_lr_mode``
+   * - DISABLED
+     - OFF
+     - OFF
+   * - HELLO, BACKOFF, FAILED
+     - ALIGN
+     - ALIGN
+   * - LANE_TEST
+     - PRBS
+     - TEST
+   * - LANE_REPORT
+     - PRBS, then LINK once the peer's report holds 16 good lanes
+     - LINK
+   * - DESKEW, LINK_UP, ACTIVE
+     - LINK
+     - LINK
+
+``fsm_lt_lane_mask`` is the mask from the peer's report and
+``fsm_lr_lane_mask`` is the own good mask taken at the end of the lane test.
+
+Sideband message rules
+~~~~~~~~~~~~~~~~~~~~~~
+
+The steps are numbered by their message type: HELLO 1, LANE_REPORT 2 (also
+LANE_TEST), DESKEW_DONE 3, LINK_UP 4 and ACTIVE 5. A message is handled as
+follows. A message that matches no row is dropped and counted on
+``fsm_reg_sb_error``, as is every CRC error. In DISABLED every message is
+ignored and nothing is counted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Message
+     - States
+     - Action
+   * - HELLO request
+     - HELLO, LANE_TEST, LANE_REPORT, BACKOFF
+     - answer and note the peer HELLO
+   * - HELLO request
+     - DESKEW, LINK_UP, ACTIVE, FAILED
+     - answer, note the peer HELLO and restart at HELLO
+   * - LANE_REPORT, DESKEW_DONE or LINK_UP request
+     - training states and ACTIVE, when its step is the previous, the current
+       or the next step
+     - answer and note it (LANE_REPORT also gives the transmit mask)
+   * - RETRAIN or LOSS request
+     - every enabled state
+     - answer and clear an own pending notice, restart at HELLO from
+       LANE_TEST to ACTIVE and from BACKOFF
+   * - answer of the current request
+     - any
+     - the request is done (or the notice is cleared)
+   * - other answer
+     - BACKOFF, or the step of the answer is the current or the previous step,
+       or RETRAIN or LOSS in HELLO or LANE_TEST
+     - dropped quietly, it answers a repeat
+
+Answers to repeats arrive late as a matter of course, because the round trip of
+a request and its answer (about 550 cycles) exceeds the repeat period.
+
+Retrain
+~~~~~~~
+
+In ACTIVE the following start a retrain, which keeps the session:
+
+* a HELLO request from the peer (handled at once),
+* a RETRAIN request from the peer,
+* ``reg_retrain``,
+* the watchdog.
+
+A local decision (watchdog or ``reg_retrain``) sends a RETRAIN notice first,
+which is repeated until it is answered, and then HELLO. The peer answers the
+notice and enters HELLO. The watchdog has two timers, both reset on entry to
+ACTIVE. The acknowledge timer counts cycles in which ``rt_fsm_outstanding`` is
+set and ``rt_fsm_ack_advance`` is not, and restarts otherwise. The receive
+timer counts cycles without ``rr_fsm_good_flit``. The watchdog fires when
+either timer reaches ``reg_watchdog``. The NAK and replay timeouts belong to
+the retry units and are not involved.
+
+Sessions
+--------
+
+The session flag is set when ACTIVE is entered. A cut clears it and pulses
+``fsm_cut`` (and ``fsm_reg_loss``) for one cycle. A cut happens only while a
+session is held, at any of these events:
+
+* ``rt_fsm_loss``, which also restarts the training with a LOSS notice,
+* a LOSS request from the peer,
+* any HELLO (request or answer) with the session flag clear,
+* entry to FAILED,
+* ``reg_enable`` cleared.
+
+A cut in LANE_TEST, LANE_REPORT, DESKEW, LINK_UP or ACTIVE restarts the
+training at HELLO, because the peer has already been told in HELLO that the
+session resumes. A die out of reset holds no session, so its HELLO carries a
+clear flag and the far die cuts. No cut pulse is given at the local reset
+itself because every unit is in its reset state already.
+
+When ACTIVE is entered with the session still held, ``fsm_rt_resume`` pulses
+for one cycle and the retry transmitter replays what is unacknowledged.
+
+.. list-table:: Outputs to the other units
+   :header-rows: 1
+
+   * - Output
+     - Asserted
+   * - ``fsm_rt_data_en``
+     - in ACTIVE
+   * - ``fsm_rr_accept_en``
+     - in LINK_UP and ACTIVE
+   * - ``fsm_link_up``
+     - in ACTIVE
+   * - ``fsm_failed``
+     - in FAILED
+   * - ``fsm_cut``
+     - one cycle at a cut
+   * - ``fsm_rt_resume``
+     - one cycle at ACTIVE entry within a held session
+
+``fsm_rt_data_en`` drops in the cycle after ``rt_fsm_loss`` because ACTIVE is
+left at once.
+
+Events
+~~~~~~
+
+Every event is a one-cycle pulse for the counter block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Pulses
+   * - ``fsm_reg_train_attempt``
+     - at the start of every attempt (entry to HELLO)
+   * - ``fsm_reg_retrain``
+     - when ACTIVE is left for a training
+   * - ``fsm_reg_lane_repair``
+     - once per training, at the end of LANE_REPORT, when either mask lacks
+       one of lanes 0 to 15
+   * - ``fsm_reg_sb_error``
+     - a dropped message or a CRC error
+   * - ``fsm_reg_loss``
+     - at a cut, with ``fsm_cut``
+   * - ``fsm_reg_link_failed``
+     - at entry to FAILED
+   * - ``fsm_reg_link_up``
+     - at entry to ACTIVE
+   * - ``fsm_reg_tmr_mismatch[k]``
+     - copy k differs from the vote
+
+Triple modular redundancy
+-------------------------
+
+All state of the machine is one packed struct, ``link_fsm_state_t`` in
+``ptd_link_fsm_pkg``. It holds the state, the step and watchdog timers, the
+attempt number, both lane masks, the session flag, the pending notice, the
+peer flags, the request and answer to send, the lane modes and the event
+pulses. Every output of ``ptd_link_fsm`` is a field of the voted struct or a
+decode of the state, so outputs are registered.
+
+Three registers (``copy0_q`` to ``copy2_q``) hold the struct and are voted by
+``ptd_tmr_voter``. Three instances of ``ptd_link_fsm_core`` compute the next
+state from the voted state and the inputs. Their results are voted again, and
+every register loads the voted next state. An upset in one register is
+therefore outvoted at once and overwritten in the next cycle, and a transient
+in one core never reaches a register. ``fsm_reg_tmr_mismatch`` is the OR of
+both voters' per-copy mismatch flags, registered, so it pulses one cycle after
+the upset. The registers carry ``keep`` and the core
+instances ``keep_hierarchy``, so synthesis must not merge the copies.
+
+Assertions
+----------
+
+``ptd_sb_engine_chk`` checks the clock shape (high for exactly two cycles, low
+for at least two), that the data changes only while the clock is low, the idle
+gap, that an accepted message reaches the pins, that the answer queue never
+overflows, and that the receive strobes are single and exclusive.
+
+``ptd_link_fsm_chk`` checks the following rules:
+
+* the voted state is a legal state and the attempt number is in range,
+* ``fsm_cut`` falls together with the session flag and the session only
+  starts at ACTIVE entry,
+* ``fsm_cut`` and ``fsm_rt_resume`` are single-cycle, the resume only at ACTIVE
+  entry,
+* data and accept enables follow the state,
+* at most one copy differs from the vote, and it is repaired by the next load,
+* lane modes step only OFF, ALIGN, PRBS (TEST), LINK and back to ALIGN or OFF,
+  and match the state,
+* HELLO is requested and completed only with ALIGN in force,
+* no sideband traffic in DISABLED.
+
+Verification
+------------
+
+The unit testbench ``tb_link`` places two dies, each with an engine and a
+state machine, with crossed sideband wires of three cycles of delay and a
+3 ns clock phase between the dies. A lane model per die changes the transmit
+mode on a four-cycle flit boundary, ends the lane test 530 cycles after the
+peer starts PRBS, deskews 40 cycles after receiver and peer transmitter are
+both in LINK and then delivers a good flit every fourth cycle. A second,
+untouched state machine follows die A's inputs, and every cycle its voted
+state and outputs must equal die A's.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+     - Result
+   * - ``link_train``
+     - both ACTIVE from reset within 8,000 cycles, one attempt, no cut, no
+       sideband error, masks exchanged, one lane repair event per die
+     - ACTIVE after 2,802 cycles
+   * - ``link_reset``
+     - die B reset while ACTIVE, die A cuts once, both train to a new session
+       without resume
+     - passes
+   * - ``link_watchdog``
+     - good flits stopped, detection in 1,024 to 2,047 cycles, resumed session
+       on both dies, then the same with the acknowledge stalled, then a local
+       loss cutting both sessions
+     - detection after 1,025 and 1,024 cycles
+   * - ``link_fail``
+     - 15 good lanes, ``MAX_ATTEMPTS`` attempts and FAILED on both dies with one
+       cut each, then FAILED left by ``reg_retrain`` and the peer's HELLO
+     - FAILED after about 17,500 cycles
+   * - ``link_sberr``
+     - one bit flipped in a message in each direction, each counted once,
+       training done in the first attempt
+     - passes
+   * - ``link_tmr``
+     - 60 single-bit upsets into random copies during training and a retrain,
+       the voted state and outputs never differ from the shadow, one mismatch
+       pulse per upset
+     - passes
+
+Limitations
+-----------
+
+The step timeouts leave room for about four message slots per direction. A
+request lost late in DESKEW or LINK_UP, when an answer is queued ahead of the
+repeat, can therefore cost the attempt. The next attempt recovers after
+``BACKOFF_CYCLES``.
