@@ -99,8 +99,9 @@ with every column.
      - 1
      - received data
 
-The decoder, synthesized the same way, met the clock with 9.9 ns of slack,
-which leaves room for the RAM access time in front of it.
+The decoder, synthesized the same way, met the clock with 9.9 ns of slack.
+The SRAM macros have a clock-to-output time of about 5.3 ns at the same
+corner, so a RAM read followed by a decode fits one cycle.
 
 Every double error gives a non-zero syndrome of even weight and is reported on
 ``double``. Errors of three or more bits can give the column of a fourth bit
