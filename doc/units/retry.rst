@@ -227,7 +227,8 @@ Timeouts
    * - ``reg_rt_replay_timeout``
      - 384
      - cycles with flits outstanding, ``fsm_rt_data_en`` high and no loss,
-       restarted by every acknowledge advance and every replay start
+       restarted one cycle after every acknowledge advance and every replay
+       start
      - replay from the oldest unacknowledged flit
    * - ``reg_rr_nak_timeout``
      - 256
@@ -328,10 +329,11 @@ macros. The slack is the synthesis estimate of the layout.
      - Slack
      - Latest path
    * - ``ptd_retry_tx`` with buffer and scrubber
-     - 15,994
+     - 16,043
      - 1,370
-     - 0.4 ns
-     - voted window state to the replay timer reset
+     - 0.7 ns
+     - ``lt_rt_ready`` through the commit and acknowledge logic to the window
+       state
    * - ``ptd_retry_rx``
      - 12,798
      - 2,317

@@ -302,20 +302,23 @@ module ptd_retry_tx
     end
   end
 
-  assign rt_lt_beat     = out_q;
-  assign rt_lt_last     = (beat_q == LAST_BEAT);
+  assign rt_lt_beat = out_q;
+  assign rt_lt_last = (beat_q == LAST_BEAT);
 
   // header side effects
   assign rt_rr_nak_sent = load_last && rr_rt_tx_nak;
-  assign rt_cr_sent     = load_last;
+  assign rt_cr_sent = load_last;
 
   // replay timer
-  assign timeout        = (reg_rt_replay_timeout != '0) && (timer_q >= reg_rt_replay_timeout);
+  // the timer restarts from the registered event pulses to keep the acknowledge compare off
+  // its path, and is held off in the cycle those pulses lag
+  assign timeout = (reg_rt_replay_timeout != '0) && (timer_q >= reg_rt_replay_timeout) &&
+      !ack_advance_q && !replay_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       timer_q <= '0;
-    end else if (fsm_cut || ack_moves || restart_now || (outstanding == '0) || win_q.loss ||
+    end else if (fsm_cut || ack_advance_q || replay_q || (outstanding == '0) || win_q.loss ||
                  !fsm_rt_data_en) begin
       timer_q <= '0;
     end else if (timer_q != '1) begin
