@@ -537,6 +537,34 @@ module tb_link;
     endcase
   endtask
 
+  // flip one bit of one core's result across a clock edge
+  task automatic core_upset(input int copy, input int unsigned bit_index);
+    @(negedge clk_a);
+    case (copy)
+      0: begin
+        upset_value = u_fsm_a.copy0_next;
+        upset_value[bit_index] = !upset_value[bit_index];
+        force u_fsm_a.copy0_next = upset_value;
+        @(posedge clk_a);
+        #1 release u_fsm_a.copy0_next;
+      end
+      1: begin
+        upset_value = u_fsm_a.copy1_next;
+        upset_value[bit_index] = !upset_value[bit_index];
+        force u_fsm_a.copy1_next = upset_value;
+        @(posedge clk_a);
+        #1 release u_fsm_a.copy1_next;
+      end
+      default: begin
+        upset_value = u_fsm_a.copy2_next;
+        upset_value[bit_index] = !upset_value[bit_index];
+        force u_fsm_a.copy2_next = upset_value;
+        @(posedge clk_a);
+        #1 release u_fsm_a.copy2_next;
+      end
+    endcase
+  endtask
+
   // scenarios
   task automatic run_train();
     mask_a = ALL_LANES & ~(18'd1 << 3);
@@ -696,7 +724,8 @@ module tb_link;
     for (int i = 0; i < 60; i++) begin
       wait_a(50 + ($urandom % 200));
       copy = int'($urandom % 3);
-      upset(copy, $urandom % LINK_FSM_STATE_W);
+      if (i % 4 == 3) core_upset(copy, $urandom % LINK_FSM_STATE_W);
+      else upset(copy, $urandom % LINK_FSM_STATE_W);
       injected[copy]++;
       if (i == 30) pulse_retrain_a();
     end
