@@ -1,6 +1,6 @@
 #include <stdint.h>
 
-/* columns of H: data bits first, then the eight check bits */
+/* columns of H, data bits first and then the eight check bits */
 static uint8_t column[72];
 static int16_t position[256];
 static int built;
@@ -23,7 +23,7 @@ static void build(void)
             for (int c = b + 1; c < 8; c++)
                 column[index++] = (uint8_t)((1u << a) | (1u << b) | (1u << c));
 
-    /* weight-5 columns: rotations of 0x1f */
+    /* weight-5 columns, rotations of 0x1f */
     for (int r = 0; r < 8; r++)
         column[index++] = (uint8_t)(((0x1fu << r) | (0x1fu >> (8 - r))) & 0xffu);
 

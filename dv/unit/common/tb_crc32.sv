@@ -138,7 +138,7 @@ module tb_crc32;
     end
   endtask
 
-  // flit form: three beats, then the 28 bytes ahead of the crc field
+  // flit form, three beats and the 28 bytes before the crc
   task automatic check_flit();
     logic [31:0] state;
     logic [31:0] expected;

@@ -75,7 +75,7 @@ module tb_secded;
     end
   endtask
 
-  // decode a corrupted word; expected outcome given, or taken from the reference
+  // decode a corrupted word against a given or reference outcome
   task automatic decode(input logic [71:0] code, input logic [71:0] flips, input outcome_e expected,
                         input bit use_reference);
     longint unsigned ref_data;
