@@ -75,7 +75,7 @@ by the beat's flag qword from ``br_pk_beat`` when the segment's ``flags`` bit
 is set. Beats are popped from the committed queue of the segment's channel
 with ``pk_br_pop``, one per cycle.
 
-In each cycle the packer appends one chunk to a residue buffer of 12 qwords.
+In each cycle the packer appends one chunk to a residue buffer of 14 qwords.
 A chunk is the next beat with its flag qword, and for the first beat of a
 segment also the segment header, so it holds 4, 5 or 6 qwords. A new
 descriptor is taken (``pk_ta_ready``) in the cycle its first chunk is
@@ -88,10 +88,13 @@ Retry handshake
 the CRC step of the retry transmitter sees it early in the cycle. In every
 cycle with ``rt_pk_take`` the residue shifts by the qwords used (4, or 3 for
 beat 3), and the new chunk lands behind the qwords that remain. A chunk is
-written only when at most 6 qwords remain after this cycle's take, which
-keeps the buffer within 12 qwords. Under this rule the residue never drops
-below 4 qwords while the current segment still has beats to pop, so a DATA
-flit that has started is always supplied.
+written only when the residue holds at most 8 qwords at the start of the
+cycle. The rule ignores the take of the same cycle, so ``pk_br_pop`` and
+``pk_ta_ready`` depend only on registers, and the buffer stays within 14
+qwords. A residue of 9 or more qwords still holds at least 5 after a take,
+and a chunk adds at least as many qwords as a take removes. The residue
+therefore never drops below 4 qwords while the current segment still has
+beats to pop, and a DATA flit that has started is always supplied.
 
 ``pk_rt_avail`` is high when the residue holds at least 4 qwords, or when it
 holds the tail of the last segment and no descriptor is waiting. The second
@@ -265,7 +268,7 @@ Each block was synthesized on its own for IHP SG13G2 at the slow corner
 (1.08 V, 125 °C) with a 15.6 ns clock and 3 ns of input and output delay.
 The slack is the synthesis estimate with wire loads from the layout model.
 The packer and the unpacker were built for area, and synthesis estimates
-about 7 ns of slack for them when built for speed.
+at least 7 ns of slack for them when built for speed.
 
 .. list-table:: Synthesis at 64 MHz
    :header-rows: 1
@@ -280,9 +283,9 @@ about 7 ns of slack for them when built for speed.
      - 877
      - 2.33 ns
    * - packer
-     - ``rt_pk_take`` to ``pk_br_pop``
-     - 8,841
-     - 0.47 ns
+     - ``rt_pk_beat_idx`` to the residue
+     - 10,821
+     - 1.95 ns
    * - unpacker
      - parse phase to the entry register
      - 8,731
@@ -355,7 +358,7 @@ Each block has a bound checker (``ptd_<module>_chk``).
    * - packer
      - One pop at most per cycle. A DATA flit starts only with
        ``pk_rt_avail``. Beats are taken in order 0 to 3. The residue stays
-       within 12 qwords. A take runs short only once the segment has been
+       within 14 qwords. A take runs short only once the segment has been
        popped whole, and after the first padding qword the rest of the flit
        is zero.
    * - unpacker

@@ -19,7 +19,7 @@ module ptd_flit_packer
     input  logic                        fsm_cut
 );
 
-  localparam int unsigned RESIDUE_QWORDS = 12;
+  localparam int unsigned RESIDUE_QWORDS = 14;
   localparam int unsigned CHUNK_QWORDS = QWORDS_PER_BEAT + 2;
   localparam int unsigned FILL_W = $clog2(RESIDUE_QWORDS + 1);
   localparam int unsigned LAST_BEAT = BEATS_PER_FLIT - 1;
@@ -59,9 +59,9 @@ module ptd_flit_packer
 
   assign kept         = count_q - consumed;
 
-  // room is checked for the largest chunk after this cycle's take, so the residue never runs short while
-  // beats of a granted segment wait
-  assign space_ok     = kept <= FILL_W'(RESIDUE_QWORDS - CHUNK_QWORDS);
+  // room is checked before this cycle's take, which keeps rt_pk_take off the pop and ready paths
+  // the two extra residue qwords cover the take that is not counted
+  assign space_ok     = count_q <= FILL_W'(RESIDUE_QWORDS - CHUNK_QWORDS);
 
   // next beat from the bridge
   assign seg_start    = space_ok && beats_left_q == '0 && ta_pk_valid;

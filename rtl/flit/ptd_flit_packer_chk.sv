@@ -47,7 +47,7 @@ module ptd_flit_packer_chk
   else $error("packer: flit beats taken out of order");
 
   residue_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) count_q <= 4'd12)
+  assert property (@(posedge clk) disable iff (!rst_n) count_q <= 4'd14)
   else $error("packer: residue overflow");
 
   // padding only once the segment has been popped whole
