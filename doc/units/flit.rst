@@ -407,7 +407,7 @@ the side word and the check bits.
    * - Measure
      - Result
    * - payload efficiency, every channel busy, no flag qwords, no IDLE flits
-     - 0.895 to 0.897 beats per cycle, depending on the random traffic of
+     - 0.896 to 0.897 beats per cycle, depending on the random traffic of
        each simulator (bound 0.909 for 8-beat segments)
    * - padding qwords and IDLE flits in that window
      - 0 and 0
