@@ -29,7 +29,8 @@ Structure
    * - ``tb_axi_memory``
      - memory model on the ``m_axi_`` port of a die (MS)
    * - ``tb_reset_check``
-     - checks that every ready and valid output is low in reset and at the first clock edge after it
+     - checks that every ready and valid output, the sideband wires and ``irq`` are low in reset and at the
+       first clock edge after it
    * - ``tb_pkg``
      - testbench constants, control structures and the DPI-C imports
    * - ``dv/model/tb_model.c``
@@ -40,7 +41,10 @@ Structure
 The file lists ``dv/tb_ms.f`` and ``dv/tb_s4.f`` take the design and its checker lists, so every bound
 assertion of the design is active in every top-level test. Die 0 is the first instance, and direction 0 runs
 from die 0 to die 1. The clock of die 1 lags that of die 0 by a random phase (``+phase_ps``), and both run at
-15.625 ns. The two resets are released on falling clock edges a few cycles apart.
+15.625 ns. Reset is asserted 1 ns after time zero, so that it has an edge, and the two resets are released on
+falling clock edges a few cycles apart. Every unit of the testbench draws its random numbers from its own
+generator, seeded from ``+seed`` and the unit's place in the bench, because a simulator may give every instance
+of a module the same ``$urandom`` stream.
 
 PHY model
 ---------
@@ -99,12 +103,14 @@ drives TREADY from its own random pattern or from a pattern shared by all sinks 
 The manager model draws FIXED, INCR and WRAP bursts of every size from 1 to 32 bytes. INCR lengths step
 through 1 to 256 beats on half of the bursts, and WRAP lengths through 2, 4, 8 and 16. Bursts never cross a
 4 KB boundary. Addresses may be unaligned, IDs are random within a set range, and a set share of W beats has
-partial strobes. Write data is queued at once, while an AW can be held back for up to 31 cycles, so W often
+partial strobes. Write data is queued at once, while an AW can be held back for up to 63 cycles, so W can
 leads AW. At most 36 reads and 36 writes are in flight, a little above the port's limit of 32, so that the
 limit is reached. A new transaction never overlaps an outstanding write, and a write never overlaps any
-outstanding transaction, because the order of such accesses is free at the far fabric.
+outstanding transaction, because the order of such accesses is free at the far fabric. The model also counts
+the transactions outstanding at the port, from the address handshake to the last R beat or the B taken, and
+reports an error when there are more than 32 of either kind.
 
-The memory model accepts AW, W and AR with random ready, writes into a 1 MB memory in the C model, and
+The memory model accepts AW, W and AR with random ready, writes into a 4 MB memory in the C model, and
 returns B and R after a random delay. It picks a random ID among the pending responses and takes that ID's
 oldest, so responses of different IDs come out of order and R beats of different IDs interleave beat by beat.
 Bits 21:20 of the address select the response code: 1 gives SLVERR and 2 gives DECERR for the whole burst,
@@ -141,6 +147,10 @@ set. When half of the lanes show alignment words again, it returns to the marker
 
 Passing a test
 --------------
+
+The reset check skips the first clock edge after power-up. With a random start state, a flop whose reset
+comes from a synchronizer that starts at zero sees no reset edge in simulation, so it clears only at the first
+clock edge. Later resets are checked from their first edge.
 
 A test passes when the final line reads ``TEST PASSED``. This requires that no assertion fired, that every
 channel that sent traffic delivered at least one packet, that every active manager model compared responses
@@ -179,16 +189,17 @@ a random skew of up to three words.
        20,000 cycles against 32 bytes per cycle must be at least 85% in each direction, and the lower figure is
        printed as ``goodput``
    * - ``top_axi_ms``
-     - 300 transactions per die with every burst type and length, IDs 0 to 7, 30% partial strobes, random
-       ready and valid at 80%, and responses out of order from the memory
+     - 600 transactions per die with every burst type and length, IDs 0 to 7, 30% partial strobes, random
+       ready and valid at 80%, and responses out of order from the memory; the port must reach exactly 32
+       reads and 32 writes outstanding, and W must lead AW on some writes
    * - ``top_credit_pair``
      - streams 0 and 1 busy while both sinks of a die share one TREADY pattern, so both channels free
        credits in the same cycles; each channel must move at least 6,400 bytes in every window of 1,000
        cycles
    * - ``top_pause``
-     - stream 0 at full rate first alone, then beside stream 1 at 50% TVALID and a source paused in the middle
-       of a packet (stream 2, or stream 1 on MS); the full-rate stream plus the half-rate one must keep 90% of
-       the full-rate stream's rate alone (on MS the full-rate stream alone must keep 90%)
+     - stream 0 at full rate, first alone, then beside stream 1 at 50% TVALID, then beside a source paused in
+       the middle of a packet (stream 2, or stream 1 on MS); the streams that still send must keep 90% of the
+       full-rate stream's rate alone
    * - ``top_short``
      - 400 back-to-back packets of 1 to 64 bytes on every channel, and on MS 400 back-to-back single-beat
        writes per die with immediate B responses
@@ -202,6 +213,11 @@ a random skew of up to three words.
    * - ``top_reset_die``
      - with both dies idle, die 1 is reset; die 0 must set the session-lost bit, both must train again with a
        new session, and traffic on every channel is then delivered
+   * - ``top_loss_traffic``
+     - with every channel busy, three lanes of direction 0 are stuck, so the link fails and the session is
+       cut; both dies must reach the failed state with the session-lost bit set, and after the lanes are freed
+       and the retrain bit is written, a new session must carry traffic again. Within the loss window a
+       packet may be lost or end with the abort beat, and a transaction may end with SLVERR
    * - ``top_bit_errors``
      - goodput is measured error-free, then with one flit in a hundred corrupted in each direction; no
        packet may be lost, no session may be cut, and the goodput with errors must be at least 70% of the

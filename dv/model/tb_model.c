@@ -438,8 +438,8 @@ int tbm_axi_r(int die, int id, const svBitVecVal *data, int resp, int last) {
     return 1;
   }
   if (last != (t->beat == t->len)) bad = 1;
-  if (t->maybe_err && resp == RESP_SLVERR && t->resp != RESP_SLVERR) {
-    if (last) mm[die].cut++;
+  if (t->maybe_err && resp == RESP_SLVERR) {
+    if (last && t->resp != RESP_SLVERR) mm[die].cut++;
   } else {
     if (resp != t->resp) bad = 1;
     for (k = 0; k < 32; k++)

@@ -50,6 +50,10 @@ module tb_axi_manager #(
   import tb_pkg::*;
 
   longint unsigned rng = seed_for(4, Die);
+  longint unsigned rng_aw = seed_for(4, 10 + Die);
+  longint unsigned rng_w = seed_for(4, 20 + Die);
+  longint unsigned rng_ar = seed_for(4, 30 + Die);
+  longint unsigned rng_resp = seed_for(4, 40 + Die);
 
   localparam int Outstanding = 32;
 
@@ -60,7 +64,7 @@ module tb_axi_manager #(
     logic [2:0]           size;
     logic [1:0]           burst;
     logic [15:0]          attr;
-    logic [4:0]           holdoff;
+    logic [5:0]           holdoff;
   } request_t;
 
   typedef struct packed {
@@ -79,13 +83,21 @@ module tb_axi_manager #(
   int wrap_sweep;
   int holdoff_count;
   logic aw_offer, w_offer, ar_offer;
+  logic [31:0] issued = '0;
+  logic [31:0] completed = '0;
+  logic [31:0] failures = '0;
+  logic [31:0] b_responses = '0;
+  logic [ 7:0] most_reads = '0;
+  logic [ 7:0] most_writes = '0;
+  logic [31:0] w_leads = '0;
+
+  assign stat = '{issued, completed, failures, b_responses, most_reads, most_writes, w_leads};
 
   assign awvalid = aw_offer & rst_n;
-  assign wvalid  = w_offer & rst_n;
+  assign wvalid = w_offer & rst_n;
   assign arvalid = ar_offer & rst_n;
 
   initial begin
-    stat = '0;
     writes_open = 0;
     reads_open = 0;
     incr_sweep = 0;
@@ -111,7 +123,7 @@ module tb_axi_manager #(
     kind = int'(draw(rng) % 20);
     request.id = IdWidth'(draw(rng) % (int'(cfg.id_range) + 1));
     request.attr = 16'(draw(rng));
-    request.holdoff = chance(rng, 20) ? 5'(draw(rng)) : 5'd0;
+    request.holdoff = chance(rng, 30) ? 6'(draw(rng)) : 6'd0;
     if (kind < 3) begin
       request.burst = BurstFixed;
       request.len   = 8'(fixed_sweep % 16);
@@ -161,7 +173,7 @@ module tb_axi_manager #(
   endfunction
 
   always @(posedge clk) begin
-    if (rst_n === 1'b1 && stat.issued < cfg.transactions) begin
+    if (rst_n === 1'b1 && issued < cfg.transactions) begin
       bit is_write;
       is_write = cfg.write_only || chance(rng, 50);
       if (is_write ? writes_open < Outstanding + 4 : reads_open < Outstanding + 4) begin
@@ -180,7 +192,7 @@ module tb_axi_manager #(
           ) == 0;
         end
         if (free) begin
-          stat.issued <= stat.issued + 1;
+          issued <= issued + 1;
           if (is_write) begin
             tbm_axi_write(Die, int'(request.id), longint'(request.addr), int'(request.len),
                           int'(request.size), int'(request.burst), int'(request.attr));
@@ -220,7 +232,7 @@ module tb_axi_manager #(
     if (!aw_offer || (awvalid === 1'b1 && awready === 1'b1)) begin
       if (aw_queue.size() > 0 && holdoff_count < int'(aw_queue[0].holdoff)) begin
         holdoff_count++;
-      end else if (aw_queue.size() > 0 && chance(rng, int'(cfg.valid_percent))) begin
+      end else if (aw_queue.size() > 0 && chance(rng_aw, int'(cfg.valid_percent))) begin
         request_t request;
         request = aw_queue.pop_front();
         holdoff_count = 0;
@@ -242,7 +254,7 @@ module tb_axi_manager #(
   always @(posedge clk) begin
     if (wvalid === 1'b1 && wready === 1'b1) w_offer <= 1'b0;
     if (!w_offer || (wvalid === 1'b1 && wready === 1'b1)) begin
-      if (w_queue.size() > 0 && chance(rng, int'(cfg.valid_percent))) begin
+      if (w_queue.size() > 0 && chance(rng_w, int'(cfg.valid_percent))) begin
         wbeat_t wbeat;
         wbeat = w_queue.pop_front();
         {wdata, wstrb, wlast} <= {wbeat.data, wbeat.strb, wbeat.last};
@@ -254,7 +266,7 @@ module tb_axi_manager #(
   always @(posedge clk) begin
     if (arvalid === 1'b1 && arready === 1'b1) ar_offer <= 1'b0;
     if (!ar_offer || (arvalid === 1'b1 && arready === 1'b1)) begin
-      if (ar_queue.size() > 0 && chance(rng, int'(cfg.valid_percent))) begin
+      if (ar_queue.size() > 0 && chance(rng_ar, int'(cfg.valid_percent))) begin
         request_t request;
         request = ar_queue.pop_front();
         {arid, araddr, arlen, arsize, arburst} <= {
@@ -289,7 +301,7 @@ module tb_axi_manager #(
       if (awvalid === 1'b1 && awready === 1'b1) writes_now++;
       if (bvalid === 1'b1 && bready === 1'b1) writes_now--;
       if (wvalid === 1'b1 && wready === 1'b1) begin
-        if (!w_in_burst && w_firsts >= aw_taken) stat.w_leads <= stat.w_leads + 1;
+        if (!w_in_burst && w_firsts >= aw_taken) w_leads <= w_leads + 1;
         if (!w_in_burst) w_firsts++;
         w_in_burst = !wlast;
       end
@@ -312,8 +324,8 @@ module tb_axi_manager #(
           bvalid,
           bready
       );
-    if (reads_now > int'(stat.most_reads)) stat.most_reads <= 8'(reads_now);
-    if (writes_now > int'(stat.most_writes)) stat.most_writes <= 8'(writes_now);
+    if (reads_now > int'(most_reads)) most_reads <= 8'(reads_now);
+    if (writes_now > int'(most_writes)) most_writes <= 8'(writes_now);
     port_reads  = reads_now;
     port_writes = writes_now;
   end
@@ -329,7 +341,7 @@ module tb_axi_manager #(
         $display("Error: die %0d: B id %0d resp %0d differs from the model", Die, bid, bresp);
       end
       done++;
-      stat.b_responses <= stat.b_responses + 1;
+      b_responses <= b_responses + 1;
       writes_open--;
     end
     if (rst_n === 1'b1 && rvalid === 1'b1 && rready === 1'b1) begin
@@ -343,10 +355,10 @@ module tb_axi_manager #(
         reads_open--;
       end
     end
-    stat.completed <= stat.completed + 32'(done);
-    stat.errors <= stat.errors + 32'(failed);
-    bready <= chance(rng, int'(cfg.ready_percent));
-    rready <= chance(rng, int'(cfg.ready_percent));
+    completed <= completed + 32'(done);
+    failures <= failures + 32'(failed);
+    bready <= chance(rng_resp, int'(cfg.ready_percent));
+    rready <= chance(rng_resp, int'(cfg.ready_percent));
   end
 
 endmodule

@@ -50,6 +50,8 @@ module tb_axi_memory #(
   import tb_pkg::*;
 
   longint unsigned rng = seed_for(5, Die);
+  longint unsigned rng_b = seed_for(5, 10 + Die);
+  longint unsigned rng_r = seed_for(5, 20 + Die);
 
   localparam int ReadSlots = 64;
 
@@ -77,9 +79,10 @@ module tb_axi_memory #(
   int r_index;
   int b_index;
 
-  function automatic int oldest_of_random(ref burst_t list[$], input int now);
+  function automatic int oldest_of_random(ref burst_t list[$], input int now,
+                                          inout longint unsigned state);
     int pick;
-    pick = int'(draw(rng) % list.size());
+    pick = int'(draw(state) % list.size());
     for (int k = 0; k < list.size(); k++)
     if (list[k].id == list[pick].id) return int'(list[k].due) <= now ? k : -1;
     return -1;
@@ -199,9 +202,9 @@ module tb_axi_memory #(
       b_index = -1;
     end
     if (rst_n === 1'b1 && b_index < 0 && responses.size() > 0 && chance(
-            rng, int'(cfg.valid_percent)
+            rng_b, int'(cfg.valid_percent)
         )) begin
-      b_index = oldest_of_random(responses, cycle);
+      b_index = oldest_of_random(responses, cycle, rng_b);
       if (b_index >= 0) begin
         bid <= responses[b_index].id;
         bresp <= 2'(tbm_mem_resp(longint'(responses[b_index].addr)));
@@ -222,9 +225,9 @@ module tb_axi_memory #(
       r_index = -1;
     end
     if (rst_n === 1'b1 && r_index < 0 && reads.size() > 0 && chance(
-            rng, int'(cfg.valid_percent)
+            rng_r, int'(cfg.valid_percent)
         )) begin
-      r_index = oldest_of_random(reads, cycle);
+      r_index = oldest_of_random(reads, cycle, rng_r);
       if (r_index >= 0) begin
         bit [BeatWidth-1:0] data;
         burst_t request;

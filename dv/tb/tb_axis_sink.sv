@@ -7,6 +7,7 @@ module tb_axis_sink #(
     input  logic                                            clk,
     input  logic                                            rst_n,
     input  tb_pkg::axis_sink_cfg_t                          cfg,
+    input  logic                                            shared_ready,
     output tb_pkg::axis_sink_stat_t                         stat,
     input  logic                    [tb_pkg::BeatWidth-1:0] tdata,
     input  logic                    [tb_pkg::BeatBytes-1:0] tkeep,
@@ -20,11 +21,14 @@ module tb_axis_sink #(
   longint unsigned rng = seed_for(3, Die * 4 + Channel);
 
   logic random_ready;
+  logic external;
 
-  assign tready = cfg.external ? cfg.ready : random_ready;
+  // the mode is taken on a clock edge, so a change by the test never races the design's sampling of TREADY
+  assign tready = external ? shared_ready : random_ready;
 
   initial begin
     random_ready = 1'b0;
+    external = 1'b0;
     stat = '0;
   end
 
@@ -39,6 +43,7 @@ module tb_axis_sink #(
       if (tlast) stat.packets <= stat.packets + 1;
     end
     random_ready <= chance(rng, int'(cfg.ready_percent));
+    external <= cfg.external;
   end
 
 endmodule

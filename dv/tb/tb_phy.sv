@@ -16,6 +16,7 @@ module tb_phy #(
   import tb_pkg::*;
 
   longint unsigned rng = seed_for(1, Direction);
+  longint unsigned rng_rx = seed_for(1, 10 + Direction);
 
   typedef logic [PhyLanes-1:0][LaneWidth-1:0] lanes_t;
 
@@ -93,7 +94,7 @@ module tb_phy #(
   always @(posedge rx_clk) begin
     logic take;
     take = words.size() > 0 && $realtime - stamps[0] >= (latency - 0.5) * ClockPeriod;
-    if (take && gap_ppm != 0 && (draw(rng) % 1000000) < gap_ppm) begin
+    if (take && gap_ppm != 0 && (draw(rng_rx) % 1000000) < gap_ppm) begin
       take = 1'b0;
       gaps_injected++;
     end

@@ -56,7 +56,6 @@ package tb_pkg;
   typedef struct packed {
     logic [6:0] ready_percent;
     logic       external;
-    logic       ready;
   } axis_sink_cfg_t;
 
   typedef struct packed {

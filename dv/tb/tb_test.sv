@@ -25,11 +25,15 @@ module tb_test #(
     output tb_pkg::axi_manager_cfg_t  [1:0]                         manager_cfg,
     input  tb_pkg::axi_manager_stat_t [1:0]                         manager_stat,
     output tb_pkg::axi_memory_cfg_t   [1:0]                         memory_cfg,
-    input  logic                      [1:0][                  31:0] bench_errors
+    input  logic                      [1:0][                  31:0] bench_errors,
+    output logic                      [1:0]                         shared_ready
 );
   import tb_pkg::*;
 
   longint unsigned rng = seed_for(6, 0);
+  longint unsigned rng_phase = seed_for(6, 1);
+  longint unsigned rng_ready_a = seed_for(6, 2);
+  longint unsigned rng_ready_b = seed_for(6, 3);
 
   localparam logic [17:0] AllLanes = 18'h3FFFF;
 
@@ -50,7 +54,7 @@ module tb_test #(
 
   initial begin
     int phase_ps;
-    phase_ps = int'(draw(rng) % 15625);
+    phase_ps = int'(draw(rng_phase) % 15625);
     void'($value$plusargs("phase_ps=%d", phase_ps));
     $display("die clock phase offset %0d ps", phase_ps);
     #(phase_ps * 1ps);
@@ -60,17 +64,13 @@ module tb_test #(
   always @(posedge clk_a) cycle <= cycle + 1;
 
   // one ready pattern for every sink of a die in external mode
-  always @(posedge clk_a) begin
-    logic ready;
-    ready = chance(rng, 50);
-    for (int c = 0; c < MaxStreams; c++) sink_cfg[0][c].ready <= ready;
-  end
+  logic ready_a = 1'b0;
+  logic ready_b = 1'b0;
 
-  always @(posedge clk_b) begin
-    logic ready;
-    ready = chance(rng, 50);
-    for (int c = 0; c < MaxStreams; c++) sink_cfg[1][c].ready <= ready;
-  end
+  assign shared_ready = {ready_b, ready_a};
+
+  always @(posedge clk_a) ready_a <= chance(rng_ready_a, 50);
+  always @(posedge clk_b) ready_b <= chance(rng_ready_b, 50);
 
   // watchdog
   initial begin
@@ -813,7 +813,7 @@ module tb_test #(
     memory_cfg = '0;
     for (int d = 0; d < 2; d++)
     for (int c = 0; c < MaxStreams; c++)
-    sink_cfg[d][c] = '{ready_percent: 7'd100, external: 1'b0, ready: 1'b0};
+    sink_cfg[d][c] = '{ready_percent: 7'd100, external: 1'b0};
     tbm_init();
     tbw_init();
     if (!$value$plusargs("test=%s", test_name)) test_name = "train";

@@ -28,6 +28,7 @@ module tb_top_ms;
   axi_manager_stat_t [1:0] manager_stat;
   axi_memory_cfg_t [1:0] memory_cfg;
   logic [1:0][31:0] bench_errors;
+  logic [1:0] shared_ready;
 
   logic [1:0][PhyLanes-1:0][LaneWidth-1:0] phy_tx_data;
   logic [1:0] phy_tx_valid;
@@ -69,7 +70,8 @@ module tb_top_ms;
       .manager_cfg (manager_cfg),
       .manager_stat(manager_stat),
       .memory_cfg  (memory_cfg),
-      .bench_errors(bench_errors)
+      .bench_errors(bench_errors),
+      .shared_ready(shared_ready)
   );
 
   // lanes, one model per direction
@@ -428,6 +430,7 @@ module tb_top_ms;
           .clk   (clk[d]),
           .rst_n (rst_n[d]),
           .cfg   (sink_cfg[d][c]),
+          .shared_ready(shared_ready[d]),
           .stat  (sink_stat[d][c]),
           .tdata (m_tdata[c]),
           .tkeep (m_tkeep[c]),
