@@ -304,11 +304,15 @@ issued. Per-ID order, RLAST and every response code are checked.
    * - Test
      - Phases
    * - ``axi_bridges``
-     - random traffic, copying DMA, cut, failed, random traffic (seed 1)
+     - random traffic, limits, copying DMA, cut, failed, random traffic (seed 1)
    * - ``axi_bridges_slow``
      - slow link, failed, cut, slow link, copying DMA (seed 7)
 
-The copying DMA phase sends the first 64 beats of a 128-beat write, then issues
+The limits phase makes every memory response take 300 cycles and issues short
+transactions, first writes only and then mixed, and fails unless the manager port
+reaches 32 outstanding reads and 32 outstanding writes. The memory model fails
+the test if more than 32 of either kind are open at the fabric. The copying DMA
+phase sends the first 64 beats of a 128-beat write, then issues
 a read, and sends the second half only after the read data has returned. The cut
 phase cuts the session with reads and writes outstanding, including a write with
 a 600-cycle response latency whose burst is only half sent. Every transaction

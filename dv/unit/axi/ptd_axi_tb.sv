@@ -324,6 +324,8 @@ module ptd_axi_tb;
   bit gen_enable = 1'b0;
   int unsigned gen_target = 0, gen_count = 0;
   int unsigned gen_max_len = 256;
+  bit gen_writes_only = 1'b0;
+  bit slow_memory = 1'b0;
 
   task automatic fail(string msg);
     $error("%s", msg);
@@ -426,7 +428,7 @@ module ptd_axi_tb;
         ) != 0 && issued - completed < 80) begin
       bit write;
       int unsigned page;
-      write = pick(rng_gen, 2) == 0;
+      write = gen_writes_only || pick(rng_gen, 2) == 0;
       page  = pick(rng_gen, 16) == 0 ? PAGE_SLVERR + pick(rng_gen, 3) : pick(rng_gen, NORMAL_PAGES);
       if (page_writer[page] == 0 && !page_dirty[page] && (!write || page_readers[page] == 0)) begin
         issue(make_txn(write, page, gen_max_len));
@@ -647,10 +649,17 @@ module ptd_axi_tb;
   mem_txn_c mem_r[IDS][$];
   int unsigned mem_w_count = 0;
   int unsigned mem_pending = 0;
+  int mem_reads_open = 0, mem_writes_open = 0;
   int unsigned zero_strobe_beats = 0;
   int unsigned slow_aw_seen = 0;
   int unsigned r_choice;
   bit r_active;
+
+  // a few slow responses let the manager port reach its outstanding limits
+  function automatic int unsigned mem_latency();
+    if (slow_memory) return 300;
+    return pick(rng_mem, 8) == 0 ? 150 + pick(rng_mem, 250) : pick(rng_mem, 40);
+  endfunction
 
   function automatic int unsigned addr_page(bit [63:0] a);
     return int'(a[17:12]);
@@ -686,6 +695,7 @@ module ptd_axi_tb;
         c.burst = m_awburst;
         mem_aw.push_back(c);
         mem_pending++;
+        mem_writes_open++;
         if (m_awid == SLOW_ID) slow_aw_seen++;
         if (m_awlock || m_awcache != 4'h3 || m_awprot != 3'h2 || m_awqos != 4'h5 ||
             m_awregion != 4'h9)
@@ -719,9 +729,10 @@ module ptd_axi_tb;
           base = beat_addr(r.shape, i) & ~64'h1F;
           for (int b = 0; b < byte_count; b++) r.data[i][8*b+:8] = mem_byte(base + 64'(b));
         end
-        r.due = cycle + 64'(pick(rng_mem, 40));
+        r.due = cycle + 64'(mem_latency());
         mem_r[c.id].push_back(r);
         mem_pending++;
+        mem_reads_open++;
       end
 
       // match write data to addresses in order
@@ -740,7 +751,7 @@ module ptd_axi_tb;
             b.strb[i] = mem_w[0].strb;
             void'(mem_w.pop_front());
           end
-          b.due = cycle + 64'(mem_aw[0].id == SLOW_ID ? SLOW_LATENCY : pick(rng_mem, 40));
+          b.due = cycle + 64'(mem_aw[0].id == SLOW_ID ? SLOW_LATENCY : mem_latency());
           mem_b[mem_aw[0].id].push_back(b);
           void'(mem_aw.pop_front());
           mem_w_count = 0;
@@ -763,6 +774,7 @@ module ptd_axi_tb;
           end
         end
         mem_pending--;
+        mem_writes_open--;
       end
       if (!m_bvalid || m_bready) begin
         int unsigned start;
@@ -788,6 +800,7 @@ module ptd_axi_tb;
         if (r.beat > r.shape.len) begin
           void'(mem_r[m_rid].pop_front());
           mem_pending--;
+          mem_reads_open--;
         end
       end
       if (!m_rvalid || m_rready) begin
@@ -817,6 +830,11 @@ module ptd_axi_tb;
             break;
           end
         end
+      end
+      if (mem_reads_open > AXI_OUTSTANDING || mem_writes_open > AXI_OUTSTANDING) begin
+        fail($sformatf(
+             "%0d reads and %0d writes outstanding at the memory", mem_reads_open, mem_writes_open
+             ));
       end
       m_awready <= pick(rng_mem, 4) != 0;
       m_wready  <= pick(rng_mem, 4) != 0;
@@ -922,6 +940,22 @@ module ptd_axi_tb;
     fsm_failed = failed;
     @(negedge clk);
     fsm_cut = 1'b0;
+  endtask
+
+  task automatic run_limits();
+    gen_max_len = 4;
+    slow_memory = 1'b1;
+    gen_writes_only = 1'b1;
+    run_random(150);
+    gen_writes_only = 1'b0;
+    run_random(150);
+    slow_memory = 1'b0;
+    gen_max_len = 256;
+    if (peak_mgr_reads < AXI_OUTSTANDING || peak_mgr_writes < AXI_OUTSTANDING) begin
+      fail($sformatf(
+           "manager port peaked at %0d reads and %0d writes", peak_mgr_reads, peak_mgr_writes));
+    end
+    $display("limits case done at cycle %0d", cycle);
   endtask
 
   task automatic run_dma();
@@ -1098,6 +1132,7 @@ module ptd_axi_tb;
           pop_rate   = 80;
         end
         "d": run_dma();
+        "l": run_limits();
         "c": run_cut();
         "f": run_failed();
         default: fail("unknown phase");
