@@ -380,6 +380,13 @@ must carry, so each flit must arrive exactly once and in order.
        resume
    * - ``retry_cut``
      - three cuts at random points, each new session starting at seq 0
+   * - ``retry_scrub_starve``
+     - the scrubber limited to the cycles of IDLE flits under full traffic,
+       so that it must request IDLE flits, errors still found within the
+       pass budget
+   * - ``retry_stress``
+     - 5 % corruption both ways, 2 % drops, gaps, a bursty packer, short
+       timeouts and four retrains, no loss
    * - ``retry_upset``
      - single upsets in one copy of the triplicated sequence state with 1 %
        corruption, no loss and no duplicate

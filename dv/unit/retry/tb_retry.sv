@@ -600,10 +600,12 @@ module tb_retry;
   int unsigned n_nak_sent = 0;
   int unsigned n_nak_mid_replay = 0;
   int unsigned n_tmr_mismatch = 0;
+  int unsigned n_scrub_idle = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
       if (a_ev_replay) n_replay++;
+      if (u_a_tx.scrub_idle_request && u_a_tx.flit_start) n_scrub_idle++;
       if (a_ack_valid && a_nak && !nak_waiting && !u_a_tx.win_q.restart &&
           !u_a_tx.win_q.replay_on) begin
         nak_edge = cycle;
@@ -771,9 +773,9 @@ module tb_retry;
 
   task automatic case_wrap();
     delay_ba = 14;
-    target_seq  = '{255, 0};
+    target_seq = '{255, 0};
     target_left = '{1, 3};
-    target_hit  = '{0, 0};
+    target_hit = '{0, 0};
     wait_delivered(600, 20000);
     drain();
     check(target_hit[0] == 1 && target_hit[1] == 1, "flits 255 and 0 corrupted");
@@ -925,6 +927,60 @@ module tb_retry;
     check(n_loss == 0, "no loss from upsets");
   endtask
 
+  // heavy errors both ways, a bursty packer and retrains
+  task automatic case_stress();
+    corrupt_ab_permille = 50;
+    drop_ab_permille = 20;
+    corrupt_ba_permille = 50;
+    avail_percent = 70;
+    gap_percent = 25;
+    nak_timeout = 16'd96;
+    replay_timeout = 16'd160;
+    for (int i = 0; i < 4; i++) begin
+      wait_delivered(delivered + 400, 60000);
+      #1;
+      data_en   = 1'b0;
+      accept_en = 1'b0;
+      lanes_down(100 + $urandom % 300);
+      step(40);
+      #1;
+      data_en = 1'b1;
+      accept_en = 1'b1;
+      resume = 1'b1;
+      @(posedge clk);
+      #1;
+      resume = 1'b0;
+    end
+    wait_delivered(delivered + 400, 60000);
+    corrupt_ab_permille = 0;
+    drop_ab_permille = 0;
+    corrupt_ba_permille = 0;
+    drain();
+    check(n_loss == 0, "no loss under heavy errors");
+  endtask
+
+  // the scrubber sees free banks only in IDLE flits, so it must ask for them
+  task automatic case_scrub_starve();
+    longint unsigned start;
+    int unsigned sent;
+    force u_a_tx.u_buffer.u_scrubber.bank_free =
+        u_a_tx.u_buffer.bank_free & {REPLAY_BANKS{u_a_tx.kind_q == 2'd0}};
+    for (int i = 0; i < 4; i++) begin
+      int slot;
+      slot = $urandom % 32;
+      scrub_one(bank_of(slot, 15), row_of(slot, 15), 72'h1 << ($urandom % 72), 0);
+    end
+    start = cycle;
+    sent  = wire_data;
+    step(20000);
+    $display("starved scrubber: %0d idle flits requested, %f data flits per cycle", n_scrub_idle,
+             real'(wire_data - sent) / real'(cycle - start));
+    check(n_scrub_idle > 0, "scrubber asked for idle flits");
+    check(real'(wire_data - sent) / real'(cycle - start) > 0.2, "traffic kept flowing");
+    release u_a_tx.u_buffer.u_scrubber.bank_free;
+    drain();
+  endtask
+
   task automatic case_cut();
     for (int i = 0; i < 3; i++) begin
       wait_delivered(150 + $urandom % 100, 20000);
@@ -958,6 +1014,8 @@ module tb_retry;
       "resume": case_resume();
       "cut": case_cut();
       "upset": case_upset();
+      "stress": case_stress();
+      "scrub_starve": case_scrub_starve();
       default: begin
         $error("unknown case %s", test_case);
         errors++;
