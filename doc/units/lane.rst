@@ -381,6 +381,9 @@ equal the testbench keystream and must not all be zero.
    * - ``lane_rx_zero_spare``
      - lane 3 held at 0, lane 16 held at 0 during zero beats
      - none
+   * - ``lane_rx_prbs_stuck``
+     - lane 9 held at 0 from the start of PRBS, after it has aligned
+     - 5 %
    * - ``lane_rx_seed8``
      - bit errors in training (40 ppm), three rounds
      - 20 %

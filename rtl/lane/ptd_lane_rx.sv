@@ -44,6 +44,7 @@ module ptd_lane_rx
   logic test_done_q;
   logic [PHY_LANES-1:0] good_mask_q;
 
+  lane_sel_t [DATA_LANES-1:0] map_sel_next;
   lane_sel_t [DATA_LANES-1:0] map_sel_q;
   logic [DATA_LANES-1:0][LANE_W-1:0] lg_word_s3_q;
 
@@ -147,22 +148,23 @@ module ptd_lane_rx
   assign lr_fsm_good_mask = good_mask_q;
 
   // receive remap
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      map_sel_q <= '0;
-    end else begin
-      logic [RANK_W-1:0] rank;
-      rank = '0;
-      for (int i = 0; i < DATA_LANES; i++) map_sel_q[i] <= '0;
-      for (int p = 0; p < PHY_LANES; p++) begin
-        if (fsm_lr_lane_mask[p]) begin
-          for (int k = 0; k <= SPARE_LANES; k++) begin
-            if (p >= k && p - k < DATA_LANES && rank == RANK_W'(p - k)) map_sel_q[p-k][k] <= 1'b1;
-          end
+  always_comb begin
+    logic [RANK_W-1:0] rank;
+    rank = '0;
+    map_sel_next = '0;
+    for (int p = 0; p < PHY_LANES; p++) begin
+      for (int k = 0; k <= SPARE_LANES; k++) begin
+        if (fsm_lr_lane_mask[p] && p >= k && p - k < DATA_LANES && rank == RANK_W'(p - k)) begin
+          map_sel_next[p-k][k] = 1'b1;
         end
-        rank = rank + RANK_W'(fsm_lr_lane_mask[p]);
       end
+      rank = rank + RANK_W'(fsm_lr_lane_mask[p]);
     end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) map_sel_q <= '0;
+    else map_sel_q <= map_sel_next;
   end
 
   always_ff @(posedge clk) begin

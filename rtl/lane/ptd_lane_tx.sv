@@ -28,7 +28,9 @@ module ptd_lane_tx
   logic in_data;
   logic flit_boundary;
 
+  lane_sel_t [PHY_LANES-1:0] map_sel_next;
   lane_sel_t [PHY_LANES-1:0] map_sel_q;
+  logic [PHY_LANES-1:0] map_used_next;
   logic [PHY_LANES-1:0] map_used_q;
 
   logic [PHY_LANES-1:0][LANE_W-1:0] prbs_word;
@@ -71,24 +73,29 @@ module ptd_lane_tx
   assign lt_fsm_mode = mode_q;
 
   // transmit remap
+  always_comb begin
+    logic [RANK_W-1:0] rank;
+    rank = '0;
+    map_sel_next = '0;
+    map_used_next = '0;
+    for (int p = 0; p < PHY_LANES; p++) begin
+      if (fsm_lt_lane_mask[p] && rank < RANK_W'(DATA_LANES)) begin
+        for (int k = 0; k <= SPARE_LANES; k++) begin
+          if (RANK_W'(p) == rank + RANK_W'(k)) map_sel_next[p][k] = 1'b1;
+        end
+        map_used_next[p] = 1'b1;
+      end
+      rank = rank + RANK_W'(fsm_lt_lane_mask[p]);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       map_sel_q  <= '0;
       map_used_q <= '0;
     end else begin
-      logic [RANK_W-1:0] rank;
-      rank = '0;
-      for (int p = 0; p < PHY_LANES; p++) begin
-        map_sel_q[p]  <= '0;
-        map_used_q[p] <= 1'b0;
-        if (fsm_lt_lane_mask[p] && rank < RANK_W'(DATA_LANES)) begin
-          for (int k = 0; k <= SPARE_LANES; k++) begin
-            if (RANK_W'(p) == rank + RANK_W'(k)) map_sel_q[p][k] <= 1'b1;
-          end
-          map_used_q[p] <= 1'b1;
-        end
-        rank = rank + RANK_W'(fsm_lt_lane_mask[p]);
-      end
+      map_sel_q  <= map_sel_next;
+      map_used_q <= map_used_next;
     end
   end
 

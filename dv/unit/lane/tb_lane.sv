@@ -79,6 +79,7 @@ module tb_lane;
   int bad_lane = -1;
   int bad_lane2 = -1;
   int zero_lane = -1;
+  int prbs_zero_lane = -1;
 
   // random source
   logic [31:0] rng_state;
@@ -179,6 +180,7 @@ module tb_lane;
   int unsigned skew[PHY_LANES];
   logic train_noise = 1'b0;
   logic zero_stuck_on = 1'b0;
+  logic prbs_stuck_on = 1'b0;
 
   function automatic logic [LANE_W-1:0] add_noise(input logic [LANE_W-1:0] word,
                                                   input int unsigned ppm);
@@ -211,7 +213,8 @@ module tb_lane;
         word = slip[p] == 0 ? now_word : LANE_W'({now_word, before_word} >> (LANE_W - slip[p]));
         if (train_noise) word = add_noise(word, ber_ppm);
         if (p == bad_lane || p == bad_lane2) word = add_noise(word, bad_ppm);
-        if (p == stuck0_lane || (p == zero_lane && zero_stuck_on)) word = '0;
+        if (p == stuck0_lane || (p == zero_lane && zero_stuck_on) || (p == prbs_zero_lane && prbs_stuck_on))
+          word = '0;
         if (p == stuck1_lane) word = '1;
         rx_words[p] = word;
       end
@@ -358,15 +361,18 @@ module tb_lane;
     if (stuck1_lane >= 0) expect_good[stuck1_lane] = 1'b0;
     if (bad_lane >= 0) expect_good[bad_lane] = 1'b0;
     if (bad_lane2 >= 0) expect_good[bad_lane2] = 1'b0;
+    if (prbs_zero_lane >= 0) expect_good[prbs_zero_lane] = 1'b0;
 
     // align
-    train_noise <= 1'b1;
-    fsm_lt_mode <= LANE_TX_ALIGN;
-    fsm_lr_mode <= LANE_RX_ALIGN;
+    prbs_stuck_on <= 1'b0;
+    train_noise   <= 1'b1;
+    fsm_lt_mode   <= LANE_TX_ALIGN;
+    fsm_lr_mode   <= LANE_RX_ALIGN;
     wait_cycles(100 + phy_q.size() + rnd_below(50));
 
     // lane test, the receiver starting close to the first prbs word
-    fsm_lt_mode <= LANE_TX_PRBS;
+    fsm_lt_mode   <= LANE_TX_PRBS;
+    prbs_stuck_on <= 1'b1;
     wait_cycles(phy_q.size() + rnd_below(20));
     fsm_lr_mode <= LANE_RX_TEST;
     waited = 0;
@@ -464,6 +470,7 @@ module tb_lane;
     void'($value$plusargs("bad=%d", bad_lane));
     void'($value$plusargs("bad2=%d", bad_lane2));
     void'($value$plusargs("zero=%d", zero_lane));
+    void'($value$plusargs("prbs_zero=%d", prbs_zero_lane));
     rng_state = 32'h2545_F491 ^ (seed * 32'h9E37_79B9);
     if (rng_state == 0) rng_state = 1;
 
