@@ -85,7 +85,8 @@ commit pointers are committed. The offer always describes one packet:
 The read is offered when no write can be offered, when the last grant was a
 write segment, or when the write does not hold a whole segment (eight beats or
 its end). The last case lets a read pass a write burst whose remaining data
-depends on that read. On a grant, the commit pointers of the offered packet move
+depends on that read. The offer can switch between the write and a read in a cycle
+without a grant, so a grant always refers to the offer of the same cycle. On a grant, the commit pointers of the offered packet move
 by the granted length and a segment record (read or write, header present,
 length) is written into an eight-entry segment order queue. The offer is empty
 while that queue is full. A pop takes the head beat of the head segment from the
