@@ -398,7 +398,9 @@ requires each dirty channel to be reported within five headers.
 ``flit_buffer`` drives a stream and an MS buffer directly with random traffic,
 fills both to their advertised depth and reads them back one entry per cycle,
 and flips stored RAM bits to check correction and detection in the data words,
-the side word and the check bits.
+the side word and the check bits. During its random traffic it also flips one
+bit of one copy of a pointer or freed counter every 100 cycles (40 upsets),
+which the vote must hide.
 
 .. list-table:: Results
    :header-rows: 1
@@ -417,3 +419,5 @@ the side word and the check bits.
      - 40 entries in 40 cycles
    * - injected errors (3 single, 1 double per buffer)
      - 3 corrected and 1 uncorrectable reported
+   * - single-copy upsets of pointers and freed counters
+     - no entry lost or repeated, freed counters exact

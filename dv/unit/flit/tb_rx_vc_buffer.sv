@@ -54,6 +54,7 @@ module tb_rx_vc_buffer;
 
   int unsigned                cycle = 0;
   int unsigned                errors = 0;
+  int unsigned                upsets = 0;
   int unsigned                write_pct = 0;
   int unsigned                ready_pct = 0;
   rx_entry_t                  expected           [BUFFERS] [$];
@@ -163,6 +164,31 @@ module tb_rx_vc_buffer;
     end
   endtask
 
+  // flip one bit of one copy of a voted register, the vote must hide it
+  task automatic upset(int unsigned register, int unsigned copy, int unsigned position);
+    case (register * 3 + copy)
+      0: u_stream.u_wr_ptr.copy0_q[position%7] = ~u_stream.u_wr_ptr.copy0_q[position%7];
+      1: u_stream.u_wr_ptr.copy1_q[position%7] = ~u_stream.u_wr_ptr.copy1_q[position%7];
+      2: u_stream.u_wr_ptr.copy2_q[position%7] = ~u_stream.u_wr_ptr.copy2_q[position%7];
+      3: u_stream.u_rd_ptr.copy0_q[position%7] = ~u_stream.u_rd_ptr.copy0_q[position%7];
+      4: u_stream.u_rd_ptr.copy1_q[position%7] = ~u_stream.u_rd_ptr.copy1_q[position%7];
+      5: u_stream.u_rd_ptr.copy2_q[position%7] = ~u_stream.u_rd_ptr.copy2_q[position%7];
+      6: u_stream.u_freed.copy0_q[position] = ~u_stream.u_freed.copy0_q[position];
+      7: u_stream.u_freed.copy1_q[position] = ~u_stream.u_freed.copy1_q[position];
+      8: u_stream.u_freed.copy2_q[position] = ~u_stream.u_freed.copy2_q[position];
+      9: u_mapped.u_wr_ptr.copy0_q[position%7] = ~u_mapped.u_wr_ptr.copy0_q[position%7];
+      10: u_mapped.u_wr_ptr.copy1_q[position%7] = ~u_mapped.u_wr_ptr.copy1_q[position%7];
+      11: u_mapped.u_wr_ptr.copy2_q[position%7] = ~u_mapped.u_wr_ptr.copy2_q[position%7];
+      12: u_mapped.u_rd_ptr.copy0_q[position%7] = ~u_mapped.u_rd_ptr.copy0_q[position%7];
+      13: u_mapped.u_rd_ptr.copy1_q[position%7] = ~u_mapped.u_rd_ptr.copy1_q[position%7];
+      14: u_mapped.u_rd_ptr.copy2_q[position%7] = ~u_mapped.u_rd_ptr.copy2_q[position%7];
+      15: u_mapped.u_freed.copy0_q[position] = ~u_mapped.u_freed.copy0_q[position];
+      16: u_mapped.u_freed.copy1_q[position] = ~u_mapped.u_freed.copy1_q[position];
+      default: u_mapped.u_freed.copy2_q[position] = ~u_mapped.u_freed.copy2_q[position];
+    endcase
+    upsets++;
+  endtask
+
   task automatic wait_empty();
     int unsigned pending;
     do begin
@@ -186,10 +212,13 @@ module tb_rx_vc_buffer;
     repeat (4) @(posedge clk);
     #2 rst_n = 1'b1;
 
-    // random traffic
+    // random traffic, with upsets in one copy of the voted pointers
     write_pct = 60;
     ready_pct = 50;
-    repeat (4000) @(posedge clk);
+    repeat (40) begin
+      repeat (100) @(posedge clk);
+      #3 upset($urandom_range(5), $urandom_range(2), $urandom_range(7));
+    end
     write_pct = 90;
     ready_pct = 20;
     repeat (1000) @(posedge clk);
@@ -249,6 +278,8 @@ module tb_rx_vc_buffer;
         fail("error counts differ from the injected errors");
     end
 
+    $display("%0d pointer and counter upsets", upsets);
+    if (upsets == 0) fail("no upset injected");
     for (int b = 0; b < BUFFERS; b++) begin
       $display("buffer %0d: %0d entries checked", b, checked[b]);
       if (checked[b] < 1000) fail("too few entries checked");
