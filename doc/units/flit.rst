@@ -75,7 +75,8 @@ by the beat's flag qword from ``br_pk_beat`` when the segment's ``flags`` bit
 is set. Beats are popped from the committed queue of the segment's channel
 with ``pk_br_pop``, one per cycle.
 
-In each cycle the packer appends one chunk to a residue buffer of 14 qwords.
+In every cycle that has room and a beat to send, the packer appends one chunk
+to a residue buffer of 14 qwords.
 A chunk is the next beat with its flag qword, and for the first beat of a
 segment also the segment header, so it holds 4, 5 or 6 qwords. A new
 descriptor is taken (``pk_ta_ready``) in the cycle its first chunk is
