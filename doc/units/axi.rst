@@ -276,7 +276,8 @@ Assertions
        high. AW, W and AR stable until accepted. B and R stable until accepted.
        At most 32 reads and 32 writes outstanding. Every R and B matches an
        outstanding transaction of its ID. Response ingress within 16 entries. A
-       write header never arrives while a write packet is open. The packet end
+       write header never arrives while a write packet is open. W data never
+       arrives without an open write packet. The packet end
        of a W beat matches AWLEN. Offer, grant and pop rules as above.
 
 Verification

@@ -42,6 +42,7 @@ module ptd_axi_mgr_chk
     input logic                                       read_known,
     input logic                                       write_known,
     input logic                                       aw_at_head,
+    input logic                                       w_at_head,
     input logic                                       w_open,
     input logic                                       w_load,
     input logic                                       w_eop,
@@ -119,6 +120,10 @@ module ptd_axi_mgr_chk
   assert property (@(posedge clk) disable iff (!rst_n) aw_at_head |-> !w_open)
   else $error("ptd_axi_mgr: write header while a write packet is open");
 
+  a_w_in_packet :
+  assert property (@(posedge clk) disable iff (!rst_n) w_at_head |-> w_open)
+  else $error("ptd_axi_mgr: write data without an open write packet");
+
   a_wlast :
   assert property (@(posedge clk) disable iff (!rst_n) w_load |-> w_eop == w_last)
   else $error("ptd_axi_mgr: write packet end does not match AWLEN");
@@ -148,6 +153,7 @@ bind ptd_axi_mgr ptd_axi_mgr_chk u_ptd_axi_mgr_chk (
     .read_known (read_count_q[m_axi_rid] != '0),
     .write_known(write_count_q[m_axi_bid] != '0),
     .aw_at_head (in_valid && !hold && in_head.kind == KIND_WRITE && in_head.sop),
+    .w_at_head  (in_valid && !hold && in_head.kind == KIND_WRITE && !in_head.sop),
     .w_open     (w_open_q),
     .w_load     (w_load),
     .w_eop      (in_head.eop),
