@@ -77,7 +77,8 @@ one word. Gaps add to the latency, because the transmitter never pauses.
      - each lane is delayed by a random 0 to ``N`` words (``N`` up to 3)
    * - ``+phy_latency=N``
      - 2
-     - cycles from the sending edge to the receiving die's port
+     - a word appears at the receiving port on the first receive clock edge at least ``N`` - 1/2 cycles
+       after the edge that sent it
    * - ``+phy_gap_ppm=N``
      - 0
      - probability of a valid gap per receive cycle, in parts per million

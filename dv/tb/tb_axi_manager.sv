@@ -49,11 +49,11 @@ module tb_axi_manager #(
 );
   import tb_pkg::*;
 
-  longint unsigned rng = seed_for(4, Die);
-  longint unsigned rng_aw = seed_for(4, 10 + Die);
-  longint unsigned rng_w = seed_for(4, 20 + Die);
-  longint unsigned rng_ar = seed_for(4, 30 + Die);
-  longint unsigned rng_resp = seed_for(4, 40 + Die);
+  random_source rng;
+  random_source rng_aw;
+  random_source rng_w;
+  random_source rng_ar;
+  random_source rng_resp;
 
   localparam int Outstanding = 32;
 
@@ -98,6 +98,11 @@ module tb_axi_manager #(
   assign arvalid = ar_offer & rst_n;
 
   initial begin
+    rng = new(4, Die);
+    rng_aw = new(4, 10 + Die);
+    rng_w = new(4, 20 + Die);
+    rng_ar = new(4, 30 + Die);
+    rng_resp = new(4, 40 + Die);
     writes_open = 0;
     reads_open = 0;
     incr_sweep = 0;
@@ -120,40 +125,38 @@ module tb_axi_manager #(
     int kind, max_size, page_room, nbytes, span;
     logic [AddrWidth-1:0] base;
     request = '0;
-    kind = int'(draw(rng) % 20);
-    request.id = IdWidth'(draw(rng) % (int'(cfg.id_range) + 1));
-    request.attr = 16'(draw(rng));
-    request.holdoff = chance(rng, 30) ? 6'(draw(rng)) : 6'd0;
+    kind = int'(rng.draw() % 20);
+    request.id = IdWidth'(rng.draw() % (int'(cfg.id_range) + 1));
+    request.attr = 16'(rng.draw());
+    request.holdoff = rng.chance(30) ? 6'(rng.draw()) : 6'd0;
     if (kind < 3) begin
       request.burst = BurstFixed;
       request.len   = 8'(fixed_sweep % 16);
       fixed_sweep++;
-      request.size = 3'(draw(rng) % 6);
+      request.size = 3'(rng.draw() % 6);
     end else if (kind < 6) begin
       request.burst = BurstWrap;
       request.len   = 8'((2 << (wrap_sweep % 4)) - 1);
       wrap_sweep++;
-      request.size = 3'(draw(rng) % 6);
+      request.size = 3'(rng.draw() % 6);
     end else begin
       request.burst = BurstIncr;
-      if (chance(rng, 75)) begin
+      if (rng.chance(75)) begin
         request.len = 8'(incr_sweep % 256);
         incr_sweep++;
       end else begin
-        request.len = 8'(draw(rng) % 16);
+        request.len = 8'(rng.draw() % 16);
       end
       max_size = 5;
       while (max_size > 0 && (int'(request.len) + 1) << max_size > 4096) max_size--;
-      request.size = 3'(chance(rng, 50) ? max_size : int'(draw(rng) % (max_size + 1)));
+      request.size = 3'(rng.chance(50) ? max_size : int'(rng.draw() % (max_size + 1)));
     end
     if (cfg.max_length_log < 8) request.len &= 8'((1 << cfg.max_length_log) - 1);
     if (request.burst == BurstWrap && request.len == 0) request.len = 8'd1;
     nbytes = 1 << request.size;
 
-    base   = AddrWidth'(draw(rng) % 1024) << 10;
-    case (draw(
-        rng
-    ) % 20)
+    base   = AddrWidth'(rng.draw() % 1024) << 10;
+    case (rng.draw() % 20)
       0: base[21:20] = 2'd1;
       1: base[21:20] = 2'd2;
       default: base[21:20] = 2'd0;
@@ -161,12 +164,12 @@ module tb_axi_manager #(
     if (request.burst == BurstIncr) begin
       span = (int'(request.len) + 1) * nbytes;
       page_room = 4096 - span;
-      base[11:0] = 12'((draw(rng) % (page_room + 1)) & ~(nbytes - 1));
-      if (chance(rng, 30)) base[11:0] = base[11:0] | 12'(draw(rng) % nbytes);
+      base[11:0] = 12'((rng.draw() % (page_room + 1)) & ~(nbytes - 1));
+      if (rng.chance(30)) base[11:0] = base[11:0] | 12'(rng.draw() % nbytes);
     end else if (request.burst == BurstWrap) begin
-      base[11:0] = 12'(draw(rng) & ~(nbytes - 1));
+      base[11:0] = 12'(rng.draw() & ~(nbytes - 1));
     end else begin
-      base[11:0] = 12'(draw(rng) % (4096 - nbytes + 1));
+      base[11:0] = 12'(rng.draw() % (4096 - nbytes + 1));
     end
     request.addr = base;
     return request;
@@ -175,7 +178,7 @@ module tb_axi_manager #(
   always @(posedge clk) begin
     if (rst_n === 1'b1 && issued < cfg.transactions) begin
       bit is_write;
-      is_write = cfg.write_only || chance(rng, 50);
+      is_write = cfg.write_only || rng.chance(50);
       if (is_write ? writes_open < Outstanding + 4 : reads_open < Outstanding + 4) begin
         request_t request;
         bit free;
@@ -206,8 +209,8 @@ module tb_axi_manager #(
                 int'(request.burst),
                 beat
               ));
-              for (int k = 0; k < BeatWidth / 32; k++) wbeat.data[32*k+:32] = draw(rng);
-              wbeat.strb = chance(rng, int'(cfg.partial_percent)) ? lanes & BeatBytes'(draw(rng)) :
+              for (int k = 0; k < BeatWidth / 32; k++) wbeat.data[32*k+:32] = rng.draw();
+              wbeat.strb = rng.chance(int'(cfg.partial_percent)) ? lanes & BeatBytes'(rng.draw()) :
                   lanes;
               wbeat.last = beat == int'(request.len);
               tbm_axi_wbeat(Die, wbeat.data, int'(wbeat.strb), int'(wbeat.last));
@@ -232,7 +235,7 @@ module tb_axi_manager #(
     if (!aw_offer || (awvalid === 1'b1 && awready === 1'b1)) begin
       if (aw_queue.size() > 0 && holdoff_count < int'(aw_queue[0].holdoff)) begin
         holdoff_count++;
-      end else if (aw_queue.size() > 0 && chance(rng_aw, int'(cfg.valid_percent))) begin
+      end else if (aw_queue.size() > 0 && rng_aw.chance(int'(cfg.valid_percent))) begin
         request_t request;
         request = aw_queue.pop_front();
         holdoff_count = 0;
@@ -254,7 +257,7 @@ module tb_axi_manager #(
   always @(posedge clk) begin
     if (wvalid === 1'b1 && wready === 1'b1) w_offer <= 1'b0;
     if (!w_offer || (wvalid === 1'b1 && wready === 1'b1)) begin
-      if (w_queue.size() > 0 && chance(rng_w, int'(cfg.valid_percent))) begin
+      if (w_queue.size() > 0 && rng_w.chance(int'(cfg.valid_percent))) begin
         wbeat_t wbeat;
         wbeat = w_queue.pop_front();
         {wdata, wstrb, wlast} <= {wbeat.data, wbeat.strb, wbeat.last};
@@ -266,7 +269,7 @@ module tb_axi_manager #(
   always @(posedge clk) begin
     if (arvalid === 1'b1 && arready === 1'b1) ar_offer <= 1'b0;
     if (!ar_offer || (arvalid === 1'b1 && arready === 1'b1)) begin
-      if (ar_queue.size() > 0 && chance(rng_ar, int'(cfg.valid_percent))) begin
+      if (ar_queue.size() > 0 && rng_ar.chance(int'(cfg.valid_percent))) begin
         request_t request;
         request = ar_queue.pop_front();
         {arid, araddr, arlen, arsize, arburst} <= {
@@ -357,8 +360,8 @@ module tb_axi_manager #(
     end
     completed <= completed + 32'(done);
     failures <= failures + 32'(failed);
-    bready <= chance(rng_resp, int'(cfg.ready_percent));
-    rready <= chance(rng_resp, int'(cfg.ready_percent));
+    bready <= rng_resp.chance(int'(cfg.ready_percent));
+    rready <= rng_resp.chance(int'(cfg.ready_percent));
   end
 
 endmodule

@@ -49,9 +49,9 @@ module tb_axi_memory #(
 );
   import tb_pkg::*;
 
-  longint unsigned rng = seed_for(5, Die);
-  longint unsigned rng_b = seed_for(5, 10 + Die);
-  longint unsigned rng_r = seed_for(5, 20 + Die);
+  random_source rng;
+  random_source rng_b;
+  random_source rng_r;
 
   localparam int ReadSlots = 64;
 
@@ -80,15 +80,18 @@ module tb_axi_memory #(
   int b_index;
 
   function automatic int oldest_of_random(ref burst_t list[$], input int now,
-                                          inout longint unsigned state);
+                                          input random_source source);
     int pick;
-    pick = int'(draw(state) % list.size());
+    pick = int'(source.draw() % list.size());
     for (int k = 0; k < list.size(); k++)
     if (list[k].id == list[pick].id) return int'(list[k].due) <= now ? k : -1;
     return -1;
   endfunction
 
   initial begin
+    rng = new(5, Die);
+    rng_b = new(5, 10 + Die);
+    rng_r = new(5, 20 + Die);
     errors = 0;
     cycle = 0;
     awready = 1'b0;
@@ -137,7 +140,7 @@ module tb_axi_memory #(
           arsize,
           arburst,
           8'd0,
-          cycle + int'(draw(rng) % (int'(cfg.max_delay) + 1))
+          cycle + int'(rng.draw() % (int'(cfg.max_delay) + 1))
       };
       if (tbm_mem_ar(
               Die,
@@ -168,16 +171,16 @@ module tb_axi_memory #(
       if (writes[0].beat == writes[0].len) begin
         burst_t done;
         done = writes.pop_front();
-        done.due = cycle + int'(draw(rng) % (int'(cfg.max_delay) + 1));
+        done.due = cycle + int'(rng.draw() % (int'(cfg.max_delay) + 1));
         responses.push_back(done);
       end else begin
         writes[0].beat++;
       end
     end
 
-    awready <= chance(rng, int'(cfg.ready_percent));
-    wready  <= chance(rng, int'(cfg.ready_percent));
-    arready <= reads.size() < ReadSlots && chance(rng, int'(cfg.ready_percent));
+    awready <= rng.chance(int'(cfg.ready_percent));
+    wready  <= rng.chance(int'(cfg.ready_percent));
+    arready <= reads.size() < ReadSlots && rng.chance(int'(cfg.ready_percent));
 
     // a reset of the die empties the fabric
     if (rst_n !== 1'b1) begin
@@ -201,8 +204,8 @@ module tb_axi_memory #(
       responses.delete(b_index);
       b_index = -1;
     end
-    if (rst_n === 1'b1 && b_index < 0 && responses.size() > 0 && chance(
-            rng_b, int'(cfg.valid_percent)
+    if (rst_n === 1'b1 && b_index < 0 && responses.size() > 0 && rng_b.chance(
+            int'(cfg.valid_percent)
         )) begin
       b_index = oldest_of_random(responses, cycle, rng_b);
       if (b_index >= 0) begin
@@ -224,8 +227,8 @@ module tb_axi_memory #(
       else reads[r_index].beat++;
       r_index = -1;
     end
-    if (rst_n === 1'b1 && r_index < 0 && reads.size() > 0 && chance(
-            rng_r, int'(cfg.valid_percent)
+    if (rst_n === 1'b1 && r_index < 0 && reads.size() > 0 && rng_r.chance(
+            int'(cfg.valid_percent)
         )) begin
       r_index = oldest_of_random(reads, cycle, rng_r);
       if (r_index >= 0) begin

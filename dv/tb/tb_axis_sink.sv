@@ -18,7 +18,7 @@ module tb_axis_sink #(
 );
   import tb_pkg::*;
 
-  longint unsigned rng = seed_for(3, Die * 4 + Channel);
+  random_source rng;
 
   logic random_ready;
   logic external;
@@ -27,6 +27,7 @@ module tb_axis_sink #(
   assign tready = external ? shared_ready : random_ready;
 
   initial begin
+    rng = new(3, Die * 4 + Channel);
     random_ready = 1'b0;
     external = 1'b0;
     stat = '0;
@@ -42,7 +43,7 @@ module tb_axis_sink #(
       stat.bytes <= stat.bytes + 64'($countones(tkeep));
       if (tlast) stat.packets <= stat.packets + 1;
     end
-    random_ready <= chance(rng, int'(cfg.ready_percent));
+    random_ready <= rng.chance(int'(cfg.ready_percent));
     external <= cfg.external;
   end
 

@@ -16,7 +16,7 @@ module tb_axis_source #(
 );
   import tb_pkg::*;
 
-  longint unsigned rng = seed_for(2, Die * 4 + Channel);
+  random_source rng;
 
   logic offer;
   int remaining;
@@ -26,6 +26,7 @@ module tb_axis_source #(
   assign tvalid = offer & rst_n;
 
   initial begin
+    rng = new(2, Die * 4 + Channel);
     offer = 1'b0;
     remaining = 0;
     started = 0;
@@ -46,18 +47,18 @@ module tb_axis_source #(
 
     if (!offer || accepted) begin
       offer <= 1'b0;
-      if (!cfg.pause && (remaining != 0 || started < int'(cfg.packets)) && chance(
-              rng, int'(cfg.valid_percent)
+      if (!cfg.pause && (remaining != 0 || started < int'(cfg.packets)) && rng.chance(
+              int'(cfg.valid_percent)
           )) begin
         logic [BeatWidth-1:0] data;
         if (remaining == 0) begin
           int span;
           span = int'(cfg.max_bytes) - int'(cfg.min_bytes) + 1;
-          remaining = int'(cfg.min_bytes) + (span > 1 ? int'(draw(rng) % span) : 0);
+          remaining = int'(cfg.min_bytes) + (span > 1 ? int'(rng.draw() % span) : 0);
           if (remaining < 1) remaining = 1;
           started++;
         end
-        for (int k = 0; k < BeatWidth / 32; k++) data[32*k+:32] = draw(rng);
+        for (int k = 0; k < BeatWidth / 32; k++) data[32*k+:32] = rng.draw();
         tdata <= data;
         tlast <= remaining <= BeatBytes;
         tkeep <= keep_of(remaining);

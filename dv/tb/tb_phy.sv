@@ -15,8 +15,8 @@ module tb_phy #(
 );
   import tb_pkg::*;
 
-  longint unsigned rng = seed_for(1, Direction);
-  longint unsigned rng_rx = seed_for(1, 10 + Direction);
+  random_source rng;
+  random_source rng_rx;
 
   typedef logic [PhyLanes-1:0][LaneWidth-1:0] lanes_t;
 
@@ -35,6 +35,8 @@ module tb_phy #(
   // knobs
   initial begin
     int slip_arg, skew_arg;
+    rng = new(1, Direction);
+    rng_rx = new(1, 10 + Direction);
     slip_arg = 0;
     skew_arg = 0;
 
@@ -43,8 +45,8 @@ module tb_phy #(
     void'($value$plusargs("phy_latency=%d", latency));
     void'($value$plusargs("phy_gap_ppm=%d", gap_ppm));
     for (int p = 0; p < PhyLanes; p++) begin
-      slip[p] = slip_arg < 0 ? int'(draw(rng) % 16) : slip_arg;
-      skew[p] = skew_arg > 0 ? int'(draw(rng) % (skew_arg + 1)) : 0;
+      slip[p] = slip_arg < 0 ? int'(rng.draw() % 16) : slip_arg;
+      skew[p] = skew_arg > 0 ? int'(rng.draw() % (skew_arg + 1)) : 0;
       previous[p] = '0;
       for (int k = 0; k < 4; k++) history[p][k] = '0;
     end
@@ -72,10 +74,10 @@ module tb_phy #(
         if (stuck_zero[p]) out[p] = '0;
         else if (stuck_one[p]) out[p] = '1;
       end
-      if (error_ppm != 0 && (draw(rng) % 1000000) < error_ppm) begin
+      if (error_ppm != 0 && (rng.draw() % 1000000) < error_ppm) begin
         int lane, bit_index;
-        lane = int'(draw(rng) % PhyLanes);
-        bit_index = int'(draw(rng) % LaneWidth);
+        lane = int'(rng.draw() % PhyLanes);
+        bit_index = int'(rng.draw() % LaneWidth);
         out[lane][bit_index] = ~out[lane][bit_index];
         errors_injected++;
       end
@@ -94,7 +96,7 @@ module tb_phy #(
   always @(posedge rx_clk) begin
     logic take;
     take = words.size() > 0 && $realtime - stamps[0] >= (latency - 0.5) * ClockPeriod;
-    if (take && gap_ppm != 0 && (draw(rng_rx) % 1000000) < gap_ppm) begin
+    if (take && gap_ppm != 0 && (rng_rx.draw() % 1000000) < gap_ppm) begin
       take = 1'b0;
       gaps_injected++;
     end

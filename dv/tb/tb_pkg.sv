@@ -252,26 +252,29 @@ package tb_pkg;
 
   // Every unit draws from its own generator, seeded from +seed and its place in the bench, because the
   // simulators need not give two instances of one module different $urandom streams.
-  function automatic longint unsigned seed_for(input int unit, input int index);
-    int seed;
+  class random_source;
     longint unsigned state;
-    seed = 1;
-    void'($value$plusargs("seed=%d", seed));
-    state = (longint'(seed) + 64'd1) * 64'h9E37_79B9_7F4A_7C15 ^ (longint'(unit) << 40) ^ (longint'(index) << 20);
-    if (state == 0) state = 64'h2545_F491_4F6C_DD1D;
-    for (int k = 0; k < 8; k++) void'(draw(state));
-    return state;
-  endfunction
 
-  function automatic int unsigned draw(inout longint unsigned state);
-    state ^= state << 13;
-    state ^= state >> 7;
-    state ^= state << 17;
-    return state[63:32];
-  endfunction
+    function new(input int unit, input int index);
+      int seed;
+      seed = 1;
+      void'($value$plusargs("seed=%d", seed));
+      state = (longint'(seed) + 64'd1) * 64'h9E37_79B9_7F4A_7C15 ^ (longint'(unit) << 40) ^
+          (longint'(index) << 20);
+      if (state == 0) state = 64'h2545_F491_4F6C_DD1D;
+      for (int k = 0; k < 8; k++) void'(draw());
+    endfunction
 
-  function automatic bit chance(inout longint unsigned state, input int percent);
-    return (draw(state) % 100) < percent;
-  endfunction
+    function int unsigned draw();
+      state ^= state << 13;
+      state ^= state >> 7;
+      state ^= state << 17;
+      return state[63:32];
+    endfunction
+
+    function bit chance(input int percent);
+      return (draw() % 100) < percent;
+    endfunction
+  endclass
 
 endpackage

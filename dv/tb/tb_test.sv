@@ -30,10 +30,10 @@ module tb_test #(
 );
   import tb_pkg::*;
 
-  longint unsigned rng = seed_for(6, 0);
-  longint unsigned rng_phase = seed_for(6, 1);
-  longint unsigned rng_ready_a = seed_for(6, 2);
-  longint unsigned rng_ready_b = seed_for(6, 3);
+  random_source rng;
+  random_source rng_phase;
+  random_source rng_ready_a;
+  random_source rng_ready_b;
 
   localparam logic [17:0] AllLanes = 18'h3FFFF;
 
@@ -54,7 +54,8 @@ module tb_test #(
 
   initial begin
     int phase_ps;
-    phase_ps = int'(draw(rng_phase) % 15625);
+    rng_phase = new(6, 1);
+    phase_ps  = int'(rng_phase.draw() % 15625);
     void'($value$plusargs("phase_ps=%d", phase_ps));
     $display("die clock phase offset %0d ps", phase_ps);
     #(phase_ps * 1ps);
@@ -69,8 +70,8 @@ module tb_test #(
 
   assign shared_ready = {ready_b, ready_a};
 
-  always @(posedge clk_a) ready_a <= chance(rng_ready_a, 50);
-  always @(posedge clk_b) ready_b <= chance(rng_ready_b, 50);
+  always @(posedge clk_a) ready_a <= rng_ready_a.chance(50);
+  always @(posedge clk_b) ready_b <= rng_ready_b.chance(50);
 
   // watchdog
   initial begin
@@ -305,7 +306,7 @@ module tb_test #(
     tick(0, 20);
     @(negedge clk_a);
     rst_n[0] = 1'b1;
-    tick(1, int'(draw(rng) % 4));
+    tick(1, int'(rng.draw() % 4));
     @(negedge clk_b);
     rst_n[1] = 1'b1;
   endtask
@@ -315,10 +316,10 @@ module tb_test #(
     logic [1:0][17:0] broken;
     broken = '0;
     for (int dir = 0; dir < 2; dir++)
-      while ($countones(broken[dir]) < bad_lanes) broken[dir][draw(rng)%LogicalLanes] = 1'b1;
+      while ($countones(broken[dir]) < bad_lanes) broken[dir][rng.draw()%LogicalLanes] = 1'b1;
     for (int dir = 0; dir < 2; dir++) begin
       logic [17:0] level;
-      level = 18'(draw(rng));
+      level = 18'(rng.draw());
       stuck_zero[dir] = broken[dir] & ~level;
       stuck_one[dir] = broken[dir] & level;
       $display("direction %0d: stuck at zero %05h, stuck at one %05h", dir, stuck_zero[dir],
@@ -572,7 +573,7 @@ module tb_test #(
     wait_both_active(40000);
     for (int d = 0; d < 2; d++) reg_read(d, RegCount + 4 * CountRetrains, retrains[d]);
     tick(0, 200);
-    lane = int'(draw(rng) % LogicalLanes);
+    lane = int'(rng.draw() % LogicalLanes);
     broken = '0;
     broken[0][lane] = 1'b1;
     stuck_zero[0][lane] = 1'b1;
@@ -712,7 +713,7 @@ module tb_test #(
 
     // three dead lanes leave too few for any training, so the link fails and the session is cut
     tbm_loss_begin();
-    stuck_zero[0] = 18'h7 << (draw(rng) % 16);
+    stuck_zero[0] = 18'h7 << (rng.draw() % 16);
     $display("direction 0: lanes %05h stuck at zero at cycle %0d", stuck_zero[0], cycle);
     fork
       wait_state(0, StateFailed, 150000, waited[0]);
@@ -797,6 +798,9 @@ module tb_test #(
 
   // reset starts high for an instant, so the asynchronous reset sees an edge
   initial begin
+    rng = new(6, 0);
+    rng_ready_a = new(6, 2);
+    rng_ready_b = new(6, 3);
     rst_n = 2'b11;
     #1ns rst_n = 2'b00;
     apb_psel = '0;
