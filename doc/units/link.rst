@@ -455,8 +455,9 @@ state and outputs must equal die A's.
      - passes
    * - ``link_tmr``
      - 60 single-bit upsets into random copies during training and a retrain,
-       the voted state and outputs never differ from the shadow, one mismatch
-       pulse per upset
+       one in four into a core result and the rest into a register, the voted
+       state and outputs never differ from the shadow, one mismatch pulse per
+       upset
      - passes
 
 Limitations
