@@ -379,14 +379,22 @@ must carry, so each flit must arrive exactly once and in order.
      - three simulated retrains with lost flits in flight, followed by a
        resume
    * - ``retry_cut``
-     - three cuts at random points, each new session starting at seq 0
+     - three cuts at random points, one of them during a lane stall, each
+       new session starting at seq 0
    * - ``retry_scrub_starve``
      - the scrubber limited to the cycles of IDLE flits under full traffic,
        so that it must request IDLE flits, errors still found within the
        pass budget
+   * - ``retry_scrub_race``
+     - 400 single and double upsets in live replay words under full
+       traffic, so that write-backs, zero words and poison marks race new
+       flits, and every slot still holds its last flit at the end
    * - ``retry_stress``
      - 5 % corruption both ways, 2 % drops, gaps, a bursty packer, short
        timeouts and four retrains, no loss
    * - ``retry_upset``
      - single upsets in one copy of the triplicated sequence state with 1 %
        corruption, no loss and no duplicate
+
+Together the tests reach every line of the four retry modules in the
+line coverage that Verilator collects.

@@ -645,12 +645,14 @@ module tb_retry;
 
   // wait for a flit boundary of both transmitters, then hold the lanes for a retrain
   task automatic lanes_down(int cycles);
-    do begin
+    if (a_ready) begin
+      do begin
+        @(posedge clk);
+        #1;
+      end while (!(a_last && b_last));
       @(posedge clk);
       #1;
-    end while (!(a_last && b_last));
-    @(posedge clk);
-    #1;
+    end
     a_ready = 1'b0;
     b_ready = 1'b0;
     ab_queue.delete();
@@ -981,10 +983,69 @@ module tb_retry;
     drain();
   endtask
 
+  // upsets in live replay words under traffic: write-backs and poison marks race new flits
+  task automatic case_scrub_race();
+    int unsigned found;
+    bit double_hit[32][PAYLOAD_QWORDS];
+    for (int slot = 0; slot < 32; slot++) begin
+      for (int k = 0; k < PAYLOAD_QWORDS; k++) double_hit[slot][k] = 0;
+    end
+    for (int i = 0; i < 400; i++) begin
+      int slot;
+      int k;
+      step(20 + $urandom % 40);
+      #1;
+      slot = $urandom % 32;
+      k = $urandom % PAYLOAD_QWORDS;
+      if (i % 8 == 7) begin
+        double_hit[slot][k] = 1;
+        flip_ram(bank_of(slot, k), row_of(slot, k),
+                 (72'h1 << ($urandom % 36)) | (72'h1 << (36 + $urandom % 36)));
+      end else begin
+        flip_ram(bank_of(slot, k), row_of(slot, k), 72'h1 << ($urandom % 72));
+      end
+    end
+    drain();
+    found = n_scrub_correct + n_uncorrectable;
+    $display("scrub race: %0d errors found by the scrubber", found);
+    check(found > 0, "scrubber found some of the upsets");
+    check(n_loss == 0, "no loss without replays");
+    // the ram still holds the last flit of every slot, except where a double error in an
+    // acknowledged flit was cleared to zero
+    for (int slot = 0; slot < 32; slot++) begin
+      int unsigned n;
+      n = pk_n - 1 - ((pk_n - 1 - slot) % 32);
+      for (int k = 0; k < PAYLOAD_QWORDS; k++) begin
+        logic [CODE_W-1:0] word;
+        word = read_ram(bank_of(slot, k), row_of(slot, k));
+        checks++;
+        if (word[QWORD_W-1:0] != pattern(
+                session, n, k
+            ) && !(double_hit[slot][k] && word == '0)) begin
+          $error("slot %0d qword %0d holds %016x, expected %016x", slot, k, word[QWORD_W-1:0],
+                 pattern(session, n, k));
+          errors++;
+        end
+      end
+    end
+  endtask
+
   task automatic case_cut();
     for (int i = 0; i < 3; i++) begin
       wait_delivered(150 + $urandom % 100, 20000);
       step($urandom % 8);
+      if (i == 2) begin
+        // this cut comes while the lanes are stalled at a flit boundary
+        do begin
+          @(posedge clk);
+          #1;
+        end while (!(a_last && b_last));
+        @(posedge clk);
+        #1;
+        a_ready = 1'b0;
+        b_ready = 1'b0;
+        step(5);
+      end
       do_cut();
     end
     wait_delivered(300, 20000);
@@ -1016,6 +1077,7 @@ module tb_retry;
       "upset": case_upset();
       "stress": case_stress();
       "scrub_starve": case_scrub_starve();
+      "scrub_race": case_scrub_race();
       default: begin
         $error("unknown case %s", test_case);
         errors++;
