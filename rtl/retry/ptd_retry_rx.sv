@@ -106,6 +106,7 @@ module ptd_retry_rx
 
   // events
   logic ack_valid_q;
+  logic header_valid_q;
   logic [SEQ_W-1:0] ack_q;
   logic nak_q;
   logic [VC_W-1:0] credit_vc_q;
@@ -299,6 +300,7 @@ module ptd_retry_rx
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ack_valid_q    <= 1'b0;
+      header_valid_q <= 1'b0;
       ack_q          <= '1;
       nak_q          <= 1'b0;
       credit_vc_q    <= '0;
@@ -307,8 +309,11 @@ module ptd_retry_rx
       nak_sent_q     <= 1'b0;
     end else begin
       ack_valid_q <= good && !fsm_cut;
+
+      // a good flit that leaves the pipeline after a cut still carries the old session's counts
+      header_valid_q <= good && !fsm_cut && fsm_rr_accept_en;
       crc_error_q <= (done_q && !good) || frame_error;
-      nak_sent_q  <= rt_rr_nak_sent && nak_req_q;
+      nak_sent_q <= rt_rr_nak_sent && nak_req_q;
       if (good) begin
         ack_q          <= done_hdr_q.ack;
         nak_q          <= done_hdr_q.nak;
@@ -318,12 +323,12 @@ module ptd_retry_rx
     end
   end
 
-  assign rr_rt_ack_valid      = ack_valid_q;
+  assign rr_rt_ack_valid      = header_valid_q;
   assign rr_rt_ack            = ack_q;
   assign rr_rt_nak            = nak_q;
   assign rr_rt_tx_ack         = st_q.last_seq;
   assign rr_rt_tx_nak         = nak_req_q;
-  assign rr_ta_credit_valid   = ack_valid_q;
+  assign rr_ta_credit_valid   = header_valid_q;
   assign rr_ta_credit_vc      = credit_vc_q;
   assign rr_ta_credit_count   = credit_count_q;
   assign rr_fsm_good_flit     = ack_valid_q;

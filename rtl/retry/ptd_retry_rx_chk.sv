@@ -10,6 +10,7 @@ module ptd_retry_rx_chk
     input logic                   rr_rt_tx_nak,
     input logic                   rt_rr_nak_sent,
     input logic                   rr_rt_ack_valid,
+    input logic                   rr_ta_credit_valid,
     input logic                   rr_fsm_crc_error,
     input logic [      SEQ_W-1:0] last_seq,
     input logic                   pending,
@@ -72,21 +73,32 @@ module ptd_retry_rx_chk
   assert property (@(posedge clk) disable iff (!rst_n) !(rr_rt_ack_valid && rr_fsm_crc_error))
   else $error("ptd_retry_rx: flit both good and bad");
 
+  // counts of the old session never reach the transmitter or the arbiter after a cut
+  a_header_in_session :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rr_rt_ack_valid || rr_ta_credit_valid |-> $past(
+      fsm_rr_accept_en
+  ) && !$past(
+      fsm_cut
+  ))
+  else $error("ptd_retry_rx: header fields used outside the session");
+
 endmodule
 
 bind ptd_retry_rx ptd_retry_rx_chk u_ptd_retry_rx_chk (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .fsm_cut         (fsm_cut),
-    .fsm_rr_accept_en(fsm_rr_accept_en),
-    .rr_up_valid     (rr_up_valid),
-    .rr_up_beat_idx  (rr_up_beat_idx),
-    .rr_rt_tx_nak    (rr_rt_tx_nak),
-    .rt_rr_nak_sent  (rt_rr_nak_sent),
-    .rr_rt_ack_valid (rr_rt_ack_valid),
-    .rr_fsm_crc_error(rr_fsm_crc_error),
-    .last_seq        (st_q.last_seq),
-    .pending         (st_q.pending),
-    .deliver         (deliver),
-    .dl_active_q     (dl_active_q)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .fsm_cut           (fsm_cut),
+    .fsm_rr_accept_en  (fsm_rr_accept_en),
+    .rr_up_valid       (rr_up_valid),
+    .rr_up_beat_idx    (rr_up_beat_idx),
+    .rr_rt_tx_nak      (rr_rt_tx_nak),
+    .rt_rr_nak_sent    (rt_rr_nak_sent),
+    .rr_rt_ack_valid   (rr_rt_ack_valid),
+    .rr_ta_credit_valid(rr_ta_credit_valid),
+    .rr_fsm_crc_error  (rr_fsm_crc_error),
+    .last_seq          (st_q.last_seq),
+    .pending           (st_q.pending),
+    .deliver           (deliver),
+    .dl_active_q       (dl_active_q)
 );
