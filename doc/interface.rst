@@ -406,9 +406,10 @@ received in order, so acknowledges are coalesced.
 Receiver
 ~~~~~~~~
 
-The receiver checks a flit's CRC before it uses any of it. The ack, nak and credit fields of every flit with a
-good CRC are used, whether IDLE, DATA, duplicate or out of order. DATA flits are taken only in the LINK_UP step
-and in the active state.
+The receiver checks a flit's CRC before it uses any of it. In the LINK_UP step and in the active state, the
+ack, nak and credit fields of every flit with a good CRC are used, whether IDLE, DATA, duplicate or out of order,
+and DATA flits are taken. Outside these states a good flit only counts for training and the watchdog, because a
+flit that leaves the receive pipeline after a cut still carries the old session's counts.
 
 .. list-table::
    :header-rows: 1
@@ -426,7 +427,7 @@ and in the active state.
    * - IDLE, good CRC, seq equal to the last received
      - pending NAK cleared
    * - IDLE, good CRC, seq newer than the last received
-     - NAK at once
+     - NAK at once unless one is pending
 
 A NAK goes out in the next header as the last in-order sequence number with the nak bit set. If the expected flit
 has not arrived ``NAK_TIMEOUT`` cycles (default 256) after a NAK, the NAK is sent again.
