@@ -175,8 +175,9 @@ module tb_axi_manager #(
     return request;
   endfunction
 
+  // requests are prepared in reset too, so the first ones are offered from the cycle reset ends
   always @(posedge clk) begin
-    if (rst_n === 1'b1 && issued < cfg.transactions) begin
+    if (issued < cfg.transactions) begin
       bit is_write;
       is_write = cfg.write_only || rng.chance(50);
       if (is_write ? writes_open < Outstanding + 4 : reads_open < Outstanding + 4) begin
