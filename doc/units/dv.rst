@@ -144,8 +144,9 @@ deskew marker only directly after an alignment word, and 8 words after the first
 lanes onto the lanes that showed a marker, in order. It then descrambles every logical lane from its seed,
 builds beats and flits, and checks each flit's CRC with zlib's ``crc32``. A flit whose CRC field is the inverse
 of the CRC is counted apart. It counts good and bad flits, IDLE and DATA flits, new and replayed sequence
-numbers and NAKs, and it flags an IDLE flit with a non-zero payload or a good flit with reserved header bits
-set. When half of the lanes show alignment words again, it returns to the marker search for the next training.
+numbers, NAKs, acknowledge advances and credit reports per channel, and the share of the flit bytes taken by
+non-zero payload qwords (segment headers, data and flags). It flags an IDLE flit with a non-zero payload or a
+good flit with a reserved type or reserved header bits set. When half of the lanes show alignment words again, it returns to the marker search for the next training.
 
 Passing a test
 --------------

@@ -17,7 +17,8 @@
 enum { HUNT, LINK };
 enum {
   STAT_GOOD, STAT_BAD, STAT_POISONED, STAT_IDLE, STAT_DATA, STAT_NEW, STAT_REPLAYED, STAT_NAK, STAT_PROTOCOL,
-  STAT_TRAININGS, STAT_DESKEW_FAIL, STAT_PAYLOAD_QWORDS, STAT_COUNT
+  STAT_TRAININGS, STAT_DESKEW_FAIL, STAT_PAYLOAD_QWORDS, STAT_ACK_ADVANCE, STAT_CREDIT0, STAT_CREDIT1,
+  STAT_CREDIT2, STAT_CREDIT3, STAT_COUNT
 };
 
 typedef struct {
@@ -36,6 +37,7 @@ typedef struct {
   uint8_t flit[128];
   int beat;
   int last_data_seq;
+  int last_ack;
   long long stats[STAT_COUNT];
 } wire_t;
 
@@ -83,6 +85,11 @@ static void check_flit(wire_t *w, int dir) {
   }
   w->stats[STAT_GOOD]++;
   if (hdr >> 2 & 1) w->stats[STAT_NAK]++;
+  if ((int)(hdr >> 11 & 0xff) != w->last_ack) {
+    w->stats[STAT_ACK_ADVANCE]++;
+    w->last_ack = hdr >> 11 & 0xff;
+  }
+  w->stats[STAT_CREDIT0 + (hdr >> 19 & 3)]++;
   if (hdr >> 29) w->stats[STAT_PROTOCOL]++;
   if (type == 0) {
     w->stats[STAT_IDLE]++;
@@ -97,7 +104,7 @@ static void check_flit(wire_t *w, int dir) {
     for (k = 0; k < 15; k++) {
       int q, nonzero = 0;
       for (q = 0; q < 8; q++) nonzero |= w->flit[8 * k + q];
-      w->stats[STAT_PAYLOAD_QWORDS] += nonzero;
+      w->stats[STAT_PAYLOAD_QWORDS] += nonzero != 0;
     }
     if (w->last_data_seq < 0 || seq == ((w->last_data_seq + 1) & 0xff)) {
       w->stats[STAT_NEW]++;
@@ -142,6 +149,7 @@ static void deskew(wire_t *w) {
   w->state = LINK;
   w->beat = 0;
   w->last_data_seq = -1;
+  w->last_ack = 255;
   w->stats[STAT_TRAININGS]++;
 }
 
@@ -205,9 +213,14 @@ long long tbw_stat(int dir, int what) { return what < STAT_COUNT ? wires[dir].st
 
 void tbw_report(int dir) {
   wire_t *w = &wires[dir];
+  long long flits = w->stats[STAT_GOOD] + w->stats[STAT_BAD] + w->stats[STAT_POISONED];
   printf("wire %d: trainings %lld, flits good %lld bad %lld inverted %lld, idle %lld data %lld (new %lld replayed "
          "%lld), naks %lld, protocol errors %lld, deskew failures %lld\n",
          dir, w->stats[STAT_TRAININGS], w->stats[STAT_GOOD], w->stats[STAT_BAD], w->stats[STAT_POISONED],
          w->stats[STAT_IDLE], w->stats[STAT_DATA], w->stats[STAT_NEW], w->stats[STAT_REPLAYED], w->stats[STAT_NAK],
          w->stats[STAT_PROTOCOL], w->stats[STAT_DESKEW_FAIL]);
+  printf("wire %d: non-zero payload qwords %.2f%% of the flit bytes, %lld acknowledge advances, credit reports "
+         "%lld %lld %lld %lld\n",
+         dir, flits ? 100.0 * 8 * w->stats[STAT_PAYLOAD_QWORDS] / (128.0 * flits) : 0.0, w->stats[STAT_ACK_ADVANCE],
+         w->stats[STAT_CREDIT0], w->stats[STAT_CREDIT1], w->stats[STAT_CREDIT2], w->stats[STAT_CREDIT3]);
 }
