@@ -82,12 +82,13 @@ one word. Gaps add to the latency, because the transmitter never pauses.
    * - ``+phy_gap_ppm=N``
      - 0
      - probability of a valid gap per receive cycle, in parts per million
-   * - ``error_ppm``
+   * - ``+phy_error_ppm=N``
      - 0
-     - probability per word of a single bit error, in parts per million (set by the test, ``+error_ppm``)
-   * - ``stuck_zero``, ``stuck_one``
+     - probability per word of a single bit error, in parts per million (a test can raise it at any time)
+   * - ``+phyD_stuck_zero=H``, ``+phyD_stuck_one=H``
      - none
-     - 18-bit masks of stuck lanes (set by the test at any time)
+     - 18-bit hexadecimal masks of lanes stuck at zero or one in direction ``D`` (a test can add lanes at any
+       time)
 
 The slips and skews drawn are printed at the start of the run. A corruption rate of one flit in a hundred
 needs about 2,800 ppm, because a flit takes four words and two of the 18 lanes carry no flit data.

@@ -24,6 +24,9 @@ module tb_phy #(
   int skew[PhyLanes];
   int latency = 2;
   int gap_ppm = 0;
+  int unsigned static_ppm = 0;
+  logic [PhyLanes-1:0] static_zero = '0;
+  logic [PhyLanes-1:0] static_one = '0;
   logic [LaneWidth-1:0] history[PhyLanes][4];
   logic [LaneWidth-1:0] previous[PhyLanes];
   lanes_t words[$];
@@ -44,13 +47,17 @@ module tb_phy #(
     void'($value$plusargs("phy_skew=%d", skew_arg));
     void'($value$plusargs("phy_latency=%d", latency));
     void'($value$plusargs("phy_gap_ppm=%d", gap_ppm));
+    void'($value$plusargs("phy_error_ppm=%d", static_ppm));
+    void'($value$plusargs($sformatf("phy%0d_stuck_zero=%%h", Direction), static_zero));
+    void'($value$plusargs($sformatf("phy%0d_stuck_one=%%h", Direction), static_one));
     for (int p = 0; p < PhyLanes; p++) begin
       slip[p] = slip_arg < 0 ? int'(rng.draw() % 16) : slip_arg;
       skew[p] = skew_arg > 0 ? int'(rng.draw() % (skew_arg + 1)) : 0;
       previous[p] = '0;
       for (int k = 0; k < 4; k++) history[p][k] = '0;
     end
-    $write("phy %0d: latency %0d, slip", Direction, latency);
+    $write("phy %0d: latency %0d, stuck %05h %05h, slip", Direction, latency, static_zero,
+           static_one);
     for (int p = 0; p < PhyLanes; p++) $write(" %0d", slip[p]);
     $write(", skew");
     for (int p = 0; p < PhyLanes; p++) $write(" %0d", skew[p]);
@@ -71,10 +78,11 @@ module tb_phy #(
         pair = {delayed, previous[p]} >> (LaneWidth - slip[p]);
         previous[p] = delayed;
         out[p] = pair[LaneWidth-1:0];
-        if (stuck_zero[p]) out[p] = '0;
-        else if (stuck_one[p]) out[p] = '1;
+        if (stuck_zero[p] || static_zero[p]) out[p] = '0;
+        else if (stuck_one[p] || static_one[p]) out[p] = '1;
       end
-      if (error_ppm != 0 && (rng.draw() % 1000000) < error_ppm) begin
+      if ((error_ppm != 0 || static_ppm != 0) &&
+          (rng.draw() % 1000000) < (error_ppm > static_ppm ? error_ppm : static_ppm)) begin
         int lane, bit_index;
         lane = int'(rng.draw() % PhyLanes);
         bit_index = int'(rng.draw() % LaneWidth);

@@ -821,6 +821,7 @@ module tb_test #(
     tbm_init();
     tbw_init();
     if (!$value$plusargs("test=%s", test_name)) test_name = "train";
+    if ($test$plusargs("phy_error_ppm=")) allow_bad_flits = 1'b1;
     $display("test %s", test_name);
     case (test_name)
       "train": test_train(0);
