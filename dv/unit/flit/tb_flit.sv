@@ -575,6 +575,7 @@ module tb_flit;
     int unsigned seed;
     real         efficiency;
     int unsigned reports_before[NUM_VC];
+    int unsigned cuts_before;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     fsm_cut            = 1'b0;
@@ -667,6 +668,27 @@ module tb_flit;
     repeat (1500) @(posedge clk);
     cut_session();
     repeat (200) @(posedge clk);
+    ready_pct[2]    = 100;
+    long_packets[2] = 1'b0;
+    repeat (3000) @(posedge clk);
+
+    // two cuts with a stalled sink: the reserve must be back before the second one
+    $display("phase: two cuts with a stalled sink");
+    cuts_before     = withheld_cuts;
+    ready_pct[2]    = 0;
+    long_packets[2] = 1'b1;
+    repeat (1500) @(posedge clk);
+    cut_session();
+    for (int round = 0; round < 3; round++) begin
+      #2 ready_pct[2] = 100;
+      @(posedge clk);
+      #2 ready_pct[2] = 0;
+      repeat (20) @(posedge clk);
+    end
+    repeat (1500) @(posedge clk);
+    cut_session();
+    repeat (200) @(posedge clk);
+    if (withheld_cuts - cuts_before < 2) fail("the second cut did not find a full stream buffer");
     ready_pct[2]    = 100;
     long_packets[2] = 1'b0;
     repeat (3000) @(posedge clk);
