@@ -103,11 +103,11 @@ packet. The beat is prepared while the die is in reset and offered from the mome
 drives TREADY from its own random pattern or from a pattern shared by all sinks of its die.
 
 The manager model prepares its requests in reset as well, so they are offered from the cycle reset ends. It
-draws FIXED, INCR and WRAP bursts of every size from 1 to 32 bytes. INCR lengths step
-through 1 to 256 beats on half of the bursts, and WRAP lengths through 2, 4, 8 and 16. Bursts never cross a
+draws FIXED, INCR and WRAP bursts of every size from 1 to 32 bytes. INCR lengths step through 1 to 256 beats
+on three quarters of the INCR bursts, FIXED lengths through 1 to 16 and WRAP lengths through 2, 4, 8 and 16. Bursts never cross a
 4 KB boundary. Addresses may be unaligned, IDs are random within a set range, and a set share of W beats has
 partial strobes. Write data is queued at once, while an AW can be held back for up to 63 cycles, so W can
-leads AW. At most 36 reads and 36 writes are in flight, a little above the port's limit of 32, so that the
+lead AW. At most 36 reads and 36 writes are in flight, a little above the port's limit of 32, so that the
 limit is reached. A new transaction never overlaps an outstanding write, and a write never overlaps any
 outstanding transaction, because the order of such accesses is free at the far fabric. The model also counts
 the transactions outstanding at the port, from the address handshake to the last R beat or the B taken, and
@@ -147,14 +147,11 @@ builds beats and flits, and checks each flit's CRC with zlib's ``crc32``. A flit
 of the CRC is counted apart. It counts good and bad flits, IDLE and DATA flits, new and replayed sequence
 numbers, NAKs, acknowledge advances and credit reports per channel, and the share of the flit bytes taken by
 non-zero payload qwords (segment headers, data and flags). It flags an IDLE flit with a non-zero payload or a
-good flit with a reserved type or reserved header bits set. When half of the lanes show alignment words again, it returns to the marker search for the next training.
+good flit with a reserved type or reserved header bits set. When half of the lanes show alignment words
+again, it returns to the marker search for the next training.
 
 Passing a test
 --------------
-
-The reset check skips the first clock edge after power-up. With a random start state, a flop whose reset
-comes from a synchronizer that starts at zero sees no reset edge in simulation, so it clears only at the first
-clock edge. Later resets are checked from their first edge.
 
 A test passes when the final line reads ``TEST PASSED``. This requires that no assertion fired, that every
 channel that sent traffic delivered at least one packet, that every active manager model compared responses
@@ -162,6 +159,10 @@ and far requests, that both directions carried good flits without protocol error
 that injects no fault), that every model queue is empty, and that no mismatch was found. A watchdog in
 cycles (``+cycles``) ends a hung test with ``TEST FAILED``. Every test has a fixed seed and starts the design
 from a random state.
+
+The reset check skips the first clock edge after power-up. With a random start state, a flop whose reset
+comes from a synchronizer that starts at zero sees no reset edge in simulation, so it clears only at the first
+clock edge. Later resets are checked from their first edge.
 
 Tests
 -----
