@@ -103,15 +103,15 @@ packet. The beat is prepared while the die is in reset and offered from the mome
 drives TREADY from its own random pattern or from a pattern shared by all sinks of its die.
 
 The manager model prepares its requests in reset as well, so they are offered from the cycle reset ends. It
-draws FIXED, INCR and WRAP bursts of every size from 1 to 32 bytes. INCR lengths step through 1 to 256 beats
-on three quarters of the INCR bursts, FIXED lengths through 1 to 16 and WRAP lengths through 2, 4, 8 and
-16. Bursts never cross a 4 KB boundary. Addresses may be unaligned, IDs are random within a set range, and a set share of W beats has
-partial strobes. Write data is queued at once, while an AW can be held back for up to 63 cycles, so W can
-lead AW. At most 36 reads and 36 writes are in flight, a little above the port's limit of 32, so that the
+draws FIXED, INCR and WRAP bursts of every size from 1 to 32 bytes. INCR lengths step through 1 to 256 beats on
+three quarters of the INCR bursts, FIXED lengths through 1 to 16 and WRAP lengths through 2, 4, 8 and 16. Bursts
+never cross a 4 KB boundary. Addresses may be unaligned, IDs are random within a set range, and a set share of W
+beats has partial strobes. Write data is queued at once, while an AW can be held back for up to 63 cycles, so W
+can lead AW. At most 36 reads and 36 writes are in flight, a little above the port's limit of 32, so that the
 limit is reached. A new transaction never overlaps an outstanding write, and a write never overlaps any
-outstanding transaction, because the order of such accesses is free at the far fabric. The model also counts
-the transactions outstanding at the port, from the address handshake to the last R beat or the B taken, and
-reports an error when there are more than 32 of either kind.
+outstanding transaction, because the order of such accesses is free at the far fabric. The model also counts the
+transactions outstanding at the port, from the address handshake to the last R beat or the B taken, and reports
+an error when there are more than 32 of either kind.
 
 The memory model accepts AW, W and AR with random ready, writes into a 4 MB memory in the C model, and
 returns B and R after a random delay. It picks a random ID among the pending responses and takes that ID's
