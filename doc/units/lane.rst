@@ -283,6 +283,11 @@ the cycle of the following word. Words of the other lanes wait in their FIFOs
 for as many words as their skew. Each cycle without a valid word delays the
 stages ahead of the FIFO by one cycle.
 
+Every stage holds at most a 16:1 word select, a 3:1 select or one XOR level
+between registers. Synthesized for the slow corner (1.08 V, 125 C), the
+transmitter has about 4,400 cells and the receiver about 28,000, and both meet
+the 15.6 ns clock with more than 3 ns of slack.
+
 Checkers
 --------
 
@@ -384,6 +389,9 @@ equal the testbench keystream and must not all be zero.
    * - ``lane_rx_prbs_stuck``
      - lane 9 held at 0 from the start of PRBS, after it has aligned
      - 5 %
+   * - ``lane_rx_lead_retrain``
+     - spare lane 17 held at 1, ALIGN requested during the lead
+     - 10 %
    * - ``lane_rx_seed8``
      - bit errors in training (40 ppm), three rounds
      - 20 %

@@ -48,7 +48,7 @@ module ptd_lane_tx
   assign in_data = in_link && (lead_q == LEAD_DATA);
   assign lt_rt_ready = in_data;
 
-  // leaving link waits for the end of a flit; before the first beat no flit is open
+  // leaving link waits for the end of a flit, and no flit is open before the first beat
   assign flit_boundary = !in_data || (rt_lt_last && lt_rt_ready);
 
   always_comb begin

@@ -80,6 +80,7 @@ module tb_lane;
   int bad_lane2 = -1;
   int zero_lane = -1;
   int prbs_zero_lane = -1;
+  int unsigned early_leave = 0;
 
   // random source
   logic [31:0] rng_state;
@@ -407,6 +408,15 @@ module tb_lane;
     wait_cycles(rnd_below(30));
     fsm_lt_lane_mask <= good;
     fsm_lt_mode <= LANE_TX_LINK;
+
+    // a retrain request during the lead is taken at once and the lead starts again
+    if (early_leave != 0) begin
+      wait_cycles(1 + rnd_below(DESKEW_LEAD_WORDS - 4));
+      fsm_lt_mode <= LANE_TX_ALIGN;
+      wait_cycles(1 + rnd_below(4));
+      if (lt_fsm_mode != LANE_TX_ALIGN) fail("transmitter did not leave the lead at once");
+      fsm_lt_mode <= LANE_TX_LINK;
+    end
     waited = 0;
     while (!lr_fsm_deskew_done && waited < 2000 + phy_q.size()) begin
       @(posedge clk);
@@ -471,6 +481,7 @@ module tb_lane;
     void'($value$plusargs("bad2=%d", bad_lane2));
     void'($value$plusargs("zero=%d", zero_lane));
     void'($value$plusargs("prbs_zero=%d", prbs_zero_lane));
+    void'($value$plusargs("early_leave=%d", early_leave));
     rng_state = 32'h2545_F491 ^ (seed * 32'h9E37_79B9);
     if (rng_state == 0) rng_state = 1;
 
