@@ -395,3 +395,9 @@ equal the testbench keystream and must not all be zero.
    * - ``lane_rx_seed8``
      - bit errors in training (40 ppm), three rounds
      - 20 %
+   * - ``lane_rx_random_state``
+     - bit errors in training, receiver flops start from random values
+     - 5 %
+   * - ``lane_rx_random_tx_state``
+     - lane 2 held at 0, transmitter flops start from random values
+     - 5 %
