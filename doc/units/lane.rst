@@ -236,7 +236,8 @@ bound counts valid words from the first cycle of TEST. A lane can start its
 window only while fewer than ``TEST_LIMIT_WORDS - PRBS_WINDOW_WORDS`` (512) valid
 words have arrived. A lane that has not started by then can no longer finish and
 fails, so every lane has finished or failed within ``TEST_LIMIT_WORDS`` (1024)
-valid words. ``lr_fsm_test_done`` rises one cycle after the last lane finishes.
+valid words. Without valid words the test does not advance, and the step
+timeout of the link state machine ends it. ``lr_fsm_test_done`` rises one cycle after the last lane finishes.
 ``lr_fsm_good_mask`` holds the pass bits from that cycle on. Leaving TEST drops
 ``lr_fsm_test_done`` and stops every lane test. The mask itself is held until
 the next TEST, so the link state machine can read it after it has changed the
