@@ -1,0 +1,68 @@
+#!/usr/bin/env bash
+# usage: mutants_run.sh BUILD_DIR [ID...]
+# Applies each mutant of mutants/table.tsv to a copy of the repository and runs
+# its test in the simulator. A mutant is killed when its test fails; a build
+# error or a wall-clock time-out is no kill. Rows listed in mutants/waived.tsv
+# are reported but not counted. Without ids, the rows of the units named in
+# mutants/units.txt run (those whose own tests pass).
+set -u
+cd "$(dirname "$0")/.."
+root=$(pwd)
+build=$(mkdir -p "$1" && cd "$1" && pwd)
+shift
+table=mutants/table.tsv
+
+if [ $# -gt 0 ]; then
+  ids=("$@")
+else
+  mapfile -t ids < <(tail -n +2 "$table" | awk -F'\t' 'NR == FNR { unit[$1] = 1; next } ($7 in unit) { print $1 }' \
+    <(grep -v '^#' mutants/units.txt) -)
+fi
+
+run_one() {
+  id=$1
+  row=$(awk -F'\t' -v id="$id" '$1 == id' "$root/$table")
+  IFS=$'\t' read -r _ file line _ old new test <<<"$row"
+  work="$build/$id"
+  rm -rf "$work"
+  mkdir -p "$work"
+  (cd "$root" && git ls-files -z | xargs -0 cp --parents -t "$work")
+  current=$(sed -n "${line}p" "$work/$file" | sed 's/^[ \t]*//')
+  if [ "$current" != "$old" ]; then
+    echo "GONE $id $file:$line"
+    return
+  fi
+  indent=$(sed -n "${line}p" "$work/$file" | sed 's/[^ \t].*//')
+  NEW_LINE="$indent$new" awk -v n="$line" 'NR == n { print ENVIRON["NEW_LINE"]; next } { print }' \
+    "$work/$file" >"$work/$file.tmp" && mv "$work/$file.tmp" "$work/$file"
+  out=$("$work/tools/sim_run.sh" "$work/dv/suite/$test.test" poppy "$work/build" 2>&1)
+  last=$(tail -n 1 <<<"$out")
+  case "$last" in
+    PASS*) echo "SURVIVED $id $test" ;;
+    *"(build)"* | *"(dpi compile)"*) echo "NOBUILD $id $test" ;;
+    *"(exit 124)"*) echo "TIMEOUT $id $test" ;;
+    *) echo "KILLED $id $test" ;;
+  esac
+}
+export -f run_one
+export root build table
+
+printf '%s\n' "${ids[@]}" | xargs -P "${MUTANT_JOBS:-6}" -I{} bash -c 'run_one {}' >"$build/results.txt"
+sort "$build/results.txt"
+
+killed=$(grep -c '^KILLED' "$build/results.txt")
+bad=0
+while read -r status id _; do
+  case "$status" in
+    KILLED) ;;
+    *)
+      if grep -q "^$id	" mutants/waived.tsv 2>/dev/null; then
+        echo "waived $id"
+      else
+        bad=$((bad + 1))
+      fi
+      ;;
+  esac
+done <"$build/results.txt"
+echo "$killed killed, $bad not killed"
+[ "$bad" -eq 0 ]
