@@ -22,6 +22,10 @@ module ptd_link_fsm_chk
     input sb_msg_t               lf_sb_req_msg,          // only the type is checked
     // verilator lint_on UNUSEDSIGNAL
     input logic                  lf_sb_ans_valid,
+    input logic                  sb_lf_rx_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    input sb_msg_t               sb_lf_rx_msg,           // type, answer and session are checked
+    // verilator lint_on UNUSEDSIGNAL
     input logic                  fsm_reg_session,
     input logic                  fsm_reg_link_up,
     input logic                  fsm_reg_train_attempt,
@@ -47,6 +51,19 @@ module ptd_link_fsm_chk
       default:       return 1'b0;
     endcase
   endfunction
+
+  // peer LINK_UP request of the current attempt
+  logic peer_link_up_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peer_link_up_seen <= 1'b0;
+    end else if (voted_q.state inside {LINK_DISABLED, LINK_HELLO, LINK_BACKOFF, LINK_FAILED}) begin
+      peer_link_up_seen <= 1'b0;
+    end else if (sb_lf_rx_valid && !sb_lf_rx_msg.answer && sb_lf_rx_msg.mtype == SB_LINK_UP) begin
+      peer_link_up_seen <= 1'b1;
+    end
+  end
 
   // state legality
   a_state_legal :
@@ -112,6 +129,21 @@ module ptd_link_fsm_chk
       fsm_link_up
   ))
   else $error("ptd_link_fsm: session started outside ACTIVE entry");
+
+  a_session_disabled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      voted_q.state == LINK_DISABLED |-> !fsm_reg_session)
+  else $error("ptd_link_fsm: session held while disabled");
+
+  a_peer_no_session_cut :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sb_lf_rx_valid && sb_lf_rx_msg.mtype == SB_HELLO && !sb_lf_rx_msg.session &&
+      fsm_reg_session |=> fsm_cut)
+  else $error("ptd_link_fsm: HELLO without a session did not cut the session");
+
+  a_active_peer_link_up :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(fsm_link_up) |-> peer_link_up_seen)
+  else $error("ptd_link_fsm: ACTIVE entered without a LINK_UP request from the peer");
 
   // vote
   a_single_upset :
@@ -198,6 +230,8 @@ bind ptd_link_fsm ptd_link_fsm_chk u_link_fsm_chk (
     .lf_sb_req_valid      (lf_sb_req_valid),
     .lf_sb_req_msg        (lf_sb_req_msg),
     .lf_sb_ans_valid      (lf_sb_ans_valid),
+    .sb_lf_rx_valid       (sb_lf_rx_valid),
+    .sb_lf_rx_msg         (sb_lf_rx_msg),
     .fsm_reg_session      (fsm_reg_session),
     .fsm_reg_link_up      (fsm_reg_link_up),
     .fsm_reg_train_attempt(fsm_reg_train_attempt),

@@ -6,6 +6,7 @@ module link_sb_wire #(
     input  logic        pin_clk,
     input  logic        pin_data,
     input  int          corrupt_msg,
+    input  int          corrupt_request,
     input  int unsigned corrupt_bit,
     output logic        wire_clk,
     output logic        wire_data,
@@ -16,6 +17,8 @@ module link_sb_wire #(
   logic [DELAY-1:0][1:0] delay_q = '0;
   int unsigned rises = 0;
   int unsigned low = 100;
+  logic [4:0] head = '0;
+  logic head_match = 1'b0;
 
   initial begin
     msg_count = 0;
@@ -31,13 +34,21 @@ module link_sb_wire #(
         if (low >= 8) begin
           msg_count = msg_count + 1;
           rises = 0;
+          head_match = 1'b0;
         end
-        if (low != 0) rises = rises + 1;
+        if (low != 0) begin
+          rises = rises + 1;
+          if (rises <= 5) head[rises-1] = pin_data;
+          // the type and answer bits are known from bit 4 on, so corrupt_bit must be above 4
+          if (rises == 5) begin
+            head_match = corrupt_request >= 0 && !head[4] && head[3:0] == 4'(corrupt_request);
+          end
+        end
         low = 0;
       end else begin
         low = low + 1;
       end
-      flip = msg_count == corrupt_msg && low < 8 &&
+      flip = (msg_count == corrupt_msg || head_match) && low < 8 &&
           ((!pin_clk && rises == corrupt_bit) || (pin_clk && rises == corrupt_bit + 1));
       if (flip && !pin_clk && low == 1) flips = flips + 1;
     end

@@ -23,11 +23,14 @@ module tb_link;
   logic [PHY_LANES-1:0] mask_b = ALL_LANES;
   logic block_a = 1'b0;
   logic block_b = 1'b0;
+  logic enable_a = 1'b1;
   logic outstanding_a = 1'b0;
   logic retrain_a = 1'b0;
   logic loss_a = 1'b0;
   int corrupt_ab_msg = -1;
   int corrupt_ba_msg = -1;
+  int corrupt_ab_request = -1;
+  int corrupt_ba_request = -1;
   int unsigned corrupt_bit = 20;
 
   typedef struct {
@@ -163,7 +166,7 @@ module tb_link;
       .sb_lf_rx_valid       (a_rx_valid),
       .sb_lf_rx_msg         (a_rx_msg),
       .sb_lf_crc_error      (a_crc_error),
-      .reg_enable           (1'b1),
+      .reg_enable           (enable_a),
       .reg_retrain          (retrain_a),
       .reg_watchdog         (TIMER_W'(WATCHDOG_DEFAULT)),
       .fsm_reg_state        (a_state),
@@ -210,7 +213,7 @@ module tb_link;
       .sb_lf_rx_valid       (a_rx_valid),
       .sb_lf_rx_msg         (a_rx_msg),
       .sb_lf_crc_error      (a_crc_error),
-      .reg_enable           (1'b1),
+      .reg_enable           (enable_a),
       .reg_retrain          (retrain_a),
       .reg_watchdog         (TIMER_W'(WATCHDOG_DEFAULT)),
       .fsm_reg_state        (s_state),
@@ -327,31 +330,33 @@ module tb_link;
   link_sb_wire #(
       .DELAY(WIRE_DELAY)
   ) u_wire_ab (
-      .clk        (clk_a),
-      .rst_n      (rst_a_n),
-      .pin_clk    (a_sb_tx_clk),
-      .pin_data   (a_sb_tx_data),
-      .corrupt_msg(corrupt_ab_msg),
-      .corrupt_bit(corrupt_bit),
-      .wire_clk   (b_sb_rx_clk),
-      .wire_data  (b_sb_rx_data),
-      .msg_count  (ab_msg_count),
-      .flips      (ab_flips)
+      .clk            (clk_a),
+      .rst_n          (rst_a_n),
+      .pin_clk        (a_sb_tx_clk),
+      .pin_data       (a_sb_tx_data),
+      .corrupt_msg    (corrupt_ab_msg),
+      .corrupt_request(corrupt_ab_request),
+      .corrupt_bit    (corrupt_bit),
+      .wire_clk       (b_sb_rx_clk),
+      .wire_data      (b_sb_rx_data),
+      .msg_count      (ab_msg_count),
+      .flips          (ab_flips)
   );
 
   link_sb_wire #(
       .DELAY(WIRE_DELAY)
   ) u_wire_ba (
-      .clk        (clk_b),
-      .rst_n      (rst_b_n),
-      .pin_clk    (b_sb_tx_clk),
-      .pin_data   (b_sb_tx_data),
-      .corrupt_msg(corrupt_ba_msg),
-      .corrupt_bit(corrupt_bit),
-      .wire_clk   (a_sb_rx_clk),
-      .wire_data  (a_sb_rx_data),
-      .msg_count  (ba_msg_count),
-      .flips      (ba_flips)
+      .clk            (clk_b),
+      .rst_n          (rst_b_n),
+      .pin_clk        (b_sb_tx_clk),
+      .pin_data       (b_sb_tx_data),
+      .corrupt_msg    (corrupt_ba_msg),
+      .corrupt_request(corrupt_ba_request),
+      .corrupt_bit    (corrupt_bit),
+      .wire_clk       (a_sb_rx_clk),
+      .wire_data      (a_sb_rx_data),
+      .msg_count      (ba_msg_count),
+      .flips          (ba_flips)
   );
 
   // event counts
@@ -359,7 +364,8 @@ module tb_link;
   int unsigned n_cut_a, n_cut_b, n_up_a, n_up_b, n_resume_a, n_resume_b;
   int unsigned n_sberr_a, n_sberr_b, n_attempt_a, n_attempt_b, n_failed_a, n_failed_b;
   int unsigned n_repair_a, n_repair_b, n_retrain_a, n_retrain_b;
-  int unsigned n_mismatch [3];
+  int unsigned n_link_up_request_a;
+  int unsigned n_mismatch[3];
   int unsigned checks = 0;
   int unsigned errors = 0;
 
@@ -380,6 +386,7 @@ module tb_link;
     n_repair_b = 0;
     n_retrain_a = 0;
     n_retrain_b = 0;
+    n_link_up_request_a = 0;
     n_mismatch = '{0, 0, 0};
   endtask
 
@@ -396,6 +403,7 @@ module tb_link;
       n_failed_a += a_ev_failed;
       n_repair_a += a_ev_repair;
       n_retrain_a += a_ev_retrain;
+      n_link_up_request_a += a_rx_valid && !a_rx_msg.answer && a_rx_msg.mtype == SB_LINK_UP;
       for (int k = 0; k < 3; k++) n_mismatch[k] += a_ev_mismatch[k];
     end
   end
@@ -612,6 +620,7 @@ module tb_link;
 
   task automatic run_watchdog();
     int unsigned cycles;
+    int flips_before;
     train_from_reset("watchdog");
     wait_a(2000);
     clear_counts();
@@ -664,6 +673,58 @@ module tb_link;
     check(a_link_up && b_link_up, "trained after a local loss");
     check(n_cut_a == 1 && n_cut_b == 1, "both cut the session after a loss");
     check(n_resume_a == 0 && n_resume_b == 0, "no resume after a loss");
+
+    // enable bit cleared on die a
+    wait_a(1000);
+    clear_counts();
+    @(negedge clk_a) enable_a = 1'b0;
+    wait_a(10);
+    check(a_state == LINK_DISABLED && !a_data_en, "die a disabled");
+    check(n_cut_a == 1 && !a_session, "clearing the enable bit cuts the session");
+    wait_a(200);
+    check(n_cut_a == 1 && !a_session, "no session while disabled");
+    @(negedge clk_a) enable_a = 1'b1;
+    wait_both_active(2 * TRAIN_BUDGET, cycles);
+    wait_a(100);
+    $display("watchdog: both ACTIVE %0d cycles after the enable bit was set again", cycles);
+    check(a_link_up && b_link_up, "trained after the enable bit was set again");
+    check(n_cut_a == 1 && n_cut_b == 1, "die b cuts on a HELLO without a session");
+    check(n_resume_a == 0 && n_resume_b == 0, "a new session after the disable");
+    check(n_up_a == 1 && n_up_b == 1 && a_session && b_session, "new session held on both");
+
+    // first LINK_UP request of die b lost on the wire
+    wait_a(1000);
+    clear_counts();
+    flips_before = ba_flips;
+    corrupt_ba_request = int'(SB_LINK_UP);
+    pulse_retrain_a();
+    cycles = 0;
+    while (ba_flips == flips_before && cycles < TRAIN_BUDGET) begin
+      @(posedge clk_a);
+      cycles++;
+    end
+    corrupt_ba_request = -1;
+    check(ba_flips == flips_before + 1, "one LINK_UP request of die b corrupted");
+    cycles = 0;
+    while (!a_link_up && cycles < TRAIN_BUDGET) begin
+      @(posedge clk_a);
+      cycles++;
+    end
+    $display("watchdog: die a ACTIVE after %0d LINK_UP requests of die b", n_link_up_request_a);
+    check(a_link_up && n_link_up_request_a != 0,
+          "die a waits for the repeated LINK_UP request of die b");
+
+    // die b can time out its LINK_UP step before the late answer arrives, so the
+    // attempt count is left unchecked
+    wait_both_active(2 * TRAIN_BUDGET, cycles);
+    wait_a(100);
+    $display("watchdog: after the lost LINK_UP request, attempts a %0d b %0d", n_attempt_a,
+             n_attempt_b);
+    check(a_link_up && b_link_up, "trained with a lost LINK_UP request");
+    check(n_sberr_a == 1 && n_sberr_b == 0, "the corrupted request counted once on die a");
+    check(n_cut_a == 0 && n_cut_b == 0 && a_session && b_session, "session kept");
+    check(n_up_a != 0 && n_up_b != 0 && n_resume_a == n_up_a && n_resume_b == n_up_b,
+          "every ACTIVE entry resumes the session");
   endtask
 
   task automatic run_fail();
