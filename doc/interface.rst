@@ -513,22 +513,22 @@ following steps.
      - 1,280
      - All 18 lanes send PRBS, and the receiver checks every lane. Done when the own check is complete.
    * - LANE_REPORT
-     - 1,280
+     - 1,536
      - Each side reports its receive good-lane mask and receives the peer's. The transmitter keeps sending PRBS
        until the peer's report has arrived. A mask with fewer than 16 good lanes fails the attempt.
    * - DESKEW
-     - 1,024
+     - 1,536
      - The transmitter maps the logical lanes by the peer's mask and sends the lead, the marker and IDLE flits.
        The receiver deskews, and its first flit with a good CRC makes it send DESKEW_DONE. Done when the own
        DESKEW_DONE was answered and the peer's was received.
    * - LINK_UP
-     - 1,024
+     - 1,536
      - Both sides exchange LINK_UP. DATA flits are accepted from this step on. At its end the link is active.
    * - BACKOFF
      - 512
      - After a failed or timed-out step. Then a new attempt starts.
 
-The timeouts and the backoff of one attempt add up to 7,680 cycles. After 8 failed attempts in a row
+The timeouts and the backoff of one attempt add up to 7,936 cycles. After 8 failed attempts in a row
 (``MAX_ATTEMPTS``) the link is failed. It leaves the failed state on a HELLO request from the peer, on a write of
 the retrain bit, or when the enable bit is cleared and set again. A lane mask other than lanes 0 to 15 is a lane
 repair and is counted.

@@ -178,13 +178,13 @@ step timer starts at zero on entry and counts every cycle.
      - 1280
      - LANE_TEST step
    * - ``LANE_REPORT_TIMEOUT``
-     - 1280
+     - 1536
      - LANE_REPORT step
    * - ``DESKEW_TIMEOUT``
-     - 1024
+     - 1536
      - DESKEW step
    * - ``LINK_UP_TIMEOUT``
-     - 1024
+     - 1536
      - LINK_UP step
    * - ``BACKOFF_CYCLES``
      - 512
@@ -463,7 +463,8 @@ state and outputs must equal die A's.
 Limitations
 -----------
 
-The step timeouts leave room for about four message slots per direction. A
-request lost late in DESKEW or LINK_UP, when an answer is queued ahead of the
-repeat, can therefore cost the attempt. The next attempt recovers after
-``BACKOFF_CYCLES``.
+The LANE_REPORT, DESKEW and LINK_UP steps allow 1,536 cycles, so one lost
+request, repeated after ``SB_REPEAT_CYCLES`` and queued behind an answer, still
+completes in the same attempt (about 1,130 cycles were seen in ``link_watchdog``).
+Two requests lost in one step can cost the attempt, and the next attempt
+recovers after ``BACKOFF_CYCLES``.
