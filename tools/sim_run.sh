@@ -48,20 +48,33 @@ poppy)
   rc=$?
   ;;
 verilator)
-  link=""
-  for l in $libs; do link="$link -l$l"; done
-  objs=""
-  for c in $c_files; do
-    obj="$out/$(basename "$c" .c).o"
-    gcc -O2 -c -I"$(verilator --getenv VERILATOR_ROOT)/include/vltstd" -o "$obj" "$c" >>"$out/cc.log" 2>&1 ||
-      { cat "$out/cc.log"; echo "FAIL $name $sim (dpi compile)"; exit 1; }
-    objs="$objs $obj"
-  done
-  timeout 1200 verilator --binary --timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style \
-      --x-assign unique --x-initial unique -j 0 --top-module "$top" --Mdir "$out/obj_dir" \
-      -f "$files" $def_args $objs ${link:+-LDFLAGS "$link"} -CFLAGS -O2 -o sim_bin >"$out/build.log" 2>&1 ||
-    { tail -n 30 "$out/build.log"; echo "FAIL $name $sim (build)"; exit 1; }
-  timeout 1200 "$out/obj_dir/sim_bin" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed=$seed $args >"$log" 2>&1
+  # tests that share a testbench share one build, keyed by everything that goes into it
+  key=$( {
+    printf '%s\n' "$top" "$files" "$csrc" "$libs" "$defines"
+    find rtl dv -type f \( -name '*.sv' -o -name '*.svh' -o -name '*.c' -o -name '*.h' -o -name '*.f' \) -print0 |
+      sort -z | xargs -0 cat
+  } | md5sum | cut -c1-12)
+  bin="$build/$sim/_build_$key"
+  mkdir -p "$bin"
+  (
+    flock 9
+    if [ ! -x "$bin/obj_dir/sim_bin" ]; then
+      link=""
+      for l in $libs; do link="$link -l$l"; done
+      objs=""
+      for c in $c_files; do
+        obj="$bin/$(basename "$c" .c).o"
+        gcc -O2 -c -I"$(verilator --getenv VERILATOR_ROOT)/include/vltstd" -o "$obj" "$c" >>"$bin/cc.log" 2>&1 ||
+          { cat "$bin/cc.log"; echo "FAIL $name $sim (dpi compile)"; exit 1; }
+        objs="$objs $obj"
+      done
+      timeout 1800 verilator --binary --timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style \
+          --x-assign unique --x-initial unique -j 2 --top-module "$top" --Mdir "$bin/obj_dir" \
+          -f "$files" $def_args $objs ${link:+-LDFLAGS "$link"} -CFLAGS -O2 -o sim_bin >"$bin/build.log" 2>&1 ||
+        { tail -n 30 "$bin/build.log"; rm -rf "$bin/obj_dir"; echo "FAIL $name $sim (build)"; exit 1; }
+    fi
+  ) 9>"$bin.lock" || exit 1
+  timeout 1200 "$bin/obj_dir/sim_bin" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed=$seed $args >"$log" 2>&1
   rc=$?
   ;;
 *)
