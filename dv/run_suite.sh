@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # usage: run_suite.sh BUILD_DIR SIMULATORS [TEST_NAMES...]
-# Runs every test in dv/suite on each simulator, four at a time, and ends with
+# Runs every test in dv/suite on each simulator, as many at a time as there are processors, and ends with
 # a line "N passed, N failed". A test whose file names xfail= is a known issue:
 # its failure is listed but not counted, and a pass is reported as fixed.
 set -u
@@ -24,7 +24,7 @@ for sim in $sims; do
 done
 
 printf '%s\n' "${jobs[@]}" |
-  xargs -P "${SUITE_JOBS:-4}" -L 1 sh -c 'tools/sim_run.sh "$0" "$1" "'"$build"'" > "'"$build"'/$(basename "$0" .test).$1.result" 2>&1; true'
+  xargs -P "${SUITE_JOBS:-$(nproc)}" -L 1 sh -c 'tools/sim_run.sh "$0" "$1" "'"$build"'" > "'"$build"'/$(basename "$0" .test).$1.result" 2>&1; true'
 
 passed=0
 failed=0
