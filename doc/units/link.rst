@@ -412,7 +412,12 @@ overflows, and that the receive strobes are single and exclusive.
 * lane modes step only OFF, ALIGN, PRBS (TEST), LINK and back to ALIGN or OFF,
   and match the state,
 * HELLO is requested and completed only with ALIGN in force,
-* no sideband traffic in DISABLED.
+* no sideband traffic in DISABLED,
+* no session is held while the link is disabled,
+* a HELLO without a session, received while a session is held, cuts it in the
+  next cycle,
+* ACTIVE is entered only after the peer's LINK_UP request arrived in the
+  current attempt.
 
 Verification
 ------------
@@ -443,7 +448,10 @@ state and outputs must equal die A's.
    * - ``link_watchdog``
      - good flits stopped, detection in 1,024 to 2,047 cycles, resumed session
        on both dies, then the same with the acknowledge stalled, then a local
-       loss cutting both sessions
+       loss cutting both sessions, then the enable bit cleared on one die
+       while ACTIVE (both sessions cut, a new one trained), then the peer's
+       first LINK_UP request of a retrain corrupted on the wire (ACTIVE waits
+       for the repeat)
      - detection after 1,025 and 1,024 cycles
    * - ``link_fail``
      - 15 good lanes, ``MAX_ATTEMPTS`` attempts and FAILED on both dies with one
