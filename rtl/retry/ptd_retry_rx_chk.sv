@@ -14,6 +14,8 @@ module ptd_retry_rx_chk
     input logic                   rr_fsm_crc_error,
     input logic [      SEQ_W-1:0] last_seq,
     input logic                   pending,
+    input logic                   done_q,
+    input logic                   done_crc_ok_q,
     input logic                   deliver,
     input logic                   dl_active_q
 );
@@ -69,6 +71,15 @@ module ptd_retry_rx_chk
   assert property (@(posedge clk) disable iff (!rst_n) rt_rr_nak_sent |-> rr_rt_tx_nak)
   else $error("ptd_retry_rx: nak sent while none was requested");
 
+  a_nak_bad_crc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    done_q && !done_crc_ok_q && !pending && !fsm_cut |=> rr_rt_tx_nak && pending)
+  else $error("ptd_retry_rx: flit with a bad crc dropped without a nak");
+
+  a_bad_crc_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) done_q && !done_crc_ok_q |-> !deliver)
+  else $error("ptd_retry_rx: flit with a bad crc delivered");
+
   a_good_or_bad :
   assert property (@(posedge clk) disable iff (!rst_n) !(rr_rt_ack_valid && rr_fsm_crc_error))
   else $error("ptd_retry_rx: flit both good and bad");
@@ -99,6 +110,8 @@ bind ptd_retry_rx ptd_retry_rx_chk u_ptd_retry_rx_chk (
     .rr_fsm_crc_error  (rr_fsm_crc_error),
     .last_seq          (st_q.last_seq),
     .pending           (st_q.pending),
+    .done_q            (done_q),
+    .done_crc_ok_q     (done_crc_ok_q),
     .deliver           (deliver),
     .dl_active_q       (dl_active_q)
 );

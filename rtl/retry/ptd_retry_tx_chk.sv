@@ -24,6 +24,8 @@ module ptd_retry_tx_chk
     input logic [      SEQ_W-1:0] outstanding,
     input logic                   wr_en,
     input logic                   rd_en,
+    input logic [     SLOT_W-1:0] rd_slot,
+    input logic [FLIT_BEAT_W-1:0] rd_beat,
     input logic                   rd_valid,
     input logic                   fill_done
 );
@@ -32,8 +34,29 @@ module ptd_retry_tx_chk
   localparam logic [1:0] KIND_REPLAY = 2'd2;
 
   logic [SLOT_W-1:0] write_offset;
+  logic              ahead_first_q;
+  logic              ahead_both_q;
+  logic [ SEQ_W-1:0] ahead_seq_q;
 
   assign write_offset = next_seq[SLOT_W-1:0] - (acked[SLOT_W-1:0] + 1'b1);
+
+  // read-ahead of the next replay flit, kept for one flit boundary only
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ahead_first_q <= 1'b0;
+      ahead_both_q  <= 1'b0;
+      ahead_seq_q   <= '0;
+    end else if (fsm_cut || flit_start) begin
+      ahead_first_q <= 1'b0;
+      ahead_both_q  <= 1'b0;
+    end else if (rd_en && (rd_beat == 2'd0)) begin
+      ahead_first_q <= 1'b1;
+      ahead_both_q  <= 1'b0;
+      ahead_seq_q   <= replay_seq;
+    end else if (rd_en && (rd_beat == 2'd1)) begin
+      ahead_both_q <= ahead_first_q && (rd_slot == ahead_seq_q[SLOT_W-1:0]);
+    end
+  end
 
   // window
   a_window_limit :
@@ -73,6 +96,11 @@ module ptd_retry_tx_chk
       (kind_q == KIND_IDLE) ||
       ((kind_q == KIND_REPLAY) && !kill_q && (replay_seq == flit_seq + 1'b1)))
   else $error("ptd_retry_tx: replay of %0d without an IDLE flit first", replay_seq);
+
+  a_read_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    flit_start && (kind_now == KIND_REPLAY) |-> ahead_both_q && (ahead_seq_q == replay_seq))
+  else $error("ptd_retry_tx: replay of %0d without its first two beats read ahead", replay_seq);
 
   a_no_data_after_loss :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -132,6 +160,8 @@ bind ptd_retry_tx ptd_retry_tx_chk u_ptd_retry_tx_chk (
     .outstanding   (outstanding),
     .wr_en         (wr_en),
     .rd_en         (rd_en),
+    .rd_slot       (rd_slot),
+    .rd_beat       (rd_beat),
     .rd_valid      (rd_valid),
     .fill_done     (fill_done)
 );

@@ -417,6 +417,8 @@ module tb_retry;
   bit wire_killed = 0;
   int unsigned wire_idle_run = 0;
   longint unsigned wire_start = 0;
+  logic [SEQ_W-1:0] wire_acked = '1;
+  logic [SEQ_W-1:0] wire_choice_acked = '1;
   longint unsigned nak_edge = 0;
   bit nak_waiting = 0;
   int nak_latency_min = 1000;
@@ -509,6 +511,11 @@ module tb_retry;
               if (latency > nak_latency_max) nak_latency_max = latency;
             end
             n = next_new - 32'(8'(8'(next_new) - hdr.seq));
+            if (8'(hdr.seq - wire_choice_acked) == 0 ||
+                8'(hdr.seq - wire_choice_acked) > REPLAY_SLOTS) begin
+              $error("replay of seq %0d, acknowledged up to %0d", hdr.seq, wire_choice_acked);
+              errors++;
+            end
             if (!(wire_prev_idle || (wire_prev_replay && hdr.seq == 8'(wire_prev_seq + 1)))) begin
               $error("replay of seq %0d not after an IDLE or its predecessor", hdr.seq);
               errors++;
@@ -530,12 +537,20 @@ module tb_retry;
         end
         if (inverted) session_lost = 1;
         wire_killed = 0;
+        wire_choice_acked = wire_acked;
       end
       wire_beat = (wire_beat + 1) % 4;
+    end
+
+    // acknowledges die A has taken, within the window
+    if (a_ack_valid && 8'(a_ack - wire_acked) <= 8'(8'(next_new) - 1 - wire_acked)) begin
+      wire_acked = a_ack;
     end
     if (cut) begin
       next_new = 0;
       session_lost = 0;
+      wire_acked = '1;
+      wire_choice_acked = '1;
     end
   end
 
@@ -765,6 +780,19 @@ module tb_retry;
     rate = real'(delivered) / real'(last_delivery - first_delivery);
     $display("1%% errors: %0d flits in %0d cycles, %f flits per cycle, %0d corrupted, %0d dropped",
              delivered, last_delivery - first_delivery, rate, corrupted_flits, dropped_flits);
+
+    // replay timer below the ack round trip, so that late acks overtake the replay pointer
+    replay_timeout = 16'd24;
+    wait_delivered(delivered + 1000, 100000);
+    replay_timeout = 16'(REPLAY_TIMEOUT_DEFAULT);
+
+    // scrubber limited to idle flits, so that its idle requests meet replays
+    corrupt_ab_permille = 50;
+    force u_a_tx.u_buffer.u_scrubber.bank_free =
+        u_a_tx.u_buffer.bank_free & {REPLAY_BANKS{u_a_tx.kind_q == 2'd0}};
+    wait_delivered(delivered + 8000, 200000);
+    release u_a_tx.u_buffer.u_scrubber.bank_free;
+
     corrupt_ab_permille = 0;
     drop_ab_permille = 0;
     corrupt_ba_permille = 0;
