@@ -250,7 +250,7 @@ package tb_pkg;
   localparam int WireProtocol = 8;
   localparam int WireTrainings = 9;
 
-  // Every unit draws from its own generator, seeded from +seed and its place in the bench, because the
+  // every unit draws from its own generator, seeded from +seed and its place in the bench, because the
   // simulators need not give two instances of one module different $urandom streams.
   class random_source;
     longint unsigned state;

@@ -16,7 +16,7 @@ module tb_reset_check #(
   initial errors = 0;
 
   // every ready and valid output is low in reset and at the first edge after it
-  // The first edge after power-up is skipped. With a random start state, a flop whose reset comes from a
+  // the first edge after power-up is skipped: with a random start state, a flop whose reset comes from a
   // synchronizer that starts at zero sees no reset edge, so it clears only at the first clock edge.
   always @(posedge clk) begin
     started <= 1'b1;
