@@ -4,7 +4,7 @@ TESTS ?=
 
 include tools/tools.mk
 
-.PHONY: check lint test elab model clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: check lint test elab model mutants mutants-equiv clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 check:
 	@bash scripts/check.sh
@@ -28,3 +28,10 @@ model:
 
 clean:
 	rm -rf $(BUILD)
+
+mutants:
+	bash scripts/mutants_run.sh $(BUILD)/mutants
+
+mutants-equiv:
+	tail -n +2 mutants/equivalent.tsv | while IFS='	' read -r id top sources; do \
+	  bash scripts/mutants_equiv.sh $(BUILD)/equiv $$id $$top $$sources || exit 1; done

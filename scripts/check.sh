@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# lint, elab and the test suite; ends with "N passed, N failed" over every check
+# lint, elab, the mutant run and the test suite; ends with "N passed, N failed" over every check
 set -u
 cd "$(dirname "$0")/.." || exit 2
 build=${BUILD:-build}
@@ -24,6 +24,8 @@ for b in ms s4; do
   step "lint-$b" make --no-print-directory "lint-$b"
   step "elab-$b" make --no-print-directory "elab-$b"
 done
+
+step mutants make --no-print-directory mutants BUILD="$build"
 
 make --no-print-directory test BUILD="$build" 2>&1 | tee "$build/test.log"
 summary=$(tail -n 1 "$build/test.log")

@@ -3,7 +3,8 @@
 # Applies each mutant of mutants/table.tsv to a copy of the repository and runs
 # its test in the simulator. A mutant is killed when its test fails; a build
 # error or a wall-clock time-out is no kill. Rows listed in mutants/waived.tsv
-# are reported but not counted. Without ids, the rows of the units named in
+# are reported but not counted, and so are the rows of mutants/equivalent.tsv,
+# whose equivalence proofs run separately (scripts/mutants_equiv.sh). Without ids, the rows of the units named in
 # mutants/units.txt run (those whose own tests pass).
 set -u
 cd "$(dirname "$0")/.."
@@ -58,6 +59,8 @@ while read -r status id _; do
     *)
       if grep -q "^$id	" mutants/waived.tsv 2>/dev/null; then
         echo "waived $id"
+      elif grep -q "^$id	" mutants/equivalent.tsv 2>/dev/null; then
+        echo "proved equivalent $id"
       else
         bad=$((bad + 1))
       fi
