@@ -295,6 +295,9 @@ The bound checkers hold the following properties.
        ready when it is loaded
    * -
      - no new-flit write meets a replay read
+   * -
+     - a replay flit is chosen only when its beats 0 and 1 were read ahead for
+       the replay pointer during the current flit
    * - ``ptd_replay_buffer_chk``
      - the scrubber only uses free banks, and write and replay read never
        share a bank
@@ -312,6 +315,12 @@ The bound checkers hold the following properties.
      - payload beats 0 to 3 are delivered on consecutive cycles
    * -
      - a NAK is requested only while pending, and sent only when requested
+   * -
+     - a flit with a bad CRC, with no NAK pending, requests a NAK in the next
+       cycle and is never delivered
+   * -
+     - acknowledge and credit fields are passed on only within the session
+       (LINK_UP step and ACTIVE), never in the cycle after a cut
 
 Implementation
 --------------
@@ -361,7 +370,10 @@ must carry, so each flit must arrive exactly once and in order.
        cycles)
    * - ``retry_errors``
      - 1 % of flits corrupted and 0.2 % dropped toward B, 1 % corrupted
-       toward A, no loss
+       toward A, no loss; then a replay timeout shorter than the acknowledge
+       round trip, so acknowledges pass the replay pointer (no acknowledged
+       flit may be replayed); then 5 % corruption while the scrubber only gets
+       IDLE cycles
    * - ``retry_wrap``
      - NAKs of seq 254 and 255, with the replay crossing the wrap to 0
    * - ``retry_midreplay``
