@@ -153,6 +153,9 @@ Budgets
 Unit reference
 --------------
 
+The sections below describe each unit. A figure in them that comes from a test was measured by ``make test``,
+in the test that the section names.
+
 .. include:: units/common.rst
 .. include:: units/lane.rst
 .. include:: units/link.rst

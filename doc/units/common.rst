@@ -46,10 +46,8 @@ The update is linear, so every output bit is the XOR of a fixed set of the
 ``DATA_W + 32`` input bits. The module finds these sets at elaboration time by
 running the bit-serial update on symbolic inputs and then builds each output
 as one flat XOR tree. At ``DATA_W = 256`` no output has more than 288 terms,
-which is nine levels of two-input XOR gates. Synthesized between registers
-against the slow corner of the standard cells (1.08 V, 125 °C), the 256-bit
-step met the 15.6 ns clock with 10.9 ns of slack, so a flit check takes one
-cycle per beat.
+which is nine levels of two-input XOR gates, so one step is placed between
+registers and a flit check takes one cycle per beat.
 
 SECDED codec
 ------------
@@ -99,9 +97,6 @@ with every column.
      - 1
      - received data
 
-The decoder, synthesized the same way, met the clock with 9.9 ns of slack.
-The SRAM macros have a clock-to-output time of about 5.3 ns at the same
-corner, so a RAM read followed by a decode fits one cycle.
 
 Every double error gives a non-zero syndrome of even weight and is reported on
 ``double``. Errors of three or more bits can give the column of a fourth bit

@@ -262,44 +262,6 @@ Freed counter
 abort marker) and at 64 for an MS buffer, and grows by one, modulo 256, for
 every entry that leaves on ``vb_br_valid`` and ``br_vb_ready``.
 
-Timing
-------
-
-Each block was synthesized on its own for IHP SG13G2 at the slow corner
-(1.08 V, 125 °C) with a 15.6 ns clock and 3 ns of input and output delay.
-The slack is the synthesis estimate with wire loads from the layout model.
-The packer and the unpacker were built for area, and synthesis estimates
-at least 7 ns of slack for them when built for speed.
-
-.. list-table:: Synthesis at 64 MHz
-   :header-rows: 1
-   :widths: 22 38 15 15
-
-   * - Block
-     - Latest path
-     - Cells
-     - Slack
-   * - arbiter
-     - ``reg_ta_max_seg`` to ``ta_br_grant_len``
-     - 877
-     - 2.33 ns
-   * - packer
-     - ``rt_pk_beat_idx`` to the residue
-     - 10,821
-     - 1.95 ns
-   * - unpacker
-     - parse phase to the entry register
-     - 8,731
-     - 0.42 ns
-   * - MS buffer (SRAM macros)
-     - RAM read data through the decoder to ``vb_reg_uncorrectable``
-     - 4,824
-     - 5.49 ns
-   * - stream buffer (SRAM macros)
-     - the same
-     - 4,811
-     - 5.63 ns
-
 Session cut
 -----------
 

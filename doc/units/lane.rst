@@ -285,9 +285,7 @@ for as many words as their skew. Each cycle without a valid word delays the
 stages ahead of the FIFO by one cycle.
 
 Every stage holds at most a 16:1 word select, a 3:1 select or one XOR level
-between registers. Synthesized for the slow corner (1.08 V, 125 C), the
-transmitter has about 4,400 cells and the receiver about 28,000, and both meet
-the 15.6 ns clock with more than 3 ns of slack.
+between registers.
 
 Checkers
 --------

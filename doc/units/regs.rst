@@ -284,13 +284,6 @@ Assertions
    * - ``reg_retrain`` lasts one cycle and ``reg_max_seg`` stays within 1 to 8
    * - ``irq`` equals the OR of the enabled status bits of the cycle before
 
-Synthesis
----------
-
-Synthesized alone for the slow corner of the IHP SG13G2 library (1.08 V, 125 C) with a 15.6 ns clock and 3 ns
-of input and output delay, the register file has 4,327 cells with 749 registers and meets the clock with 4.5 ns
-of slack. The latest path runs from PADDR through the read multiplexer to PRDATA.
-
 Verification
 ------------
 

@@ -322,33 +322,6 @@ The bound checkers hold the following properties.
      - acknowledge and credit fields are passed on only within the session
        (LINK_UP step and ACTIVE), never in the cycle after a cut
 
-Implementation
---------------
-
-Both blocks were synthesized for the slow corner of the IHP SG13G2 cells
-(1.08 V, 125 C) at the 15.6 ns clock, with the replay banks mapped to SRAM
-macros. The slack is the synthesis estimate of the layout.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Block
-     - Cells
-     - Registers
-     - Slack
-     - Latest path
-   * - ``ptd_retry_tx`` with buffer and scrubber
-     - 16,043
-     - 1,370
-     - 0.7 ns
-     - ``lt_rt_ready`` through the commit and acknowledge logic to the window
-       state
-   * - ``ptd_retry_rx``
-     - 12,798
-     - 2,317
-     - 4.0 ns
-     - ``fsm_cut`` to the flit store enable
-
 Verification
 ------------
 

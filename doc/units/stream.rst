@@ -264,31 +264,6 @@ Assertions
      - ``br_vb_ready`` equals the inverted skid flag, and the skid register is only used behind a full output
        register
 
-Synthesis
----------
-
-Both bridges were synthesized alone for the slow corner of the IHP SG13G2 library (1.08 V, 125 C) with a
-15.6 ns clock and 3 ns of input and output delay, the transmit bridge with its SRAM macros.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Block
-     - Cells
-     - Registers
-     - Slack (ns)
-     - Latest path
-   * - ``ptd_axis_tx``
-     - 4,503
-     - 642
-     - 5.8
-     - grant pointer to ``br_ta_offer.last_bytes``
-   * - ``ptd_axis_rx``
-     - 2,581
-     - 580
-     - 8.8
-     - ``vb_br_entry`` to the skid register
-
 Verification
 ------------
 
