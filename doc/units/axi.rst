@@ -165,7 +165,7 @@ Per-ID counts of reads and writes, and their totals, limit the fabric to 32
 outstanding reads and 32 outstanding writes.
 
 Response path
-~~~~~~~~~~~~
+~~~~~~~~~~~~~
 
 RREADY and BREADY are registered and never high together. The channel that was
 not served last is preferred when both have a response waiting. Accepted
