@@ -217,8 +217,8 @@ Counterexamples
 
 Each unsafe variant below is caught by ``model/run.sh``. The first two also
 exposed rules that were missing from the protocol description, which are
-now listed under What had to be decided. Every case is a directed test for
-the retry units.
+now listed under What had to be decided. The last column names the test and
+check that hold each case in simulation.
 
 .. list-table::
    :header-rows: 1
@@ -226,29 +226,34 @@ the retry units.
    * - Variant
      - Failed check
      - Case
+     - Covered by
    * - header fields taken after the cut (``msg_stale_credit``)
      - credit above the advertised start
      - B cuts while an IDLE from B with credit report F is in flight, A then
        receives LOSS and cuts, and the IDLE arrives at A before training.
        Expected: A ignores its ack, nak and credit fields, and has no credit
        until the first report of the new session.
+     - ``a_header_in_session`` in the receiver checker, reached by ``retry_cut``, ``top_reset_die_*`` and ``top_loss_traffic_*`` (it fires there when the rule is removed)
    * - replay pointer not moved by an ack (``msg_acked_replay``)
      - replay of a free slot
      - A sends DATA 0 and its replay timeout fires, then B acks 0 and the ack
        reaches A before the IDLE ahead of the replay is sent. Expected: A
        sends the IDLE and no replayed flit, and a poison mark or double error
        on slot 0 does not cut the session.
+     - ``retry_errors`` (phase with a replay timeout shorter than the acknowledge round trip), ``a_replay_in_window``
    * - no IDLE before a replay (``pipe_no_idle``)
      - flit write and replay read in the same cycle
      - A sends two new flits back to back, and a NAK arrives while the
        second is being sent. Expected: one IDLE flit between the second flit
        and the first replayed flit, and no bank write in a cycle with a
        replay read.
+     - the transmit checker (a replay flit follows an IDLE flit) and the buffer checker (no write and replay read in one bank), in ``retry_wrap`` and ``retry_midreplay``
    * - window counted from commit (``pipe_commit_window``)
      - slot overwritten before it was acknowledged
      - With a window of 2, two new flits are sent back to back without an
        ack and a third is ready. Expected: the third flit waits for the ack
        of the first and IDLE flits are sent meanwhile.
+     - the transmit checker (at most 32 outstanding, no slot written while unacknowledged), in ``retry_stream`` and ``retry_errors``
    * - row-write check starting at the decode (``pipe_late_check``)
      - stale write-back
      - A double error sits in the beat 0 row of a free slot, the scrubber
@@ -256,3 +261,4 @@ the retry units.
        slot, and a free cycle follows the flit. Expected: the zero write-back
        is dropped, and a replay of the new flit carries its own data with a
        good CRC.
+     - ``retry_scrub_race``
