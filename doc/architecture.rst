@@ -129,8 +129,10 @@ Budgets
      - target at least 85% of the raw rate
      - ``make test`` (top-level goodput test), see the README
    * - credit round trip, PHY at 2 cycles plus 3 words of skew
-     - plan about 47 cycles, within 64 entries
-     - see the flit unit section
+     - plan about 47 cycles, so that it plus one 8-beat segment fits 64 entries
+     - measured 56 cycles on average and 65 at worst, from the grant of an entry to the report that returns
+       its credit, one stream channel at full rate (``make test``, test ``top_credit_rtt_s4``). The budget is
+       missed, see the README's known issues.
    * - acknowledge round trip
      - plan about 36 cycles, within 32 flits
      - see the retry unit section
