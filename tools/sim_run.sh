@@ -5,7 +5,7 @@
 set -u
 test_file=$1
 sim=$2
-build=$3
+build=$(mkdir -p "$3" && cd "$3" && pwd)
 name=$(basename "$test_file" .test)
 root=$(cd "$(dirname "$0")/.." && pwd)
 
