@@ -130,3 +130,5 @@ Not yet covered
   buffers. The packer, the unpacker's parser, the bridges' trackers and the ingress pointers are not protected
   and not upset in any test.
 - The synthesized netlist is not simulated.
+- A reset of one die is tested with both dies idle (``top_reset_die_*``) and a loss under traffic is tested
+  through stuck lanes (``top_loss_traffic_*``), but no test resets one die in the middle of traffic.

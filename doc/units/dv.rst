@@ -223,6 +223,10 @@ a random skew of up to three words.
        cut; both dies must reach the failed state with the session-lost bit set, and after the lanes are freed
        and the retrain bit is written, a new session must carry traffic again. Within the loss window a
        packet may be lost or end with the abort beat, and a transaction may end with SLVERR
+   * - ``top_credit_rtt_s4``
+     - stream 0 at full rate with a probe bound into the transmit arbiter that times every entry from its
+       grant to the credit report that returns it; the worst round trip plus one 8-beat segment must fit the
+       64-entry buffer (white-box, the only top test that looks inside the design)
    * - ``top_bit_errors``
      - goodput is measured error-free, then with one flit in a hundred corrupted in each direction; no
        packet may be lost, no session may be cut, and the goodput with errors must be at least 70% of the
@@ -231,7 +235,8 @@ a random skew of up to three words.
 Results
 -------
 
-Every test passes on both simulators with the design at the time of writing. The measured figures are the
+Every test passes on both simulators except ``top_credit_rtt_s4``, which measures a worst round trip of 65
+cycles and is listed as a known issue. The measured figures are the
 same on both.
 
 .. list-table::
