@@ -4,11 +4,11 @@
 module tb_credit_probe
   import ptd_pkg::*;
 (
-  input logic                               clk,
-  input logic                               rst_n,
-  input logic                               fsm_cut,
-  input logic [NUM_VC-1:0][CREDIT_W-1:0]    consumed_q,
-  input logic [NUM_VC-1:0][CREDIT_W-1:0]    reported_q
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            fsm_cut,
+    input logic [NUM_VC-1:0][CREDIT_W-1:0] consumed_q,
+    input logic [NUM_VC-1:0][CREDIT_W-1:0] reported_q
 );
 
   localparam int unsigned StreamAdvertised = RX_DEPTH - 1;
@@ -25,6 +25,7 @@ module tb_credit_probe
   logic [CREDIT_W-1:0] reported_last = '0;
 
   always @(posedge clk) begin
+    longint unsigned latency;
     if (rst_n !== 1'b1 || fsm_cut === 1'b1) begin
       consumed_total = 0;
       reported_total = 0;
@@ -33,7 +34,7 @@ module tb_credit_probe
       grant_cycle.delete();
     end else begin
       for (int unsigned k = 0; k < CREDIT_W'(consumed_q[0] - consumed_last); k++)
-        grant_cycle.push_back(cycle);
+      grant_cycle.push_back(cycle);
       consumed_total += CREDIT_W'(consumed_q[0] - consumed_last);
       reported_total += CREDIT_W'(reported_q[0] - reported_last);
       consumed_last = consumed_q[0];
@@ -42,7 +43,7 @@ module tb_credit_probe
       // entry j of the session returns once the reports pass j + 1 plus the advertised start
       while (grant_cycle.size() > 0 &&
              reported_total >= consumed_total - grant_cycle.size() + 1 + StreamAdvertised) begin
-        longint unsigned latency = cycle - grant_cycle.pop_front();
+        latency = cycle - grant_cycle.pop_front();
         samples++;
         sum += latency;
         if (latency > worst) worst = latency;
@@ -56,8 +57,11 @@ module tb_credit_probe
       $display("credit round trip of channel 0: %0d entries, mean %0.1f cycles, worst %0d cycles",
                samples, real'(sum) / real'(samples), worst);
       if (worst > BudgetCycles)
-        $error("credit round trip of %0d cycles leaves less than one segment of the %0d-entry buffer",
-               worst, RX_DEPTH);
+        $error(
+            "credit round trip of %0d cycles leaves less than one segment of the %0d-entry buffer",
+            worst,
+            RX_DEPTH
+        );
     end else begin
       $error("credit round trip: no entry returned");
     end
@@ -66,9 +70,9 @@ module tb_credit_probe
 endmodule
 
 bind ptd_tx_arbiter tb_credit_probe u_tb_credit_probe (
-  .clk       (clk),
-  .rst_n     (rst_n),
-  .fsm_cut   (fsm_cut),
-  .consumed_q(consumed_q),
-  .reported_q(reported_q)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .fsm_cut   (fsm_cut),
+    .consumed_q(consumed_q),
+    .reported_q(reported_q)
 );
