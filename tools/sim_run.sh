@@ -1,10 +1,12 @@
 #!/usr/bin/env bash
-# usage: sim_run.sh TEST_FILE poppy|verilator BUILD_DIR
+# usage: sim_run.sh TEST_FILE poppy|verilator|primary BUILD_DIR
+# primary names the simulator of record, for scripts outside this folder.
 # A test passes only when the simulator exits 0 and the log holds "TEST PASSED"
 # and no error line.
 set -u
 test_file=$1
 sim=$2
+[ "$sim" = primary ] && sim=poppy
 build=$(mkdir -p "$3" && cd "$3" && pwd)
 name=$(basename "$test_file" .test)
 root=$(cd "$(dirname "$0")/.." && pwd)
