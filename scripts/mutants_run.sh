@@ -36,7 +36,7 @@ run_one() {
   indent=$(sed -n "${line}p" "$work/$file" | sed 's/[^ \t].*//')
   NEW_LINE="$indent$new" awk -v n="$line" 'NR == n { print ENVIRON["NEW_LINE"]; next } { print }' \
     "$work/$file" >"$work/$file.tmp" && mv "$work/$file.tmp" "$work/$file"
-  out=$("$work/tools/sim_run.sh" "$work/dv/suite/$test.test" poppy "$work/build" 2>&1)
+  out=$("$work/tools/sim_run.sh" "$work/dv/suite/$test.test" primary "$work/build" 2>&1)
   last=$(tail -n 1 <<<"$out")
   case "$last" in
     PASS*) echo "SURVIVED $id $test" ;;
