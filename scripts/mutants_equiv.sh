@@ -8,8 +8,7 @@ build=$(mkdir -p "$1" && cd "$1" && pwd)
 id=$2
 top=$3
 shift 3
-row=$(awk -F'\t' -v id="$id" '$1 == id' mutants/table.tsv)
-IFS=$'\t' read -r _ file line _ old new _ <<<"$row"
+file=$(awk -F'\t' -v id="$id" '$1 == id { print $2 }' mutants/table.tsv)
 work="$build/$id"
 rm -rf "$work"
 mkdir -p "$work/gold" "$work/gate"
@@ -17,11 +16,7 @@ for f in "$@"; do
   cp "$f" "$work/gold/"
   cp "$f" "$work/gate/"
 done
-target="$work/gate/$(basename "$file")"
-[ "$(sed -n "${line}p" "$target" | sed 's/^[ \t]*//')" = "$old" ] || { echo "GONE $id"; exit 1; }
-indent=$(sed -n "${line}p" "$target" | sed 's/[^ \t].*//')
-NEW_LINE="$indent$new" awk -v n="$line" 'NR == n { print ENVIRON["NEW_LINE"]; next } { print }' \
-  "$target" >"$target.tmp" && mv "$target.tmp" "$target"
+scripts/mutants_apply.sh "$id" "$work/gate/$(basename "$file")" || { echo "GONE $id"; exit 1; }
 names=""
 for f in "$@"; do names="$names $(basename "$f")"; done
 cat >"$work/$id.eqy" <<CONFIG

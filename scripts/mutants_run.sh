@@ -23,19 +23,15 @@ fi
 run_one() {
   id=$1
   row=$(awk -F'\t' -v id="$id" '$1 == id' "$root/$table")
-  IFS=$'\t' read -r _ file line _ old new test <<<"$row"
+  IFS=$'\t' read -r _ file line _ _ _ test <<<"$row"
   work="$build/$id"
   rm -rf "$work"
   mkdir -p "$work"
   (cd "$root" && git ls-files -z | xargs -0 cp --parents -t "$work")
-  current=$(sed -n "${line}p" "$work/$file" | sed 's/^[ \t]*//')
-  if [ "$current" != "$old" ]; then
+  if ! "$root/scripts/mutants_apply.sh" "$id" "$work/$file"; then
     echo "GONE $id $file:$line"
     return
   fi
-  indent=$(sed -n "${line}p" "$work/$file" | sed 's/[^ \t].*//')
-  NEW_LINE="$indent$new" awk -v n="$line" 'NR == n { print ENVIRON["NEW_LINE"]; next } { print }' \
-    "$work/$file" >"$work/$file.tmp" && mv "$work/$file.tmp" "$work/$file"
   out=$("$work/tools/sim_run.sh" "$work/dv/suite/$test.test" primary "$work/build" 2>&1)
   last=$(tail -n 1 <<<"$out")
   case "$last" in
