@@ -57,8 +57,9 @@ module ptd_axi_mgr
     input logic fsm_cut,
     // verilator lint_off UNUSEDSIGNAL
     input logic fsm_link_up,  // requests arrive only while the link is up
-    input logic fsm_failed
+    input logic fsm_failed,
     // verilator lint_on UNUSEDSIGNAL
+    output logic br_reg_mismatch
 );
 
   localparam int unsigned IDS = 1 << AXI_ID_W;
@@ -354,5 +355,7 @@ module ptd_axi_mgr
       if (aw_load) write_count_q[in_head.id] <= aw_count_next;
     end
   end
+
+  assign br_reg_mismatch = 1'b0;
 
 endmodule

@@ -58,7 +58,8 @@ module ptd_axi_sub
     // verilator lint_off UNUSEDSIGNAL
     input logic fsm_link_up,  // requests wait in the queues while the link is down
     // verilator lint_on UNUSEDSIGNAL
-    input logic fsm_failed
+    input logic fsm_failed,
+    output logic br_reg_mismatch
 );
 
   mm_hdr_t aw_hdr, ar_hdr;
@@ -143,5 +144,7 @@ module ptd_axi_sub
       .fsm_cut        (fsm_cut),
       .fsm_failed     (fsm_failed)
   );
+
+  assign br_reg_mismatch = 1'b0;
 
 endmodule

@@ -15,7 +15,8 @@ module ptd_axis_rx
     output logic                       m_axis_tlast,
     output logic                       m_axis_tuser,
     output logic                       m_axis_tvalid,
-    input  logic                       m_axis_tready
+    input  logic                       m_axis_tready,
+    output logic                       br_reg_mismatch
 );
 
   typedef struct packed {
@@ -77,10 +78,12 @@ module ptd_axis_rx
     end
   end
 
-  assign m_axis_tdata  = out_q.data;
-  assign m_axis_tkeep  = out_q.keep;
-  assign m_axis_tlast  = out_q.last;
-  assign m_axis_tuser  = out_q.user;
+  assign m_axis_tdata = out_q.data;
+  assign m_axis_tkeep = out_q.keep;
+  assign m_axis_tlast = out_q.last;
+  assign m_axis_tuser = out_q.user;
   assign m_axis_tvalid = out_valid_q;
+
+  assign br_reg_mismatch = 1'b0;
 
 endmodule

@@ -22,7 +22,8 @@ module ptd_axis_tx
     input  logic                        fsm_failed,
     output logic                        br_reg_keep_error,
     output logic                        br_reg_corrected,
-    output logic                        br_reg_uncorrectable
+    output logic                        br_reg_uncorrectable,
+    output logic                        br_reg_mismatch
 );
 
   localparam int unsigned ADDR_W = $clog2(DEPTH);
@@ -293,5 +294,7 @@ module ptd_axis_tx
       offer_mid_q <= !grant_ends_packet;
     end
   end
+
+  assign br_reg_mismatch = 1'b0;
 
 endmodule

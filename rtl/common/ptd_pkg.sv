@@ -168,13 +168,13 @@ package ptd_pkg;
 
   // transmit channel port, bridge to link core
   typedef struct packed {
-    logic [SEG_LEN_W-1:0]  held;
-    logic                  eop_held;
-    logic                  sop;
+    logic [SEG_LEN_W-1:0]     held;
+    logic                     eop_held;
+    logic                     sop;
     logic [MAX_SEG_BEATS-1:0] flag_mask;
-    logic [AXI_ID_W-1:0]   id;
-    logic                  kind;
-    logic [BYTE_CNT_W-1:0] last_bytes;
+    logic [AXI_ID_W-1:0]      id;
+    logic                     kind;
+    logic [BYTE_CNT_W-1:0]    last_bytes;
   } txc_offer_t;
 
   typedef struct packed {
@@ -303,10 +303,11 @@ package ptd_pkg;
     CNT_TRAIN_ATTEMPT  = 5'd17,
     CNT_FLIT_SENT      = 5'd18,
     CNT_FLIT_RECEIVED  = 5'd19,
-    CNT_BUFFER_CORRECT = 5'd20
+    CNT_BUFFER_CORRECT = 5'd20,
+    CNT_UPSET          = 5'd21
   } count_e;
 
-  localparam int unsigned NUM_COUNTERS = 21;
+  localparam int unsigned NUM_COUNTERS = 22;
 
   // sticky error bits, W1C, also the interrupt sources
   localparam int unsigned ERR_LOSS = 0;
@@ -319,7 +320,8 @@ package ptd_pkg;
   localparam int unsigned ERR_LINK_UP = 7;
   localparam int unsigned ERR_RETRAIN = 8;
   localparam int unsigned ERR_CORRECTED = 9;
-  localparam int unsigned NUM_ERR = 10;
+  localparam int unsigned ERR_UPSET = 10;
+  localparam int unsigned NUM_ERR = 11;
 
   // per-lane lfsr seeds
   function automatic logic [PRBS_W-1:0] prbs_seed(input int unsigned lane);

@@ -1,7 +1,8 @@
 module ptd_reset_sync (
     input  logic clk,
     input  logic rst_n,
-    output logic rst_sync_n
+    output logic rst_sync_n,
+    output logic rs_reg_mismatch
 );
 
   (* async_reg = "true" *) logic [1:0] release_q;
@@ -15,5 +16,7 @@ module ptd_reset_sync (
   end
 
   assign rst_sync_n = release_q[1];
+
+  assign rs_reg_mismatch = 1'b0;
 
 endmodule

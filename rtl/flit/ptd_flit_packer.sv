@@ -16,7 +16,8 @@ module ptd_flit_packer
     input  logic      [FLIT_BEAT_W-1:0] rt_pk_beat_idx,
     output logic      [     BEAT_W-1:0] pk_rt_payload,
     // control
-    input  logic                        fsm_cut
+    input  logic                        fsm_cut,
+    output logic                        pk_reg_mismatch
 );
 
   localparam int unsigned RESIDUE_QWORDS = 14;
@@ -179,5 +180,7 @@ module ptd_flit_packer
 
   assign pk_rt_avail = count_q >= FILL_W'(QWORDS_PER_BEAT)
       || (count_q != '0 && beats_left_q == '0 && !ta_pk_valid);
+
+  assign pk_reg_mismatch = 1'b0;
 
 endmodule

@@ -17,7 +17,8 @@ module ptd_flit_unpacker
     input  logic                                      rt_cr_sent,
     // control
     input  logic                                      fsm_cut,
-    input  logic                                      fsm_link_up
+    input  logic                                      fsm_link_up,
+    output logic                                      up_reg_mismatch
 );
 
   localparam int unsigned LAST_BEAT = BEATS_PER_FLIT - 1;
@@ -208,5 +209,7 @@ module ptd_flit_unpacker
       .fsm_cut    (fsm_cut),
       .fsm_link_up(fsm_link_up)
   );
+
+  assign up_reg_mismatch = 1'b0;
 
 endmodule

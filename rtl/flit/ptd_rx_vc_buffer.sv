@@ -16,7 +16,8 @@ module ptd_rx_vc_buffer
     // control
     input  logic                     fsm_cut,
     output logic                     vb_reg_corrected,
-    output logic                     vb_reg_uncorrectable
+    output logic                     vb_reg_uncorrectable,
+    output logic                     vb_reg_mismatch
 );
 
   localparam int unsigned DATA_WORDS = BEAT_W / QWORD_W;
@@ -57,8 +58,11 @@ module ptd_rx_vc_buffer
   logic      [   HELD_W-1:0] held_after_cut;
   logic      [   HELD_W-1:0] free_after_cut;
 
+  logic      [          2:0] wr_ptr_mismatch;
+  logic      [          2:0] rd_ptr_mismatch;
+  logic      [          2:0] freed_mismatch;
+
   // pointers and the freed counter are voted
-  // verilator lint_off PINCONNECTEMPTY // an outvoted copy is rewritten on the next clock
   ptd_tmr_reg #(
       .WIDTH(PTR_W)
   ) u_wr_ptr (
@@ -67,7 +71,7 @@ module ptd_rx_vc_buffer
       .en(1'b1),
       .d(wr_ptr_d),
       .q(wr_ptr_q),
-      .mismatch()
+      .mismatch(wr_ptr_mismatch)
   );
 
   ptd_tmr_reg #(
@@ -78,7 +82,7 @@ module ptd_rx_vc_buffer
       .en(1'b1),
       .d(rd_ptr_d),
       .q(rd_ptr_q),
-      .mismatch()
+      .mismatch(rd_ptr_mismatch)
   );
 
   ptd_tmr_reg #(
@@ -90,7 +94,7 @@ module ptd_rx_vc_buffer
       .en(1'b1),
       .d(freed_d),
       .q(freed_q),
-      .mismatch()
+      .mismatch(freed_mismatch)
   );
 
   assign ram_count   = wr_ptr_q - rd_ptr_q;
@@ -302,5 +306,7 @@ module ptd_rx_vc_buffer
       withhold_q <= 1'b0;
     end
   end
+
+  assign vb_reg_mismatch = |{wr_ptr_mismatch, rd_ptr_mismatch, freed_mismatch};
 
 endmodule

@@ -17,7 +17,8 @@ module ptd_tx_arbiter
     input  logic                       pk_ta_ready,
     // control
     input  logic                       fsm_cut,
-    input  logic       [SEG_LEN_W-1:0] reg_ta_max_seg
+    input  logic       [SEG_LEN_W-1:0] reg_ta_max_seg,
+    output logic                       ta_reg_mismatch
 );
 
   localparam int unsigned QUEUE_DEPTH = 2;
@@ -165,5 +166,7 @@ module ptd_tx_arbiter
       end
     end
   end
+
+  assign ta_reg_mismatch = 1'b0;
 
 endmodule

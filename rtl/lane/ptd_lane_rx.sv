@@ -14,7 +14,8 @@ module ptd_lane_rx
     output logic                                        lr_fsm_deskew_done,
     output logic          [     BEAT_W-1:0]             lr_rr_beat,
     output logic                                        lr_rr_valid,
-    output logic          [FLIT_BEAT_W-1:0]             lr_rr_beat_idx
+    output logic          [FLIT_BEAT_W-1:0]             lr_rr_beat_idx,
+    output logic                                        lr_reg_mismatch
 );
 
   localparam int unsigned TEST_W = $clog2(TEST_LIMIT_WORDS + 1);
@@ -248,5 +249,7 @@ module ptd_lane_rx
   assign lr_rr_beat = beat_q;
   assign lr_rr_valid = beat_valid_q;
   assign lr_rr_beat_idx = beat_idx_q;
+
+  assign lr_reg_mismatch = 1'b0;
 
 endmodule

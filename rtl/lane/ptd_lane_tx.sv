@@ -10,7 +10,8 @@ module ptd_lane_tx
     input  logic                                      rt_lt_last,
     output logic                                      lt_rt_ready,
     output logic          [PHY_LANES-1:0][LANE_W-1:0] phy_tx_data,
-    output logic                                      phy_tx_valid
+    output logic                                      phy_tx_valid,
+    output logic                                      lt_reg_mismatch
 );
 
   localparam int unsigned LEAD_W = $clog2(DESKEW_LEAD_WORDS + 2);
@@ -162,7 +163,9 @@ module ptd_lane_tx
     end
   end
 
-  assign phy_tx_data  = phy_data_q;
+  assign phy_tx_data = phy_data_q;
   assign phy_tx_valid = phy_valid_q;
+
+  assign lt_reg_mismatch = 1'b0;
 
 endmodule

@@ -31,7 +31,8 @@ module ptd_retry_rx
     input  logic [    TIMER_W-1:0] reg_rr_nak_timeout,
     output logic                   rr_reg_crc_error,
     output logic                   rr_reg_nak_sent,
-    output logic                   rr_reg_flit_received
+    output logic                   rr_reg_flit_received,
+    output logic                   rr_reg_mismatch
 );
 
   localparam logic [CRC_W-1:0] CRC_INIT = 32'hFFFF_FFFF;
@@ -49,7 +50,7 @@ module ptd_retry_rx
   rx_state_t st_q;
   rx_state_t st_d;
   // verilator lint_off UNUSEDSIGNAL
-  logic [2:0] st_mismatch;  // no counter port on this unit
+  logic [2:0] st_mismatch;
   // verilator lint_on UNUSEDSIGNAL
 
   // flit assembly
@@ -336,5 +337,7 @@ module ptd_retry_rx
   assign rr_reg_crc_error     = crc_error_q;
   assign rr_reg_nak_sent      = nak_sent_q;
   assign rr_reg_flit_received = ack_valid_q;
+
+  assign rr_reg_mismatch      = |st_mismatch;
 
 endmodule

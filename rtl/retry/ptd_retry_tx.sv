@@ -38,7 +38,8 @@ module ptd_retry_tx
     output logic                   rt_reg_scrub_correct,
     output logic                   rt_reg_uncorrectable,
     output logic                   rt_reg_replay_correct,
-    output logic                   rt_reg_flit_sent
+    output logic                   rt_reg_flit_sent,
+    output logic                   rt_reg_mismatch
 );
 
   localparam logic [CRC_W-1:0] CRC_INIT = 32'hFFFF_FFFF;
@@ -76,7 +77,7 @@ module ptd_retry_tx
   window_t                       win_q;
   window_t                       win_d;
   // verilator lint_off UNUSEDSIGNAL
-  logic       [             2:0] win_mismatch;  // no counter port on this unit
+  logic       [             2:0] win_mismatch;
   logic                          rd_valid;  // read by the bound checker
   // verilator lint_on UNUSEDSIGNAL
 
@@ -452,5 +453,7 @@ module ptd_retry_tx
   assign rt_reg_uncorrectable  = uncorrectable_q;
   assign rt_reg_replay_correct = replay_correct_q;
   assign rt_reg_flit_sent      = flit_sent_q;
+
+  assign rt_reg_mismatch       = |win_mismatch;
 
 endmodule

@@ -17,7 +17,8 @@ module ptd_sb_engine
     input  sb_msg_t lf_sb_ans_msg,
     output logic    sb_lf_rx_valid,
     output sb_msg_t sb_lf_rx_msg,
-    output logic    sb_lf_crc_error
+    output logic    sb_lf_crc_error,
+    output logic sb_reg_mismatch
 );
 
   localparam int unsigned FIELD_W = SB_MSG_W - SB_CRC_W;
@@ -114,5 +115,7 @@ module ptd_sb_engine
       .sb_rx_clk        (sb_rx_clk),
       .sb_rx_data       (sb_rx_data)
   );
+
+  assign sb_reg_mismatch = 1'b0;
 
 endmodule

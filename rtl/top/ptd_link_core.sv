@@ -41,7 +41,8 @@ module ptd_link_core
     output logic                                      fsm_failed,
     input  logic                                      br_reg_keep_error,
     input  logic                                      br_reg_corrected,
-    input  logic                                      br_reg_uncorrectable
+    input  logic                                      br_reg_uncorrectable,
+    input  logic                                      br_reg_mismatch
 );
 
   // lane adapter
@@ -134,6 +135,16 @@ module ptd_link_core
   logic          [      NUM_VC-1:0]               loss_vc;
   logic                                           any_corrected;
   logic                                           any_uncorrectable;
+  logic                                           lt_reg_mismatch;
+  logic                                           lr_reg_mismatch;
+  logic                                           sb_reg_mismatch;
+  logic                                           rt_reg_mismatch;
+  logic                                           rr_reg_mismatch;
+  logic                                           ta_reg_mismatch;
+  logic                                           pk_reg_mismatch;
+  logic                                           up_reg_mismatch;
+  logic          [      NUM_VC-1:0]               vb_reg_mismatch;
+  logic                                           any_mismatch;
 
   // sideband messages
   logic                                           lf_sb_req_valid;
@@ -154,7 +165,8 @@ module ptd_link_core
       .rt_lt_last      (rt_lt_last),
       .lt_rt_ready     (lt_rt_ready),
       .phy_tx_data     (phy_tx_data),
-      .phy_tx_valid    (phy_tx_valid)
+      .phy_tx_valid    (phy_tx_valid),
+      .lt_reg_mismatch (lt_reg_mismatch)
   );
 
   ptd_lane_rx u_lane_rx (
@@ -169,7 +181,8 @@ module ptd_link_core
       .lr_fsm_deskew_done(lr_fsm_deskew_done),
       .lr_rr_beat        (lr_rr_beat),
       .lr_rr_valid       (lr_rr_valid),
-      .lr_rr_beat_idx    (lr_rr_beat_idx)
+      .lr_rr_beat_idx    (lr_rr_beat_idx),
+      .lr_reg_mismatch   (lr_reg_mismatch)
   );
 
   ptd_sb_engine u_sb_engine (
@@ -185,7 +198,8 @@ module ptd_link_core
       .lf_sb_ans_msg  (lf_sb_ans_msg),
       .sb_lf_rx_valid (sb_lf_rx_valid),
       .sb_lf_rx_msg   (sb_lf_rx_msg),
-      .sb_lf_crc_error(sb_lf_crc_error)
+      .sb_lf_crc_error(sb_lf_crc_error),
+      .sb_reg_mismatch(sb_reg_mismatch)
   );
 
   ptd_link_fsm u_link_fsm (
@@ -267,7 +281,8 @@ module ptd_link_core
       .rt_reg_scrub_correct (rt_reg_scrub_correct),
       .rt_reg_uncorrectable (rt_reg_uncorrectable),
       .rt_reg_replay_correct(rt_reg_replay_correct),
-      .rt_reg_flit_sent     (rt_reg_flit_sent)
+      .rt_reg_flit_sent     (rt_reg_flit_sent),
+      .rt_reg_mismatch      (rt_reg_mismatch)
   );
 
   ptd_retry_rx u_retry_rx (
@@ -295,7 +310,8 @@ module ptd_link_core
       .reg_rr_nak_timeout  (reg_nak_timeout),
       .rr_reg_crc_error    (rr_reg_crc_error),
       .rr_reg_nak_sent     (rr_reg_nak_sent),
-      .rr_reg_flit_received(rr_reg_flit_received)
+      .rr_reg_flit_received(rr_reg_flit_received),
+      .rr_reg_mismatch     (rr_reg_mismatch)
   );
 
   ptd_tx_arbiter u_tx_arbiter (
@@ -311,38 +327,41 @@ module ptd_link_core
       .ta_pk_valid       (ta_pk_valid),
       .pk_ta_ready       (pk_ta_ready),
       .fsm_cut           (fsm_cut),
-      .reg_ta_max_seg    (reg_max_seg)
+      .reg_ta_max_seg    (reg_max_seg),
+      .ta_reg_mismatch   (ta_reg_mismatch)
   );
 
   ptd_flit_packer u_flit_packer (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .ta_pk_desc    (ta_pk_desc),
-      .ta_pk_valid   (ta_pk_valid),
-      .pk_ta_ready   (pk_ta_ready),
-      .br_pk_beat    (br_pk_beat),
-      .pk_br_pop     (pk_br_pop),
-      .pk_rt_avail   (pk_rt_avail),
-      .rt_pk_take    (rt_pk_take),
-      .rt_pk_beat_idx(rt_pk_beat_idx),
-      .pk_rt_payload (pk_rt_payload),
-      .fsm_cut       (fsm_cut)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ta_pk_desc     (ta_pk_desc),
+      .ta_pk_valid    (ta_pk_valid),
+      .pk_ta_ready    (pk_ta_ready),
+      .br_pk_beat     (br_pk_beat),
+      .pk_br_pop      (pk_br_pop),
+      .pk_rt_avail    (pk_rt_avail),
+      .rt_pk_take     (rt_pk_take),
+      .rt_pk_beat_idx (rt_pk_beat_idx),
+      .pk_rt_payload  (pk_rt_payload),
+      .fsm_cut        (fsm_cut),
+      .pk_reg_mismatch(pk_reg_mismatch)
   );
 
   ptd_flit_unpacker u_flit_unpacker (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .rr_up_payload (rr_up_payload),
-      .rr_up_valid   (rr_up_valid),
-      .rr_up_beat_idx(rr_up_beat_idx),
-      .up_vb_write   (up_vb_write),
-      .up_vb_entry   (up_vb_entry),
-      .vb_up_freed   (vb_up_freed),
-      .cr_rt_vc      (cr_rt_vc),
-      .cr_rt_count   (cr_rt_count),
-      .rt_cr_sent    (rt_cr_sent),
-      .fsm_cut       (fsm_cut),
-      .fsm_link_up   (fsm_link_up)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rr_up_payload  (rr_up_payload),
+      .rr_up_valid    (rr_up_valid),
+      .rr_up_beat_idx (rr_up_beat_idx),
+      .up_vb_write    (up_vb_write),
+      .up_vb_entry    (up_vb_entry),
+      .vb_up_freed    (vb_up_freed),
+      .cr_rt_vc       (cr_rt_vc),
+      .cr_rt_count    (cr_rt_count),
+      .rt_cr_sent     (rt_cr_sent),
+      .fsm_cut        (fsm_cut),
+      .fsm_link_up    (fsm_link_up),
+      .up_reg_mismatch(up_reg_mismatch)
   );
 
   // receive buffers, the memory-mapped channels of MS discard at a cut
@@ -362,7 +381,8 @@ module ptd_link_core
         .br_vb_ready         (br_vb_ready[vc]),
         .fsm_cut             (fsm_cut),
         .vb_reg_corrected    (vb_reg_corrected[vc]),
-        .vb_reg_uncorrectable(vb_reg_uncorrectable[vc])
+        .vb_reg_uncorrectable(vb_reg_uncorrectable[vc]),
+        .vb_reg_mismatch     (vb_reg_mismatch[vc])
     );
 
     // a channel counts a loss when the cut finds data of it in either direction
@@ -373,6 +393,11 @@ module ptd_link_core
   assign any_corrected = rt_reg_scrub_correct || rt_reg_replay_correct || (|vb_reg_corrected)
       || br_reg_corrected;
   assign any_uncorrectable = rt_reg_uncorrectable || (|vb_reg_uncorrectable) || br_reg_uncorrectable;
+
+  // upsets in voted registers outside the link state machine
+  assign any_mismatch = lt_reg_mismatch || lr_reg_mismatch || sb_reg_mismatch || rt_reg_mismatch
+      || rr_reg_mismatch || ta_reg_mismatch || pk_reg_mismatch || up_reg_mismatch
+      || (|vb_reg_mismatch) || br_reg_mismatch;
 
   always_comb begin
     ev_reg_count                     = '0;
@@ -397,6 +422,7 @@ module ptd_link_core
     ev_reg_count[CNT_FLIT_SENT]      = rt_reg_flit_sent;
     ev_reg_count[CNT_FLIT_RECEIVED]  = rr_reg_flit_received;
     ev_reg_count[CNT_BUFFER_CORRECT] = (|vb_reg_corrected) || br_reg_corrected;
+    ev_reg_count[CNT_UPSET]          = any_mismatch;
   end
 
   always_comb begin
@@ -411,6 +437,7 @@ module ptd_link_core
     ev_reg_err[ERR_LINK_UP]       = fsm_reg_link_up;
     ev_reg_err[ERR_RETRAIN]       = fsm_reg_retrain;
     ev_reg_err[ERR_CORRECTED]     = any_corrected;
+    ev_reg_err[ERR_UPSET]         = any_mismatch;
   end
 
   ptd_regs #(

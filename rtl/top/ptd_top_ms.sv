@@ -127,8 +127,11 @@ module ptd_top_ms (
 );
 
   localparam int unsigned STREAMS = 2;
+  localparam int unsigned BRIDGES = 2 * STREAMS + 2;
 
   logic                                         rst_sync_n;
+  logic                                         reset_mismatch;
+  logic                [           BRIDGES-1:0] bridge_mismatch;
   ptd_pkg::txc_offer_t [   ptd_pkg::NUM_VC-1:0] br_ta_offer;
   ptd_pkg::txc_beat_t  [   ptd_pkg::NUM_VC-1:0] br_pk_beat;
   logic                [   ptd_pkg::NUM_VC-1:0] ta_br_grant;
@@ -145,9 +148,10 @@ module ptd_top_ms (
   logic                [           STREAMS-1:0] buffer_uncorrectable;
 
   ptd_reset_sync u_reset_sync (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .rst_sync_n(rst_sync_n)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rst_sync_n     (rst_sync_n),
+      .rs_reg_mismatch(reset_mismatch)
   );
 
   ptd_link_core #(
@@ -186,7 +190,8 @@ module ptd_top_ms (
       .fsm_failed          (fsm_failed),
       .br_reg_keep_error   (|keep_error),
       .br_reg_corrected    (|buffer_corrected),
-      .br_reg_uncorrectable(|buffer_uncorrectable)
+      .br_reg_uncorrectable(|buffer_uncorrectable),
+      .br_reg_mismatch     (reset_mismatch || (|bridge_mismatch))
   );
 
   // requests leave on channel 0 and responses on channel 1
@@ -242,7 +247,8 @@ module ptd_top_ms (
       .br_vb_ready    (br_vb_ready[1]),
       .fsm_cut        (fsm_cut),
       .fsm_link_up    (fsm_link_up),
-      .fsm_failed     (fsm_failed)
+      .fsm_failed     (fsm_failed),
+      .br_reg_mismatch(bridge_mismatch[0])
   );
 
   ptd_axi_mgr u_axi_mgr (
@@ -297,7 +303,8 @@ module ptd_top_ms (
       .br_vb_ready    (br_vb_ready[0]),
       .fsm_cut        (fsm_cut),
       .fsm_link_up    (fsm_link_up),
-      .fsm_failed     (fsm_failed)
+      .fsm_failed     (fsm_failed),
+      .br_reg_mismatch(bridge_mismatch[1])
   );
 
   ptd_axis_tx u_axis_tx0 (
@@ -317,21 +324,23 @@ module ptd_top_ms (
       .fsm_failed          (fsm_failed),
       .br_reg_keep_error   (keep_error[0]),
       .br_reg_corrected    (buffer_corrected[0]),
-      .br_reg_uncorrectable(buffer_uncorrectable[0])
+      .br_reg_uncorrectable(buffer_uncorrectable[0]),
+      .br_reg_mismatch     (bridge_mismatch[2])
   );
 
   ptd_axis_rx u_axis_rx0 (
-      .clk          (clk),
-      .rst_n        (rst_sync_n),
-      .vb_br_entry  (vb_br_entry[2]),
-      .vb_br_valid  (vb_br_valid[2]),
-      .br_vb_ready  (br_vb_ready[2]),
-      .m_axis_tdata (m_axis0_tdata),
-      .m_axis_tkeep (m_axis0_tkeep),
-      .m_axis_tlast (m_axis0_tlast),
-      .m_axis_tuser (m_axis0_tuser),
-      .m_axis_tvalid(m_axis0_tvalid),
-      .m_axis_tready(m_axis0_tready)
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .vb_br_entry    (vb_br_entry[2]),
+      .vb_br_valid    (vb_br_valid[2]),
+      .br_vb_ready    (br_vb_ready[2]),
+      .m_axis_tdata   (m_axis0_tdata),
+      .m_axis_tkeep   (m_axis0_tkeep),
+      .m_axis_tlast   (m_axis0_tlast),
+      .m_axis_tuser   (m_axis0_tuser),
+      .m_axis_tvalid  (m_axis0_tvalid),
+      .m_axis_tready  (m_axis0_tready),
+      .br_reg_mismatch(bridge_mismatch[3])
   );
 
   ptd_axis_tx u_axis_tx1 (
@@ -351,21 +360,23 @@ module ptd_top_ms (
       .fsm_failed          (fsm_failed),
       .br_reg_keep_error   (keep_error[1]),
       .br_reg_corrected    (buffer_corrected[1]),
-      .br_reg_uncorrectable(buffer_uncorrectable[1])
+      .br_reg_uncorrectable(buffer_uncorrectable[1]),
+      .br_reg_mismatch     (bridge_mismatch[4])
   );
 
   ptd_axis_rx u_axis_rx1 (
-      .clk          (clk),
-      .rst_n        (rst_sync_n),
-      .vb_br_entry  (vb_br_entry[3]),
-      .vb_br_valid  (vb_br_valid[3]),
-      .br_vb_ready  (br_vb_ready[3]),
-      .m_axis_tdata (m_axis1_tdata),
-      .m_axis_tkeep (m_axis1_tkeep),
-      .m_axis_tlast (m_axis1_tlast),
-      .m_axis_tuser (m_axis1_tuser),
-      .m_axis_tvalid(m_axis1_tvalid),
-      .m_axis_tready(m_axis1_tready)
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .vb_br_entry    (vb_br_entry[3]),
+      .vb_br_valid    (vb_br_valid[3]),
+      .br_vb_ready    (br_vb_ready[3]),
+      .m_axis_tdata   (m_axis1_tdata),
+      .m_axis_tkeep   (m_axis1_tkeep),
+      .m_axis_tlast   (m_axis1_tlast),
+      .m_axis_tuser   (m_axis1_tuser),
+      .m_axis_tvalid  (m_axis1_tvalid),
+      .m_axis_tready  (m_axis1_tready),
+      .br_reg_mismatch(bridge_mismatch[5])
   );
 
 endmodule

@@ -69,8 +69,11 @@ module ptd_top_s4 (
 );
 
   localparam int unsigned STREAMS = 4;
+  localparam int unsigned BRIDGES = 2 * STREAMS;
 
   logic                                         rst_sync_n;
+  logic                                         reset_mismatch;
+  logic                [           BRIDGES-1:0] bridge_mismatch;
   ptd_pkg::txc_offer_t [   ptd_pkg::NUM_VC-1:0] br_ta_offer;
   ptd_pkg::txc_beat_t  [   ptd_pkg::NUM_VC-1:0] br_pk_beat;
   logic                [   ptd_pkg::NUM_VC-1:0] ta_br_grant;
@@ -87,9 +90,10 @@ module ptd_top_s4 (
   logic                [           STREAMS-1:0] buffer_uncorrectable;
 
   ptd_reset_sync u_reset_sync (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .rst_sync_n(rst_sync_n)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rst_sync_n     (rst_sync_n),
+      .rs_reg_mismatch(reset_mismatch)
   );
 
   ptd_link_core #(
@@ -128,7 +132,8 @@ module ptd_top_s4 (
       .fsm_failed          (fsm_failed),
       .br_reg_keep_error   (|keep_error),
       .br_reg_corrected    (|buffer_corrected),
-      .br_reg_uncorrectable(|buffer_uncorrectable)
+      .br_reg_uncorrectable(|buffer_uncorrectable),
+      .br_reg_mismatch     (reset_mismatch || (|bridge_mismatch))
   );
 
   ptd_axis_tx u_axis_tx0 (
@@ -148,21 +153,23 @@ module ptd_top_s4 (
       .fsm_failed          (fsm_failed),
       .br_reg_keep_error   (keep_error[0]),
       .br_reg_corrected    (buffer_corrected[0]),
-      .br_reg_uncorrectable(buffer_uncorrectable[0])
+      .br_reg_uncorrectable(buffer_uncorrectable[0]),
+      .br_reg_mismatch     (bridge_mismatch[0])
   );
 
   ptd_axis_rx u_axis_rx0 (
-      .clk          (clk),
-      .rst_n        (rst_sync_n),
-      .vb_br_entry  (vb_br_entry[0]),
-      .vb_br_valid  (vb_br_valid[0]),
-      .br_vb_ready  (br_vb_ready[0]),
-      .m_axis_tdata (m_axis0_tdata),
-      .m_axis_tkeep (m_axis0_tkeep),
-      .m_axis_tlast (m_axis0_tlast),
-      .m_axis_tuser (m_axis0_tuser),
-      .m_axis_tvalid(m_axis0_tvalid),
-      .m_axis_tready(m_axis0_tready)
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .vb_br_entry    (vb_br_entry[0]),
+      .vb_br_valid    (vb_br_valid[0]),
+      .br_vb_ready    (br_vb_ready[0]),
+      .m_axis_tdata   (m_axis0_tdata),
+      .m_axis_tkeep   (m_axis0_tkeep),
+      .m_axis_tlast   (m_axis0_tlast),
+      .m_axis_tuser   (m_axis0_tuser),
+      .m_axis_tvalid  (m_axis0_tvalid),
+      .m_axis_tready  (m_axis0_tready),
+      .br_reg_mismatch(bridge_mismatch[1])
   );
 
   ptd_axis_tx u_axis_tx1 (
@@ -182,21 +189,23 @@ module ptd_top_s4 (
       .fsm_failed          (fsm_failed),
       .br_reg_keep_error   (keep_error[1]),
       .br_reg_corrected    (buffer_corrected[1]),
-      .br_reg_uncorrectable(buffer_uncorrectable[1])
+      .br_reg_uncorrectable(buffer_uncorrectable[1]),
+      .br_reg_mismatch     (bridge_mismatch[2])
   );
 
   ptd_axis_rx u_axis_rx1 (
-      .clk          (clk),
-      .rst_n        (rst_sync_n),
-      .vb_br_entry  (vb_br_entry[1]),
-      .vb_br_valid  (vb_br_valid[1]),
-      .br_vb_ready  (br_vb_ready[1]),
-      .m_axis_tdata (m_axis1_tdata),
-      .m_axis_tkeep (m_axis1_tkeep),
-      .m_axis_tlast (m_axis1_tlast),
-      .m_axis_tuser (m_axis1_tuser),
-      .m_axis_tvalid(m_axis1_tvalid),
-      .m_axis_tready(m_axis1_tready)
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .vb_br_entry    (vb_br_entry[1]),
+      .vb_br_valid    (vb_br_valid[1]),
+      .br_vb_ready    (br_vb_ready[1]),
+      .m_axis_tdata   (m_axis1_tdata),
+      .m_axis_tkeep   (m_axis1_tkeep),
+      .m_axis_tlast   (m_axis1_tlast),
+      .m_axis_tuser   (m_axis1_tuser),
+      .m_axis_tvalid  (m_axis1_tvalid),
+      .m_axis_tready  (m_axis1_tready),
+      .br_reg_mismatch(bridge_mismatch[3])
   );
 
   ptd_axis_tx u_axis_tx2 (
@@ -216,21 +225,23 @@ module ptd_top_s4 (
       .fsm_failed          (fsm_failed),
       .br_reg_keep_error   (keep_error[2]),
       .br_reg_corrected    (buffer_corrected[2]),
-      .br_reg_uncorrectable(buffer_uncorrectable[2])
+      .br_reg_uncorrectable(buffer_uncorrectable[2]),
+      .br_reg_mismatch     (bridge_mismatch[4])
   );
 
   ptd_axis_rx u_axis_rx2 (
-      .clk          (clk),
-      .rst_n        (rst_sync_n),
-      .vb_br_entry  (vb_br_entry[2]),
-      .vb_br_valid  (vb_br_valid[2]),
-      .br_vb_ready  (br_vb_ready[2]),
-      .m_axis_tdata (m_axis2_tdata),
-      .m_axis_tkeep (m_axis2_tkeep),
-      .m_axis_tlast (m_axis2_tlast),
-      .m_axis_tuser (m_axis2_tuser),
-      .m_axis_tvalid(m_axis2_tvalid),
-      .m_axis_tready(m_axis2_tready)
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .vb_br_entry    (vb_br_entry[2]),
+      .vb_br_valid    (vb_br_valid[2]),
+      .br_vb_ready    (br_vb_ready[2]),
+      .m_axis_tdata   (m_axis2_tdata),
+      .m_axis_tkeep   (m_axis2_tkeep),
+      .m_axis_tlast   (m_axis2_tlast),
+      .m_axis_tuser   (m_axis2_tuser),
+      .m_axis_tvalid  (m_axis2_tvalid),
+      .m_axis_tready  (m_axis2_tready),
+      .br_reg_mismatch(bridge_mismatch[5])
   );
 
   ptd_axis_tx u_axis_tx3 (
@@ -250,21 +261,23 @@ module ptd_top_s4 (
       .fsm_failed          (fsm_failed),
       .br_reg_keep_error   (keep_error[3]),
       .br_reg_corrected    (buffer_corrected[3]),
-      .br_reg_uncorrectable(buffer_uncorrectable[3])
+      .br_reg_uncorrectable(buffer_uncorrectable[3]),
+      .br_reg_mismatch     (bridge_mismatch[6])
   );
 
   ptd_axis_rx u_axis_rx3 (
-      .clk          (clk),
-      .rst_n        (rst_sync_n),
-      .vb_br_entry  (vb_br_entry[3]),
-      .vb_br_valid  (vb_br_valid[3]),
-      .br_vb_ready  (br_vb_ready[3]),
-      .m_axis_tdata (m_axis3_tdata),
-      .m_axis_tkeep (m_axis3_tkeep),
-      .m_axis_tlast (m_axis3_tlast),
-      .m_axis_tuser (m_axis3_tuser),
-      .m_axis_tvalid(m_axis3_tvalid),
-      .m_axis_tready(m_axis3_tready)
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .vb_br_entry    (vb_br_entry[3]),
+      .vb_br_valid    (vb_br_valid[3]),
+      .br_vb_ready    (br_vb_ready[3]),
+      .m_axis_tdata   (m_axis3_tdata),
+      .m_axis_tkeep   (m_axis3_tkeep),
+      .m_axis_tlast   (m_axis3_tlast),
+      .m_axis_tuser   (m_axis3_tuser),
+      .m_axis_tvalid  (m_axis3_tvalid),
+      .m_axis_tready  (m_axis3_tready),
+      .br_reg_mismatch(bridge_mismatch[7])
   );
 
 endmodule
