@@ -1,5 +1,6 @@
-# simulator, synthesis lint and their options
+# simulator, synthesis and their options
 
 SIM_RUN := tools/sim_run.sh
 SIMULATORS ?= poppy verilator
 ELAB_CMD = gatesyn lint --rules chip --no-latches --top $(1) -f $(2)
+SYNTH_CMD = bash tools/synth.sh $(1) $(2) $(3)

@@ -1,0 +1,30 @@
+#!/usr/bin/env bash
+# synth.sh TOP FILE_LIST OUT_DIR: full-size synthesis of one build for IHP SG13G2 and its summary
+set -u
+top=$1
+file_list=$2
+out=$3
+: "${PDK_ROOT:?PDK_ROOT must name the folder that holds ihp-sg13g2}"
+kit=$PDK_ROOT/ihp-sg13g2/libs.ref
+std_lib=$kit/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
+[ -f "$std_lib" ] || { echo "FAIL no slow corner library at $std_lib"; exit 1; }
+
+rm -rf "$out"
+mkdir -p "$out"
+start=$(date +%s)
+if ! gatesyn --run-record "$out/run.json" tools/synth.tcl "$top" "$file_list" syn/ptd.sdc "$out" \
+    "$(nproc)" >"$out/synth.log" 2>&1; then
+  tail -n 30 "$out/synth.log"
+  echo "FAIL synthesis of $top, log in $out/synth.log"
+  exit 1
+fi
+
+# a constraint that matched nothing, or a port left without delays, only warns
+if grep -E "\[SDC-00(2|6)\]" "$out/synth.log"; then
+  echo "FAIL syn/ptd.sdc is not applied as written"
+  exit 1
+fi
+
+export SYNTH_WALL_S=$(($(date +%s) - start))
+python3 tools/synth_report.py "$out" "$top" "$file_list" "$std_lib" \
+  "$kit"/sg13g2_sram/lib/*_slow_1p08V_125C.lib
