@@ -4,7 +4,8 @@ TESTS ?=
 
 include tools/tools.mk
 
-.PHONY: check lint test elab model mutants mutants-equiv clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: check lint test elab synth model mutants mutants-equiv clean $(addprefix lint-,$(BUILDS)) \
+  $(addprefix elab-,$(BUILDS)) $(addprefix synth-,$(BUILDS))
 
 check:
 	@bash scripts/check.sh
@@ -22,6 +23,13 @@ elab: $(addprefix elab-,$(BUILDS))
 
 $(addprefix elab-,$(BUILDS)): elab-%:
 	$(call ELAB_CMD,ptd_top_$*,rtl/ptd_$*.f)
+
+# every build is synthesized and reported, also after one fails
+synth:
+	@status=0; for b in $(BUILDS); do $(MAKE) --no-print-directory synth-$$b || status=1; done; exit $$status
+
+$(addprefix synth-,$(BUILDS)): synth-%:
+	$(call SYNTH_CMD,ptd_top_$*,rtl/ptd_$*.f,$(BUILD)/synth/$*)
 
 model:
 	bash model/run.sh $(BUILD)/model
