@@ -100,14 +100,85 @@ Every RAM sits behind ``ptd_ram_1p`` or ``ptd_ram_2p``. Arrays of more than 4,09
 the IHP SG13G2 kit when ``PTD_SRAM_MACROS`` is defined, and smaller arrays stay as flops. The mapping of each
 memory is given in the common unit's section below.
 
-Triplicated and protected state
--------------------------------
+Upset protection
+----------------
 
-The link state machine keeps all of its state in one packed struct. Three copies compute their next state from
-the voted state and load the voted result, so an upset copy is corrected in the next cycle, and every output is
-decoded from the voted state. The same scheme (``ptd_tmr_reg``) holds the retry units' sequence and window
-state and the receive buffers' pointers. The replay buffer, the receive buffers and the ingress buffers store
-(72,64) SECDED code words.
+Every bit of state in the block is covered by one of three schemes, so a single upset anywhere is either masked
+or signaled. Control state is held in voted registers, payload carries (72,64) SECDED check bits, and the flit
+path between the two dies is covered by the flit CRC and replay.
+
+Voted registers
+~~~~~~~~~~~~~~~
+
+``ptd_tmr_reg`` holds three copies of a register, each with a keep attribute, and a majority voter. Every copy
+reloads the voted value in every cycle, so an upset copy is corrected at the next clock edge and never changes
+the voted value. The link state machine keeps its whole state in one packed struct with three copies of its
+next-state logic, as described in its unit section. Every other unit holds its control state in
+``ptd_tmr_reg`` instances: state machines, pointers and counts, counters that steer data, sequence and credit
+counters, segment and packet positions, configuration registers, lane masks and selects, LFSR states, and every
+valid, ready and last flop at a fabric port. In the outstanding-transaction trackers and ID tables of the AXI4
+bridges, every field that loss recovery reads is voted (valid, direction, ID, beats remaining, same-ID order,
+orphan and doomed flags). The reset synchronizer is three synchronizers and a voter. Each unit section lists
+its voted registers and the flops it leaves plain.
+
+Every voted register reports a mismatch when one copy differs from the vote. The mismatches of the link state
+machine are counted per copy (``CNT_TMR_MISMATCH0`` to ``CNT_TMR_MISMATCH2`` and sticky bit ``ERR_TMR``). The
+mismatches of every other unit are ORed into one event per cycle, which counts ``CNT_UPSET`` and sets the sticky
+bit ``ERR_UPSET``, with its own interrupt enable.
+
+The voters are not triplicated. A transient in one copy's next-state logic is outvoted, but a transient at a
+voter's output that coincides with a clock edge is loaded by all three copies. The design does not protect
+against that case, whose rate is set by the width of the voter's output window in one cycle.
+
+Plain flops
+~~~~~~~~~~~
+
+The following flops are left plain, each for the reason given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - flops
+     - reason
+   * - 32-bit statistics counters of the register file
+     - an upset changes a count, never data or the protocol
+   * - event pulses that only feed the counters
+     - as above
+   * - lane data on the way to the retry receiver, deskew FIFO words, sideband message shift registers
+     - an upset fails the flit CRC or the sideband CRC, and the flit is replayed or the message repeated
+   * - payload registers of the bridges, the packer residue, the replay read queue, the unpacker's partial beats
+       and the output stages
+     - covered by the end-to-end code below once it is built; plain in this release (README, known issues)
+   * - the two flops of each sideband synchronizer (``ptd_sync``)
+     - a standard synchronizer cell pattern, and an upset there only corrupts one sideband bit, which the
+       sideband CRC catches
+
+End-to-end code on payload
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The replay buffer, the receive buffers and the stream ingress buffers store (72,64) code words today, each
+encoded at the buffer's write port and decoded at its read port. The scheme below carries the code from the
+fabric input pins to the fabric output pins and is not yet built.
+
+* A bridge encodes each input qword from the pins before its first register. Codes travel unchanged through the
+  ingress buffer, the output stage and the packer, and into the replay buffer.
+* The side fields of a buffer entry (start and end of packet, valid bytes, ID, kind, strobes or flags, abort
+  mark) form a tag. The tag is zero-extended to 64 bits and encoded with the same Hsiao code, and only its eight
+  check bits are stored beside it. A syndrome that names a bit outside the tag is uncorrectable.
+* The packer encodes each segment header qword, which it builds from the voted segment descriptor.
+* The retry transmitter decodes each beat in the cycle in which it takes the beat's CRC step, so a word is never
+  outside both the code and the CRC. A double error, or a poisoned slot, in any beat of any flit, new or
+  replayed, inverts that flit's CRC and ends DATA, which makes it a loss.
+* The retry receiver encodes each qword beside its CRC step and holds codes until the CRC is known. The unpacker
+  parses decoded copies and passes the codes on. The receive buffers store codes, and the bridges register codes
+  and decode them combinationally to the output pins.
+* A decoder corrects a single error and counts it. In a stream receive buffer, a double error in a data qword
+  lets the packet run to its own end with TUSER set on its last beat. A double error in a tag ends the packet at
+  that beat with TLAST and TUSER and drops entries up to the next start of packet or abort marker, and a marker
+  met while dropping emits nothing. Both set ``ERR_LOSS``, count the channel's loss counter and raise the
+  interrupt, and the session goes on. An uncorrectable word anywhere else is a loss, with the cut described in
+  the specification.
 
 Budgets
 -------
