@@ -64,6 +64,7 @@ module ptd_axi_sub
 
   mm_hdr_t aw_hdr, ar_hdr;
   logic aw_take, ar_take, w_last_take;
+  logic req_reg_mismatch, rsp_reg_mismatch;
 
   assign aw_take = s_axi_awvalid && s_axi_awready;
   assign ar_take = s_axi_arvalid && s_axi_arready;
@@ -113,7 +114,8 @@ module ptd_axi_sub
       .ta_br_grant_len(ta_br_grant_len),
       .pk_br_pop      (pk_br_pop),
       .fsm_cut        (fsm_cut),
-      .fsm_failed     (fsm_failed)
+      .fsm_failed     (fsm_failed),
+      .reg_mismatch   (req_reg_mismatch)
   );
 
   // tracker and responses
@@ -142,9 +144,10 @@ module ptd_axi_sub
       .vb_br_valid    (vb_br_valid),
       .br_vb_ready    (br_vb_ready),
       .fsm_cut        (fsm_cut),
-      .fsm_failed     (fsm_failed)
+      .fsm_failed     (fsm_failed),
+      .reg_mismatch   (rsp_reg_mismatch)
   );
 
-  assign br_reg_mismatch = 1'b0;
+  assign br_reg_mismatch = req_reg_mismatch || rsp_reg_mismatch;
 
 endmodule

@@ -27,7 +27,8 @@ module ptd_axi_sub_req
     input  logic                        pk_br_pop,
     // control
     input  logic                        fsm_cut,
-    input  logic                        fsm_failed
+    input  logic                        fsm_failed,
+    output logic                        reg_mismatch
 );
 
   localparam int unsigned ADDR_IDX_W = $clog2(ADDR_DEPTH);
@@ -44,14 +45,58 @@ module ptd_axi_sub_req
     logic [SEG_LEN_W-1:0] len;
   } seg_entry_t;
 
-  // address queues
+  typedef struct packed {
+    logic [ADDR_IDX_W:0] wr;
+    logic [ADDR_IDX_W:0] commit;
+    logic [ADDR_IDX_W:0] rd;
+  } addr_ptr_t;
+
+  typedef struct packed {
+    logic [AXI_ID_W-1:0] id;
+    logic [7:0]          len;
+  } aw_ctrl_t;
+
+  typedef struct packed {
+    logic [W_IDX_W:0] wr;
+    logic [W_IDX_W:0] commit;
+    logic [W_IDX_W:0] rd;
+    logic             ready;
+  } w_state_t;
+
+  typedef struct packed {
+    logic [W_DEPTH-1:0] last;
+    logic [W_DEPTH-1:0] partial;
+  } w_side_t;
+
+  typedef struct packed {
+    logic [SEG_IDX_W:0]   wr;
+    logic [SEG_IDX_W:0]   rd;
+    logic [SEG_LEN_W-1:0] beat;
+  } seg_state_t;
+
+  typedef struct packed {
+    logic                open;
+    logic [BURST_W-1:0]  left;
+    logic [AXI_ID_W-1:0] id;
+    logic                prefer_read;
+  } open_state_t;
+
+  typedef struct packed {
+    logic [BURST_SEQ_W-1:0] aw;
+    logic [BURST_SEQ_W-1:0] w_out;
+    logic [BURST_SEQ_W-1:0] drop;
+  } burst_count_t;
+
+  // address queues, the header beats are payload
   logic [HDR_USED_W-1:0] aw_mem_q[ADDR_DEPTH];
   logic [HDR_USED_W-1:0] ar_mem_q[ADDR_DEPTH];
   mm_hdr_t aw_pop_hdr, ar_pop_hdr;
-  /* verilator lint_off UNUSEDSIGNAL */  // only the id and length are needed here
-  mm_hdr_t write_hdr, ar_commit_hdr;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [ADDR_DEPTH-1:0][AXI_ID_W-1:0] ar_id_q, ar_id_d;
+  aw_ctrl_t [ADDR_DEPTH-1:0] aw_ctrl_q, aw_ctrl_d;
+  aw_ctrl_t write_ctrl;
+  logic [AXI_ID_W-1:0] ar_commit_id;
 
+  addr_ptr_t aw_ptr_q, aw_ptr_d, ar_ptr_q, ar_ptr_d;
   logic [ADDR_IDX_W:0] aw_wr_q, aw_commit_q, aw_rd_q;
   logic [ADDR_IDX_W:0] ar_wr_q, ar_commit_q, ar_rd_q;
 
@@ -60,20 +105,29 @@ module ptd_axi_sub_req
   logic [AXI_STRB_W-1:0] w_strb_q[W_DEPTH];
   logic [W_DEPTH-1:0] w_last_q, w_partial_q;
   logic [W_IDX_W:0] w_wr_q, w_commit_q, w_rd_q;
+  w_state_t w_state_q, w_state_d;
+  w_side_t w_side_q, w_side_d;
 
   // committed segments
-  seg_entry_t seg_mem_q[SEG_DEPTH];
+  seg_entry_t [SEG_DEPTH-1:0] seg_mem_q, seg_mem_d;
   logic [SEG_IDX_W:0] seg_wr_q, seg_rd_q;
   logic [SEG_LEN_W-1:0] seg_beat_q;
+  seg_state_t seg_state_q, seg_state_d;
 
   // open write packet
-  logic                 open_q;
-  logic [  BURST_W-1:0] open_left_q;
-  logic [ AXI_ID_W-1:0] open_id_q;
-  logic                 prefer_read_q;
+  logic                open_q;
+  logic [ BURST_W-1:0] open_left_q;
+  logic [AXI_ID_W-1:0] open_id_q;
+  logic                prefer_read_q;
+  open_state_t open_state_q, open_state_d;
 
   // discard of failed write data
   logic [BURST_SEQ_W-1:0] aw_count_q, w_out_count_q, drop_count_q;
+  burst_count_t burst_count_q, burst_count_d;
+
+  logic [2:0] aw_ptr_mismatch, ar_ptr_mismatch, aw_ctrl_mismatch, ar_id_mismatch;
+  logic [2:0] w_state_mismatch, w_side_mismatch, seg_mem_mismatch, seg_state_mismatch;
+  logic [2:0] open_state_mismatch, burst_count_mismatch;
   logic [BURST_SEQ_W-1:0] w_out_count_next, drop_count_next;
   logic dropping, w_out_last;
 
@@ -99,8 +153,8 @@ module ptd_axi_sub_req
   // write offer
   assign dropping = drop_count_q != '0;
   assign w_uncommitted = w_wr_q - w_commit_q;
-  assign write_hdr = mm_hdr_t'(aw_mem_q[aw_commit_q[ADDR_IDX_W-1:0]]);
-  assign ar_commit_hdr = mm_hdr_t'(ar_mem_q[ar_commit_q[ADDR_IDX_W-1:0]]);
+  assign write_ctrl = aw_ctrl_q[aw_commit_q[ADDR_IDX_W-1:0]];
+  assign ar_commit_id = ar_id_q[ar_commit_q[ADDR_IDX_W-1:0]];
   assign aw_pop_hdr = mm_hdr_t'(aw_mem_q[aw_rd_q[ADDR_IDX_W-1:0]]);
   assign ar_pop_hdr = mm_hdr_t'(ar_mem_q[ar_rd_q[ADDR_IDX_W-1:0]]);
 
@@ -114,7 +168,7 @@ module ptd_axi_sub_req
     end else if (aw_commit_q != aw_wr_q) begin
       write_exists = 1'b1;
       write_header = 1'b1;
-      write_remaining = BURST_W'(write_hdr.len) + 1'b1;
+      write_remaining = BURST_W'(write_ctrl.len) + 1'b1;
     end
     if (dropping || seg_full) write_exists = 1'b0;
   end
@@ -148,14 +202,14 @@ module ptd_axi_sub_req
       br_ta_offer.held = SEG_LEN_W'(1);
       br_ta_offer.eop_held = 1'b1;
       br_ta_offer.sop = 1'b1;
-      br_ta_offer.id = ar_commit_hdr.id;
+      br_ta_offer.id = ar_commit_id;
       br_ta_offer.kind = KIND_READ;
     end else if (write_exists) begin
       br_ta_offer.held = write_held;
       br_ta_offer.eop_held = write_eop;
       br_ta_offer.sop = write_header;
       br_ta_offer.flag_mask = write_flags;
-      br_ta_offer.id = write_header ? write_hdr.id : open_id_q;
+      br_ta_offer.id = write_header ? write_ctrl.id : open_id_q;
       br_ta_offer.kind = KIND_WRITE;
     end
   end
@@ -186,32 +240,82 @@ module ptd_axi_sub_req
   end
 
   // address queue pointers
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      aw_wr_q <= '0;
-      aw_commit_q <= '0;
-      aw_rd_q <= '0;
-      ar_wr_q <= '0;
-      ar_commit_q <= '0;
-      ar_rd_q <= '0;
-    end else if (fsm_cut) begin
-      aw_wr_q <= '0;
-      aw_commit_q <= '0;
-      aw_rd_q <= '0;
-      ar_wr_q <= '0;
-      ar_commit_q <= '0;
-      ar_rd_q <= '0;
+  always_comb begin
+    aw_ptr_d = aw_ptr_q;
+    ar_ptr_d = ar_ptr_q;
+    if (fsm_cut) begin
+      aw_ptr_d = '0;
+      ar_ptr_d = '0;
     end else begin
-      if (aw_push) aw_wr_q <= aw_wr_q + 1'b1;
-      if (ar_push) ar_wr_q <= ar_wr_q + 1'b1;
-      if (grant_take && offer_read) ar_commit_q <= ar_commit_q + 1'b1;
-      if (grant_take && !offer_read && write_header) aw_commit_q <= aw_commit_q + 1'b1;
-      if (pop_take && seg_head.read) ar_rd_q <= ar_rd_q + 1'b1;
+      if (aw_push) aw_ptr_d.wr = aw_wr_q + 1'b1;
+      if (ar_push) ar_ptr_d.wr = ar_wr_q + 1'b1;
+      if (grant_take && offer_read) ar_ptr_d.commit = ar_commit_q + 1'b1;
+      if (grant_take && !offer_read && write_header) aw_ptr_d.commit = aw_commit_q + 1'b1;
+      if (pop_take && seg_head.read) ar_ptr_d.rd = ar_rd_q + 1'b1;
       if (pop_take && !seg_head.read && seg_head.header && seg_beat_q == '0) begin
-        aw_rd_q <= aw_rd_q + 1'b1;
+        aw_ptr_d.rd = aw_rd_q + 1'b1;
       end
     end
   end
+
+  ptd_tmr_reg #(
+      .WIDTH($bits(addr_ptr_t))
+  ) u_aw_ptr (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (1'b1),
+      .d       (aw_ptr_d),
+      .q       (aw_ptr_q),
+      .mismatch(aw_ptr_mismatch)
+  );
+
+  ptd_tmr_reg #(
+      .WIDTH($bits(addr_ptr_t))
+  ) u_ar_ptr (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (1'b1),
+      .d       (ar_ptr_d),
+      .q       (ar_ptr_q),
+      .mismatch(ar_ptr_mismatch)
+  );
+
+  assign aw_wr_q = aw_ptr_q.wr;
+  assign aw_commit_q = aw_ptr_q.commit;
+  assign aw_rd_q = aw_ptr_q.rd;
+  assign ar_wr_q = ar_ptr_q.wr;
+  assign ar_commit_q = ar_ptr_q.commit;
+  assign ar_rd_q = ar_ptr_q.rd;
+
+  // id and length steer the offer, so they are voted beside the header beats
+  always_comb begin
+    aw_ctrl_d = aw_ctrl_q;
+    ar_id_d = ar_id_q;
+    aw_ctrl_d[aw_wr_q[ADDR_IDX_W-1:0]] = '{id: axi_aw_hdr.id, len: axi_aw_hdr.len};
+    ar_id_d[ar_wr_q[ADDR_IDX_W-1:0]] = axi_ar_hdr.id;
+  end
+
+  ptd_tmr_reg #(
+      .WIDTH(ADDR_DEPTH * $bits(aw_ctrl_t))
+  ) u_aw_ctrl (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (aw_push),
+      .d       (aw_ctrl_d),
+      .q       (aw_ctrl_q),
+      .mismatch(aw_ctrl_mismatch)
+  );
+
+  ptd_tmr_reg #(
+      .WIDTH(ADDR_DEPTH * AXI_ID_W)
+  ) u_ar_id (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (ar_push),
+      .d       (ar_id_d),
+      .q       (ar_id_q),
+      .mismatch(ar_id_mismatch)
+  );
 
   always_ff @(posedge clk) begin
     if (aw_push) aw_mem_q[aw_wr_q[ADDR_IDX_W-1:0]] <= axi_aw_hdr[HDR_USED_W-1:0];
@@ -225,31 +329,55 @@ module ptd_axi_sub_req
     if (pop_w || drop_w) w_used_next = w_used_next - 1'b1;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      w_wr_q <= '0;
-      w_commit_q <= '0;
-      w_rd_q <= '0;
-      w_last_q <= '0;
-      w_partial_q <= '0;
-      axi_w_ready_q <= 1'b0;
-    end else begin
-      axi_w_ready_q <= w_used_next < (W_IDX_W + 1)'(W_DEPTH);
-      if (w_push) begin
-        w_wr_q <= w_wr_q + 1'b1;
-        w_last_q[w_wr_q[W_IDX_W-1:0]] <= axi_w_last;
-        w_partial_q[w_wr_q[W_IDX_W-1:0]] <= !(&axi_w_strb);
-      end
-      if (fsm_cut) begin
-        w_commit_q <= w_rd_q + (W_IDX_W + 1)'(drop_w);
-      end else if (drop_w) begin
-        w_commit_q <= w_commit_q + 1'b1;
-      end else if (grant_take && !offer_read) begin
-        w_commit_q <= w_commit_q + (W_IDX_W + 1)'(ta_br_grant_len) - (W_IDX_W + 1)'(write_header);
-      end
-      if (pop_w || drop_w) w_rd_q <= w_rd_q + 1'b1;
+  always_comb begin
+    w_state_d = w_state_q;
+    w_state_d.ready = w_used_next < (W_IDX_W + 1)'(W_DEPTH);
+    if (w_push) w_state_d.wr = w_wr_q + 1'b1;
+    if (fsm_cut) begin
+      w_state_d.commit = w_rd_q + (W_IDX_W + 1)'(drop_w);
+    end else if (drop_w) begin
+      w_state_d.commit = w_commit_q + 1'b1;
+    end else if (grant_take && !offer_read) begin
+      w_state_d.commit = w_commit_q + (W_IDX_W + 1)'(ta_br_grant_len) -
+          (W_IDX_W + 1)'(write_header);
     end
+    if (pop_w || drop_w) w_state_d.rd = w_rd_q + 1'b1;
   end
+
+  always_comb begin
+    w_side_d = w_side_q;
+    w_side_d.last[w_wr_q[W_IDX_W-1:0]] = axi_w_last;
+    w_side_d.partial[w_wr_q[W_IDX_W-1:0]] = !(&axi_w_strb);
+  end
+
+  ptd_tmr_reg #(
+      .WIDTH($bits(w_state_t))
+  ) u_w_state (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (1'b1),
+      .d       (w_state_d),
+      .q       (w_state_q),
+      .mismatch(w_state_mismatch)
+  );
+
+  ptd_tmr_reg #(
+      .WIDTH($bits(w_side_t))
+  ) u_w_side (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (w_push),
+      .d       (w_side_d),
+      .q       (w_side_q),
+      .mismatch(w_side_mismatch)
+  );
+
+  assign w_wr_q = w_state_q.wr;
+  assign w_commit_q = w_state_q.commit;
+  assign w_rd_q = w_state_q.rd;
+  assign axi_w_ready_q = w_state_q.ready;
+  assign w_last_q = w_side_q.last;
+  assign w_partial_q = w_side_q.partial;
 
   always_ff @(posedge clk) begin
     if (w_push) begin
@@ -269,65 +397,118 @@ module ptd_axi_sub_req
     if (fsm_cut) drop_count_next = aw_count_next - w_out_count_next;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      aw_count_q <= '0;
-      w_out_count_q <= '0;
-      drop_count_q <= '0;
-    end else begin
-      aw_count_q <= aw_count_next;
-      w_out_count_q <= w_out_count_next;
-      drop_count_q <= drop_count_next;
-    end
+  always_comb begin
+    burst_count_d.aw = aw_count_next;
+    burst_count_d.w_out = w_out_count_next;
+    burst_count_d.drop = drop_count_next;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int i = 0; i < SEG_DEPTH; i++) seg_mem_q[i] <= '0;
-    end else if (grant_take) begin
-      seg_mem_q[seg_wr_q[SEG_IDX_W-1:0]] <= '{
-          read: offer_read,
-          header: !offer_read && write_header,
-          len: ta_br_grant_len
-      };
-    end
+  ptd_tmr_reg #(
+      .WIDTH($bits(burst_count_t))
+  ) u_burst_count (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (1'b1),
+      .d       (burst_count_d),
+      .q       (burst_count_q),
+      .mismatch(burst_count_mismatch)
+  );
+
+  assign aw_count_q = burst_count_q.aw;
+  assign w_out_count_q = burst_count_q.w_out;
+  assign drop_count_q = burst_count_q.drop;
+
+  // segment order
+  always_comb begin
+    seg_mem_d = seg_mem_q;
+    seg_mem_d[seg_wr_q[SEG_IDX_W-1:0]] = '{
+        read: offer_read,
+        header: !offer_read && write_header,
+        len: ta_br_grant_len
+    };
   end
 
-  // open packet and segment order
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      open_q <= 1'b0;
-      open_left_q <= '0;
-      open_id_q <= '0;
-      prefer_read_q <= 1'b0;
-      seg_wr_q <= '0;
-      seg_rd_q <= '0;
-      seg_beat_q <= '0;
-    end else if (fsm_cut) begin
-      open_q <= 1'b0;
-      open_left_q <= '0;
-      seg_wr_q <= '0;
-      seg_rd_q <= '0;
-      seg_beat_q <= '0;
+  ptd_tmr_reg #(
+      .WIDTH(SEG_DEPTH * $bits(seg_entry_t))
+  ) u_seg_mem (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (grant_take),
+      .d       (seg_mem_d),
+      .q       (seg_mem_q),
+      .mismatch(seg_mem_mismatch)
+  );
+
+  // open packet and segment position
+  always_comb begin
+    open_state_d = open_state_q;
+    seg_state_d  = seg_state_q;
+    if (fsm_cut) begin
+      open_state_d.open = 1'b0;
+      open_state_d.left = '0;
+      seg_state_d = '0;
     end else begin
       if (grant_take) begin
-        prefer_read_q <= !offer_read;
-        seg_wr_q <= seg_wr_q + 1'b1;
+        open_state_d.prefer_read = !offer_read;
+        seg_state_d.wr = seg_wr_q + 1'b1;
       end
       if (grant_take && !offer_read) begin
-        open_q <= open_left_next != '0;
-        open_left_q <= open_left_next;
-        if (write_header) open_id_q <= write_hdr.id;
+        open_state_d.open = open_left_next != '0;
+        open_state_d.left = open_left_next;
+        if (write_header) open_state_d.id = write_ctrl.id;
       end
       if (pop_take) begin
         if (seg_beat_q + 1'b1 == seg_head.len) begin
-          seg_beat_q <= '0;
-          seg_rd_q   <= seg_rd_q + 1'b1;
+          seg_state_d.beat = '0;
+          seg_state_d.rd   = seg_rd_q + 1'b1;
         end else begin
-          seg_beat_q <= seg_beat_q + 1'b1;
+          seg_state_d.beat = seg_beat_q + 1'b1;
         end
       end
     end
   end
+
+  ptd_tmr_reg #(
+      .WIDTH($bits(open_state_t))
+  ) u_open_state (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (fsm_cut || grant_take),
+      .d       (open_state_d),
+      .q       (open_state_q),
+      .mismatch(open_state_mismatch)
+  );
+
+  ptd_tmr_reg #(
+      .WIDTH($bits(seg_state_t))
+  ) u_seg_state (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (fsm_cut || grant_take || pop_take),
+      .d       (seg_state_d),
+      .q       (seg_state_q),
+      .mismatch(seg_state_mismatch)
+  );
+
+  assign open_q = open_state_q.open;
+  assign open_left_q = open_state_q.left;
+  assign open_id_q = open_state_q.id;
+  assign prefer_read_q = open_state_q.prefer_read;
+  assign seg_wr_q = seg_state_q.wr;
+  assign seg_rd_q = seg_state_q.rd;
+  assign seg_beat_q = seg_state_q.beat;
+
+  assign reg_mismatch = |{
+      aw_ptr_mismatch,
+      ar_ptr_mismatch,
+      aw_ctrl_mismatch,
+      ar_id_mismatch,
+      w_state_mismatch,
+      w_side_mismatch,
+      seg_mem_mismatch,
+      seg_state_mismatch,
+      open_state_mismatch,
+      burst_count_mismatch
+  };
 
 endmodule

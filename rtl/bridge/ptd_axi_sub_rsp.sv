@@ -31,7 +31,8 @@ module ptd_axi_sub_rsp
     output logic                       br_vb_ready,
     // control
     input  logic                       fsm_cut,
-    input  logic                       fsm_failed
+    input  logic                       fsm_failed,
+    output logic                       reg_mismatch
 );
 
   localparam int unsigned IDS = 1 << AXI_ID_W;
@@ -40,9 +41,34 @@ module ptd_axi_sub_rsp
   localparam int unsigned WRITE_INFO_W = 7;
   localparam int unsigned TRACK_W = $clog2(AXI_OUTSTANDING + 1);
 
+  typedef struct packed {
+    logic [IN_IDX_W:0] wr;
+    logic [IN_IDX_W:0] rd;
+    logic              ready;
+  } in_state_t;
+
+  typedef struct packed {
+    logic [WRITE_INFO_W-1:0] aw;
+    logic [WRITE_INFO_W-1:0] w_in;
+  } write_seq_t;
+
+  typedef struct packed {
+    logic                valid;
+    logic [AXI_ID_W-1:0] id;
+    logic [1:0]          resp;
+    logic                last;
+  } r_port_t;
+
+  typedef struct packed {
+    logic                valid;
+    logic [AXI_ID_W-1:0] id;
+    logic [1:0]          resp;
+  } b_port_t;
+
   // response ingress
   rx_entry_t in_mem_q[IN_DEPTH];
   logic [IN_IDX_W:0] in_wr_q, in_rd_q, in_used_next;
+  in_state_t in_state_q, in_state_d;
   logic in_push, in_pop, in_valid;
   /* verilator lint_off UNUSEDSIGNAL */  // stream fields and reserved bits do not apply
   rx_entry_t in_head;
@@ -64,15 +90,24 @@ module ptd_axi_sub_rsp
   logic read_drain_valid, write_drain_valid;
   logic [AXI_ID_W-1:0] read_drain_id, write_drain_id, read_update_id, write_update_id;
   logic read_update, read_update_pop, write_update;
-  logic [IDS-1:0] write_blocked_q;
+  logic [IDS-1:0] write_blocked_q, write_blocked_d;
+  logic write_blocked_en;
 
   // write sequence numbers
   logic [WRITE_INFO_W-1:0] aw_seq_q, w_in_seq_q, w_seq_diff;
+  write_seq_t write_seq_q, write_seq_d;
   logic write_data_done;
 
   logic r_free, b_free;
   logic r_held_q, r_held_next, b_held_next;
   logic r_drain_go, r_resp_go, b_drain_go, b_resp_go;
+  r_port_t r_port_q, r_port_d;
+  b_port_t b_port_q, b_port_d;
+  logic r_port_en, b_port_en;
+
+  logic read_tracker_mismatch, write_tracker_mismatch;
+  logic [2:0] in_mismatch, write_seq_mismatch;
+  logic [2:0] write_blocked_mismatch, r_held_mismatch, r_port_mismatch, b_port_mismatch;
 
   assign in_valid = in_wr_q != in_rd_q;
   assign in_head  = in_mem_q[in_rd_q[IN_IDX_W-1:0]];
@@ -87,23 +122,35 @@ module ptd_axi_sub_rsp
     if (fsm_cut) in_used_next = '0;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      in_wr_q <= '0;
-      in_rd_q <= '0;
-      br_vb_ready <= 1'b0;
+  always_comb begin
+    in_state_d.wr = in_wr_q;
+    in_state_d.rd = in_rd_q;
+    in_state_d.ready = in_used_next < (IN_IDX_W + 1)'(IN_DEPTH);
+    if (fsm_cut) begin
+      in_state_d.wr = '0;
+      in_state_d.rd = '0;
     end else begin
-      br_vb_ready <= in_used_next < (IN_IDX_W + 1)'(IN_DEPTH);
-      if (fsm_cut) begin
-        in_wr_q <= '0;
-        in_rd_q <= '0;
-      end else begin
-        if (in_push) in_wr_q <= in_wr_q + 1'b1;
-        if (in_pop) in_rd_q <= in_rd_q + 1'b1;
-      end
+      if (in_push) in_state_d.wr = in_wr_q + 1'b1;
+      if (in_pop) in_state_d.rd = in_rd_q + 1'b1;
     end
   end
 
+  ptd_tmr_reg #(
+      .WIDTH($bits(in_state_t))
+  ) u_in_state (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (1'b1),
+      .d       (in_state_d),
+      .q       (in_state_q),
+      .mismatch(in_mismatch)
+  );
+
+  assign in_wr_q = in_state_q.wr;
+  assign in_rd_q = in_state_q.rd;
+  assign br_vb_ready = in_state_q.ready;
+
+  // entries are payload and tag, not voted
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int i = 0; i < IN_DEPTH; i++) in_mem_q[i] <= '0;
@@ -138,7 +185,8 @@ module ptd_axi_sub_rsp
       .update_id   (read_update_id),
       .update_pop  (read_update_pop),
       .update_info (read_update_info),
-      .total_q     (read_total)
+      .total_q     (read_total),
+      .reg_mismatch(read_tracker_mismatch)
   );
 
   // outstanding writes, info is the write sequence number
@@ -167,7 +215,8 @@ module ptd_axi_sub_rsp
       .update_id   (write_update_id),
       .update_pop  (1'b1),
       .update_info ('0),
-      .total_q     (write_total)
+      .total_q     (write_total),
+      .reg_mismatch(write_tracker_mismatch)
   );
 
   assign axi_aw_ready_q = write_room;
@@ -177,21 +226,40 @@ module ptd_axi_sub_rsp
   assign w_seq_diff = w_in_seq_q - write_drain_info;
   assign write_data_done = (w_seq_diff != '0) && !w_seq_diff[WRITE_INFO_W-1];
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      aw_seq_q <= '0;
-      w_in_seq_q <= '0;
-      write_blocked_q <= '0;
-    end else begin
-      if (axi_aw_take) aw_seq_q <= aw_seq_q + 1'b1;
-      if (axi_w_last_take) w_in_seq_q <= w_in_seq_q + 1'b1;
-      if (axi_w_last_take) begin
-        write_blocked_q <= '0;
-      end else if (write_drain_valid && !write_data_done) begin
-        write_blocked_q[write_drain_id] <= 1'b1;
-      end
-    end
+  always_comb begin
+    write_seq_d.aw   = aw_seq_q + WRITE_INFO_W'(axi_aw_take);
+    write_seq_d.w_in = w_in_seq_q + WRITE_INFO_W'(axi_w_last_take);
+    write_blocked_d  = write_blocked_q;
+    if (axi_w_last_take) write_blocked_d = '0;
+    else write_blocked_d[write_drain_id] = 1'b1;
   end
+
+  assign write_blocked_en = axi_w_last_take || (write_drain_valid && !write_data_done);
+
+  ptd_tmr_reg #(
+      .WIDTH($bits(write_seq_t))
+  ) u_write_seq (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (axi_aw_take || axi_w_last_take),
+      .d       (write_seq_d),
+      .q       (write_seq_q),
+      .mismatch(write_seq_mismatch)
+  );
+
+  ptd_tmr_reg #(
+      .WIDTH(IDS)
+  ) u_write_blocked (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (write_blocked_en),
+      .d       (write_blocked_d),
+      .q       (write_blocked_q),
+      .mismatch(write_blocked_mismatch)
+  );
+
+  assign aw_seq_q = write_seq_q.aw;
+  assign w_in_seq_q = write_seq_q.w_in;
 
   // completion selection, error completion first
   assign r_free = !axi_r_valid_q || axi_r_ready;
@@ -221,51 +289,101 @@ module ptd_axi_sub_rsp
     b_held_next = (axi_b_valid_q && !axi_b_ready) || b_drain_go || b_resp_go;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) r_held_q <= 1'b0;
-    else r_held_q <= r_held_next;
-  end
+  ptd_tmr_reg #(
+      .WIDTH(1)
+  ) u_r_held (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (1'b1),
+      .d       (r_held_next),
+      .q       (r_held_q),
+      .mismatch(r_held_mismatch)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      axi_r_valid_q <= 1'b0;
-      axi_r_id_q <= '0;
-      axi_r_data_q <= '0;
-      axi_r_resp_q <= RESP_OKAY;
-      axi_r_last_q <= 1'b0;
-    end else if (r_drain_go) begin
-      axi_r_valid_q <= 1'b1;
-      axi_r_id_q <= read_drain_id;
-      axi_r_data_q <= '0;
-      axi_r_resp_q <= RESP_SLVERR;
-      axi_r_last_q <= read_update_pop;
+  // r port, control voted and data plain
+  assign r_port_en = r_drain_go || r_resp_go || axi_r_ready;
+
+  always_comb begin
+    r_port_d = r_port_q;
+    if (r_drain_go) begin
+      r_port_d.valid = 1'b1;
+      r_port_d.id = read_drain_id;
+      r_port_d.resp = RESP_SLVERR;
+      r_port_d.last = read_update_pop;
     end else if (r_resp_go) begin
-      axi_r_valid_q <= 1'b1;
-      axi_r_id_q <= in_head.id;
-      axi_r_data_q <= in_head.data;
-      axi_r_resp_q <= in_flag.resp;
-      axi_r_last_q <= in_flag.last;
-    end else if (axi_r_ready) begin
-      axi_r_valid_q <= 1'b0;
+      r_port_d.valid = 1'b1;
+      r_port_d.id = in_head.id;
+      r_port_d.resp = in_flag.resp;
+      r_port_d.last = in_flag.last;
+    end else begin
+      r_port_d.valid = 1'b0;
     end
   end
 
+  ptd_tmr_reg #(
+      .WIDTH($bits(r_port_t))
+  ) u_r_port (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (r_port_en),
+      .d       (r_port_d),
+      .q       (r_port_q),
+      .mismatch(r_port_mismatch)
+  );
+
+  assign axi_r_valid_q = r_port_q.valid;
+  assign axi_r_id_q    = r_port_q.id;
+  assign axi_r_resp_q  = r_port_q.resp;
+  assign axi_r_last_q  = r_port_q.last;
+
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      axi_b_valid_q <= 1'b0;
-      axi_b_id_q <= '0;
-      axi_b_resp_q <= RESP_OKAY;
-    end else if (b_drain_go) begin
-      axi_b_valid_q <= 1'b1;
-      axi_b_id_q <= write_drain_id;
-      axi_b_resp_q <= RESP_SLVERR;
+    if (!rst_n) axi_r_data_q <= '0;
+    else if (r_drain_go) axi_r_data_q <= '0;
+    else if (r_resp_go) axi_r_data_q <= in_head.data;
+  end
+
+  // b port
+  assign b_port_en = b_drain_go || b_resp_go || axi_b_ready;
+
+  always_comb begin
+    b_port_d = b_port_q;
+    if (b_drain_go) begin
+      b_port_d.valid = 1'b1;
+      b_port_d.id = write_drain_id;
+      b_port_d.resp = RESP_SLVERR;
     end else if (b_resp_go) begin
-      axi_b_valid_q <= 1'b1;
-      axi_b_id_q <= in_head.id;
-      axi_b_resp_q <= in_hdr.resp;
-    end else if (axi_b_ready) begin
-      axi_b_valid_q <= 1'b0;
+      b_port_d.valid = 1'b1;
+      b_port_d.id = in_head.id;
+      b_port_d.resp = in_hdr.resp;
+    end else begin
+      b_port_d.valid = 1'b0;
     end
   end
+
+  ptd_tmr_reg #(
+      .WIDTH($bits(b_port_t))
+  ) u_b_port (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (b_port_en),
+      .d       (b_port_d),
+      .q       (b_port_q),
+      .mismatch(b_port_mismatch)
+  );
+
+  assign axi_b_valid_q = b_port_q.valid;
+  assign axi_b_id_q = b_port_q.id;
+  assign axi_b_resp_q = b_port_q.resp;
+
+  assign reg_mismatch = |{
+      in_mismatch,
+      read_tracker_mismatch,
+      write_tracker_mismatch,
+      write_seq_mismatch,
+      write_blocked_mismatch,
+      r_held_mismatch,
+      r_port_mismatch,
+      b_port_mismatch
+  };
 
 endmodule

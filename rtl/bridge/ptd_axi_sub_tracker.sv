@@ -29,20 +29,31 @@ module ptd_axi_sub_tracker
     input  logic [         AXI_ID_W-1:0] update_id,
     input  logic                         update_pop,
     input  logic [           INFO_W-1:0] update_info,
-    output logic [  $clog2(SLOTS+1)-1:0] total_q
+    output logic [  $clog2(SLOTS+1)-1:0] total_q,
+    output logic                         reg_mismatch
 );
 
   localparam int unsigned IDS = 1 << AXI_ID_W;
   localparam int unsigned SLOT_IDX_W = $clog2(SLOTS);
   localparam int unsigned TRACK_W = $clog2(SLOTS + 1);
 
-  logic [     SLOTS-1:0] slot_busy_q;
-  logic [SLOT_IDX_W-1:0] slot_next_q [SLOTS];
-  logic [    INFO_W-1:0] slot_info_q [SLOTS];
-  logic [SLOT_IDX_W-1:0] head_q      [  IDS];
-  logic [SLOT_IDX_W-1:0] tail_q      [  IDS];
-  logic [   TRACK_W-1:0] count_q     [  IDS];
-  logic [   TRACK_W-1:0] doomed_q    [  IDS];
+  typedef struct packed {
+    logic [TRACK_W-1:0] total;
+    logic               room;
+  } total_t;
+
+  // slot and id tables, all voted
+  logic [SLOTS-1:0] slot_busy_q, slot_busy_d;
+  logic [SLOTS-1:0][SLOT_IDX_W-1:0] slot_next_q, slot_next_d;
+  logic [SLOTS-1:0][INFO_W-1:0] slot_info_q, slot_info_d;
+  logic [IDS-1:0][SLOT_IDX_W-1:0] head_q, head_d;
+  logic [IDS-1:0][SLOT_IDX_W-1:0] tail_q, tail_d;
+  logic [IDS-1:0][TRACK_W-1:0] count_q, count_d;
+  logic [IDS-1:0][TRACK_W-1:0] doomed_q, doomed_d;
+  total_t total_state_q, total_state_d;
+  logic slot_busy_en, slot_next_en, slot_info_en, head_en, count_en, doomed_en;
+  logic [2:0] slot_busy_mismatch, slot_next_mismatch, slot_info_mismatch;
+  logic [2:0] head_mismatch, tail_mismatch, count_mismatch, doomed_mismatch, total_mismatch;
 
   logic [SLOT_IDX_W-1:0] alloc_slot;
   logic [SLOT_IDX_W-1:0] update_slot;
@@ -103,61 +114,159 @@ module ptd_axi_sub_tracker
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      total_q <= '0;
-      room_q  <= 1'b0;
-      for (int i = 0; i < IDS; i++) begin
-        count_q[i]  <= '0;
-        doomed_q[i] <= '0;
-      end
-    end else begin
-      total_q <= total_next;
-      room_q  <= total_next + TRACK_W'(held_next) < TRACK_W'(SLOTS);
-      if (fsm_cut) begin
-        for (int i = 0; i < IDS; i++) doomed_q[i] <= count_q[i];
-      end
-      if (do_pop) begin
-        count_q[update_id]  <= pop_count_next;
-        doomed_q[update_id] <= pop_doomed_next;
-      end
-      if (alloc_valid) begin
-        count_q[alloc_id]  <= alloc_count_next;
-        doomed_q[alloc_id] <= alloc_doomed_next;
-      end
+  // per-id counts
+  always_comb begin
+    count_d  = count_q;
+    doomed_d = doomed_q;
+    if (fsm_cut) doomed_d = count_q;
+    if (do_pop) begin
+      count_d[update_id]  = pop_count_next;
+      doomed_d[update_id] = pop_doomed_next;
+    end
+    if (alloc_valid) begin
+      count_d[alloc_id]  = alloc_count_next;
+      doomed_d[alloc_id] = alloc_doomed_next;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_busy_q <= '0;
-    end else begin
-      if (alloc_valid) slot_busy_q[alloc_slot] <= 1'b1;
-      if (do_pop) slot_busy_q[update_slot] <= 1'b0;
-    end
+  assign count_en  = do_pop || alloc_valid;
+  assign doomed_en = fsm_cut || do_pop || alloc_valid;
+
+  always_comb begin
+    total_state_d.total = total_next;
+    total_state_d.room  = total_next + TRACK_W'(held_next) < TRACK_W'(SLOTS);
   end
+
+  assign total_q = total_state_q.total;
+  assign room_q  = total_state_q.room;
+
+  // slot state
+  always_comb begin
+    slot_busy_d = slot_busy_q;
+    if (alloc_valid) slot_busy_d[alloc_slot] = 1'b1;
+    if (do_pop) slot_busy_d[update_slot] = 1'b0;
+  end
+
+  assign slot_busy_en = alloc_valid || do_pop;
 
   // list links and slot payload
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int s = 0; s < SLOTS; s++) begin
-        slot_info_q[s] <= '0;
-        slot_next_q[s] <= '0;
-      end
-      for (int i = 0; i < IDS; i++) begin
-        head_q[i] <= '0;
-        tail_q[i] <= '0;
-      end
-    end else begin
-      if (alloc_valid) begin
-        slot_info_q[alloc_slot] <= alloc_info;
-        if (alloc_count_next != TRACK_W'(1)) slot_next_q[tail_q[alloc_id]] <= alloc_slot;
-        tail_q[alloc_id] <= alloc_slot;
-      end
-      if (update_valid && !update_pop) slot_info_q[update_slot] <= update_info;
-      if (do_pop) head_q[update_id] <= slot_next_q[update_slot];
-      if (alloc_valid && alloc_count_next == TRACK_W'(1)) head_q[alloc_id] <= alloc_slot;
+  always_comb begin
+    slot_info_d = slot_info_q;
+    slot_next_d = slot_next_q;
+    tail_d = tail_q;
+    head_d = head_q;
+    if (alloc_valid) begin
+      slot_info_d[alloc_slot] = alloc_info;
+      if (alloc_count_next != TRACK_W'(1)) slot_next_d[tail_q[alloc_id]] = alloc_slot;
+      tail_d[alloc_id] = alloc_slot;
     end
+    if (update_valid && !update_pop) slot_info_d[update_slot] = update_info;
+    if (do_pop) head_d[update_id] = slot_next_q[update_slot];
+    if (alloc_valid && alloc_count_next == TRACK_W'(1)) head_d[alloc_id] = alloc_slot;
   end
+
+  assign slot_info_en = alloc_valid || (update_valid && !update_pop);
+  assign slot_next_en = alloc_valid && alloc_count_next != TRACK_W'(1);
+  assign head_en = do_pop || alloc_valid;
+
+  // voted registers
+  ptd_tmr_reg #(
+      .WIDTH(IDS * TRACK_W)
+  ) u_count (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (count_en),
+      .d       (count_d),
+      .q       (count_q),
+      .mismatch(count_mismatch)
+  );
+
+  ptd_tmr_reg #(
+      .WIDTH(IDS * TRACK_W)
+  ) u_doomed (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (doomed_en),
+      .d       (doomed_d),
+      .q       (doomed_q),
+      .mismatch(doomed_mismatch)
+  );
+
+  ptd_tmr_reg #(
+      .WIDTH($bits(total_t))
+  ) u_total (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (1'b1),
+      .d       (total_state_d),
+      .q       (total_state_q),
+      .mismatch(total_mismatch)
+  );
+
+  ptd_tmr_reg #(
+      .WIDTH(SLOTS)
+  ) u_slot_busy (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (slot_busy_en),
+      .d       (slot_busy_d),
+      .q       (slot_busy_q),
+      .mismatch(slot_busy_mismatch)
+  );
+
+  ptd_tmr_reg #(
+      .WIDTH(SLOTS * SLOT_IDX_W)
+  ) u_slot_next (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (slot_next_en),
+      .d       (slot_next_d),
+      .q       (slot_next_q),
+      .mismatch(slot_next_mismatch)
+  );
+
+  ptd_tmr_reg #(
+      .WIDTH(SLOTS * INFO_W)
+  ) u_slot_info (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (slot_info_en),
+      .d       (slot_info_d),
+      .q       (slot_info_q),
+      .mismatch(slot_info_mismatch)
+  );
+
+  ptd_tmr_reg #(
+      .WIDTH(IDS * SLOT_IDX_W)
+  ) u_head (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (head_en),
+      .d       (head_d),
+      .q       (head_q),
+      .mismatch(head_mismatch)
+  );
+
+  ptd_tmr_reg #(
+      .WIDTH(IDS * SLOT_IDX_W)
+  ) u_tail (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (alloc_valid),
+      .d       (tail_d),
+      .q       (tail_q),
+      .mismatch(tail_mismatch)
+  );
+
+  assign reg_mismatch = |{
+      count_mismatch,
+      doomed_mismatch,
+      total_mismatch,
+      slot_busy_mismatch,
+      slot_next_mismatch,
+      slot_info_mismatch,
+      head_mismatch,
+      tail_mismatch
+  };
 
 endmodule

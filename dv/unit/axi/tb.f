@@ -1,4 +1,4 @@
-rtl/common/ptd_pkg.sv
+-f rtl/common/common.f
 -f rtl/bridge/axi.f
 -f rtl/bridge/axi_chk.f
 dv/unit/axi/ptd_axi_tb_link.sv
