@@ -225,6 +225,8 @@ module ptd_axi_tb;
       .pop_rate   (pop_rate)
   );
 
+  `include "ptd_axi_tb_upset_sub.svh"
+
   // Loop bounds are variables so that the simulator does not unroll the byte loops, which
   // otherwise multiplies the size of the compiled model several times.
   int unsigned id_count = IDS;

@@ -1,3 +1,5 @@
++incdir+dv/tb
++incdir+dv/unit/axi
 -f rtl/common/common.f
 -f rtl/bridge/axi.f
 -f rtl/bridge/axi_chk.f
