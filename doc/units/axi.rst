@@ -146,6 +146,188 @@ whose last beat has not left the buffer. Each write accepted while failed adds o
 Beats of writes whose AW has not been accepted yet are kept and sent in the new
 session. Requests accepted while the link is training wait in the queues.
 
+Upset protection
+~~~~~~~~~~~~~~~~
+
+The control state of the subordinate bridge is held in voted registers
+(``ptd_tmr_reg``). Each register has three copies that reload the voted value
+every cycle, so an upset in one copy is outvoted at once and overwritten at the
+next clock edge. The mismatch outputs of all of them are ORed into
+``br_reg_mismatch``, which is high in every cycle in which any copy differs
+from its vote. Related fields share one register, and a table of the tracker
+(slot busy flags, for example) is one register with one enable.
+
+.. list-table:: Voted registers
+   :header-rows: 1
+   :widths: 20 30 10 40
+
+   * - Module
+     - Register
+     - Bits
+     - Contents
+   * - ``ptd_axi_sub_req``
+     - ``u_aw_ptr``, ``u_ar_ptr``
+     - 18 each
+     - write, commit and read pointers of the AW and AR queues
+   * -
+     - ``u_aw_ctrl``
+     - 448
+     - AWID and AWLEN of each of the 32 queued writes
+   * -
+     - ``u_ar_id``
+     - 192
+     - ARID of each of the 32 queued reads
+   * -
+     - ``u_w_state``
+     - 16
+     - write data buffer pointers and WREADY
+   * -
+     - ``u_w_side``
+     - 32
+     - WLAST and partial-strobe flag of each buffer entry
+   * -
+     - ``u_burst_count``
+     - 21
+     - write bursts accepted, bursts whose last beat has left, bursts to
+       discard
+   * -
+     - ``u_seg_mem``
+     - 48
+     - segment order queue (read, header present, length)
+   * -
+     - ``u_seg_state``
+     - 12
+     - segment order pointers and beat position in the head segment
+   * -
+     - ``u_open_state``
+     - 17
+     - open write packet (open flag, beats left, ID) and the read preference
+   * - ``ptd_axi_sub_rsp``
+     - ``u_in_state``
+     - 5
+     - response ingress pointers and its ready
+   * -
+     - ``u_write_seq``
+     - 14
+     - write sequence numbers of accepted AW and accepted WLAST
+   * -
+     - ``u_write_blocked``
+     - 64
+     - per-ID block of error completion until the next WLAST
+   * -
+     - ``u_r_held``
+     - 1
+     - completed read whose last beat still waits in the R register
+   * -
+     - ``u_r_port``
+     - 10
+     - RVALID, RID, RRESP and RLAST
+   * -
+     - ``u_b_port``
+     - 9
+     - BVALID, BID and BRESP
+   * - ``ptd_axi_sub_tracker`` (read and write)
+     - ``u_total``
+     - 7
+     - transactions tracked and the registered AWREADY or ARREADY
+   * -
+     - ``u_count``, ``u_doomed``
+     - 384 each
+     - transactions and doomed transactions per ID
+   * -
+     - ``u_head``, ``u_tail``
+     - 320 each
+     - head and tail slot of the list of each ID
+   * -
+     - ``u_slot_busy``
+     - 32
+     - slot in use
+   * -
+     - ``u_slot_next``
+     - 160
+     - next slot of the same ID
+   * -
+     - ``u_slot_info``
+     - 288 or 224
+     - beats still to come (read) or write sequence number (write)
+
+The voted state totals 4,651 bits, held in 13,953 flops. The flops below stay
+plain because they hold payload, which will carry (72,64) SECDED codes from pin
+to pin. The queued header beats include the AWID and AWLEN that the bridge
+also keeps voted in ``u_aw_ctrl``, because the beat travels as payload while the
+voted copy steers the offer. The bridge has no statistics counters.
+
+.. list-table:: Plain flops
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Flops
+     - Bits
+     - Contents
+   * - ``aw_mem_q``, ``ar_mem_q``
+     - 3,232 each
+     - AW and AR header beats (101 used bits, 32 entries)
+   * - ``w_data_q``, ``w_strb_q``
+     - 4,096 and 512
+     - W data and WSTRB (16 entries)
+   * - ``in_mem_q``
+     - 670
+     - response ingress entries, data, flag qword and side fields
+   * - ``axi_r_data_q``
+     - 256
+     - RDATA
+
+A voter follows every voted flop and adds about two gate levels to each path
+that starts there. The next-state logic is unchanged, so the longest paths
+remain those listed under Reset and timing.
+
+Upset test
+~~~~~~~~~~
+
+``axi_sub_upset`` runs the unit testbench with ``+upset_sub`` (phases random,
+cut, random, failed, random, random, seed 5). A second subordinate bridge,
+which is never upset, takes the same inputs in lockstep. Every cycle out of
+reset, the readies, valids and offer of both are compared, and so are the B, R
+and popped request beats wherever their valid qualifies them. The
+second bridge's ``br_reg_mismatch`` must stay low. During the run the test
+flips one random bit of one random copy of a voted register, at a random
+cycle 1 to 24 cycles after the previous upset. Every register is hit once
+per round, in a new order, for 50 rounds. The number of cycles in which
+``br_reg_mismatch`` is high must equal the number of upsets, every register and
+every copy index must have been used, and the campaign must finish before the
+test ends.
+
+The upset paths, relative to the subordinate bridge, are:
+
+* ``u_req.u_aw_ptr``, ``u_req.u_ar_ptr``, ``u_req.u_aw_ctrl``,
+  ``u_req.u_ar_id``, ``u_req.u_w_state``, ``u_req.u_w_side``,
+  ``u_req.u_burst_count``, ``u_req.u_seg_mem``, ``u_req.u_seg_state``,
+  ``u_req.u_open_state``
+* ``u_rsp.u_in_state``, ``u_rsp.u_write_seq``, ``u_rsp.u_write_blocked``,
+  ``u_rsp.u_r_held``, ``u_rsp.u_r_port``, ``u_rsp.u_b_port``
+* ``u_rsp.u_read_tracker`` and ``u_rsp.u_write_tracker``, each with
+  ``u_total``, ``u_count``, ``u_doomed``, ``u_slot_busy``, ``u_slot_next``,
+  ``u_slot_info``, ``u_head`` and ``u_tail``
+
+.. list-table:: Upset test results
+   :header-rows: 1
+
+   * - Simulator
+     - Upsets
+     - Mismatch cycles
+     - Lockstep checks
+     - Result
+   * - Poppy
+     - 1,600
+     - 1,600
+     - 20,161
+     - pass
+   * - Verilator
+     - 1,600
+     - 1,600
+     - 20,161
+     - pass
+
 Manager bridge
 --------------
 
