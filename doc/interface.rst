@@ -716,6 +716,8 @@ Link states: 0 disabled, 1 HELLO, 2 LANE_TEST, 3 LANE_REPORT, 4 DESKEW, 5 LINK_U
      - retrain
    * - 9
      - corrected memory word
+   * - 10
+     - upset in a voted register outside the link state machine
 
 .. list-table:: Counters
    :header-rows: 1
@@ -754,6 +756,8 @@ Link states: 0 disabled, 1 HELLO, 2 LANE_TEST, 3 LANE_REPORT, 4 DESKEW, 5 LINK_U
      - flits received with a good CRC
    * - 20
      - receive and ingress buffer words corrected
+   * - 21
+     - cycles in which a copy of a voted register outside the link state machine differed from the vote
 
 A counter counts at most one event per cycle. ``irq`` is high while any ``ERR_STATUS`` bit is set whose
 ``INT_ENABLE`` bit is set.

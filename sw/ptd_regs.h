@@ -86,9 +86,10 @@
 #define PTD_ERR_LINK_UP       7u
 #define PTD_ERR_RETRAIN       8u
 #define PTD_ERR_CORRECTED     9u
-#define PTD_NUM_ERR           10u
+#define PTD_ERR_UPSET         10u
+#define PTD_NUM_ERR           11u
 #define PTD_ERR_BIT(n)        (1u << (n))
-#define PTD_ERR_MASK          0x000003FFu
+#define PTD_ERR_MASK          0x000007FFu
 
 /* counter indices */
 #define PTD_CNT_CRC_ERROR      0u
@@ -112,7 +113,8 @@
 #define PTD_CNT_FLIT_SENT      18u
 #define PTD_CNT_FLIT_RECEIVED  19u
 #define PTD_CNT_BUFFER_CORRECT 20u
-#define PTD_NUM_COUNTERS       21u
+#define PTD_CNT_UPSET          21u
+#define PTD_NUM_COUNTERS       22u
 #define PTD_COUNT_MAX          0xFFFFFFFFu
 
 /* field access */

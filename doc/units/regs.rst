@@ -2,7 +2,7 @@ Register file
 =============
 
 ``ptd_regs`` is the APB completer of the adapter. It holds the control registers, shows the link status,
-collects error events into a sticky status register with an interrupt, and keeps 21 event counters. The
+collects error events into a sticky status register with an interrupt, and keeps 22 event counters. The
 parameter ``BUILD_S4`` (0 for MS, 1 for S4) appears in ``VERSION``. Software uses the offsets, fields and
 counter indices of ``sw/ptd_regs.h``, which match ``ptd_pkg``.
 
@@ -127,13 +127,13 @@ Register map
      - receive lane mask
    * - 0x030
      - ``ERR_STATUS``
-     - [9:0]
+     - [10:0]
      - W1C
      - 0
      - sticky error bits
    * - 0x034
      - ``INT_ENABLE``
-     - [9:0]
+     - [10:0]
      - RW
      - 0
      - interrupt enable per ``ERR_STATUS`` bit
@@ -142,7 +142,7 @@ Register map
      - [31:0]
      - RO, write clears
      - 0
-     - counter ``n``, n = 0 to 20
+     - counter ``n``, n = 0 to 21
 
 Bits not listed read as zero and ignore writes. The reset values of ``STATUS``, ``TX_LANES`` and
 ``RX_LANES`` are those of the link state machine, which drives them directly.
@@ -197,6 +197,9 @@ one cycle later.
    * - 9
      - ``ERR_CORRECTED``
      - corrected memory word
+   * - 10
+     - ``ERR_UPSET``
+     - upset in a voted register outside the link state machine
 
 Counters
 --------
@@ -259,6 +262,62 @@ to the counter clears it. An event in the cycle of the clearing write is counted
    * - 20
      - ``CNT_BUFFER_CORRECT``
      - receive and ingress buffer words corrected
+   * - 21
+     - ``CNT_UPSET``
+     - cycles in which a copy of a voted register outside the link state machine differed from the vote
+
+Upset protection
+----------------
+
+Every register that holds control state is a ``ptd_tmr_reg``, with three copies, a majority vote and a reload
+of the vote into every copy in each cycle. An upset of one copy therefore never reaches an output, and the
+copy is repaired at the next edge.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Instance
+     - Width
+     - Holds
+   * - ``u_ready_reg``
+     - 1
+     - PREADY
+   * - ``u_ctrl_reg``
+     - 2
+     - ``CTRL`` link enable and scrubber enable
+   * - ``u_retrain_reg``
+     - 1
+     - ``reg_retrain`` pulse
+   * - ``u_watchdog_reg``
+     - 16
+     - ``WATCHDOG``
+   * - ``u_nak_timeout_reg``
+     - 16
+     - ``NAK_TIMEOUT``
+   * - ``u_replay_timeout_reg``
+     - 16
+     - ``REPLAY_TIMEOUT``
+   * - ``u_max_segment_reg``
+     - 4
+     - ``MAX_SEGMENT``
+   * - ``u_int_enable_reg``
+     - 11
+     - ``INT_ENABLE``
+   * - ``u_err_status_reg``
+     - 11
+     - ``ERR_STATUS`` sticky bits
+   * - ``u_irq_reg``
+     - 1
+     - ``irq``
+
+The 22 counters (704 flops) are plain, because an upset there changes a statistic and nothing that the link
+does. PRDATA and PSLVERR are combinational. The voted registers take 237 flops.
+
+A mismatch of any copy of these registers is ORed with ``ev_reg_count[CNT_UPSET]`` and
+``ev_reg_err[ERR_UPSET]``, so ``CNT_UPSET`` counts the cycles in which a copy anywhere outside the link state
+machine, the register file included, differs from its vote. An upset of the register file and an upset
+elsewhere in the same cycle are counted once.
 
 C header
 --------
@@ -319,3 +378,16 @@ line of ``ptd_regs`` in the line coverage of Verilator. The test ``regs_header``
      - ``irq`` after random enables, events and clears
    * - counters
      - 200 cycles of random events, clear by write, saturation at 0xFFFFFFFF, clear and event in one cycle
+   * - upsets
+     - about 2,000 upsets, one copy of one voted register at a time in about one cycle of three, under 2,000
+       random APB accesses and random events, every register and every copy hit, ``CNT_UPSET`` equal to the
+       number of upsets and ``ERR_UPSET`` set
+
+During the whole test a third instance, which is never upset, runs in lockstep with the MS instance. It sees
+every upset as an ``ev_reg_count[CNT_UPSET]`` and ``ev_reg_err[ERR_UPSET]`` event of the same cycle, so every
+output of the two instances, PRDATA and ``irq`` included, must agree in every cycle.
+
+Upset paths
+~~~~~~~~~~~
+
+The test upsets ``u_ms.<instance>`` for every instance of the table in `Upset protection`_.

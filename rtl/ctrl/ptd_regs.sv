@@ -45,58 +45,80 @@ module ptd_regs
   typedef logic [APB_DATA_W-1:0] word_t;
 
   // apb phases
-  logic                    ready_q;
-  logic                    access;
-  logic                    write_en;
-  logic                    read_en;
-  logic  [    WRITE_W-1:0] strobe_mask;
+  logic                     ready_q;
+  logic                     access;
+  logic                     write_en;
+  logic                     read_en;
+  logic  [     WRITE_W-1:0] strobe_mask;
 
   // address decode
-  logic                    hit_id;
-  logic                    hit_version;
-  logic                    hit_ctrl;
-  logic                    hit_watchdog;
-  logic                    hit_nak_timeout;
-  logic                    hit_replay_timeout;
-  logic                    hit_max_segment;
-  logic                    hit_status;
-  logic                    hit_tx_lanes;
-  logic                    hit_rx_lanes;
-  logic                    hit_err_status;
-  logic                    hit_int_enable;
-  logic                    hit_count;
-  logic  [COUNT_IDX_W-1:0] count_index;
-  logic                    mapped;
+  logic                     hit_id;
+  logic                     hit_version;
+  logic                     hit_ctrl;
+  logic                     hit_watchdog;
+  logic                     hit_nak_timeout;
+  logic                     hit_replay_timeout;
+  logic                     hit_max_segment;
+  logic                     hit_status;
+  logic                     hit_tx_lanes;
+  logic                     hit_rx_lanes;
+  logic                     hit_err_status;
+  logic                     hit_int_enable;
+  logic                     hit_count;
+  logic  [ COUNT_IDX_W-1:0] count_index;
+  logic                     mapped;
 
   // registers
-  logic                    enable_q;
-  logic                    scrub_en_q;
-  logic                    retrain_q;
-  logic  [    TIMER_W-1:0] watchdog_q;
-  logic  [    TIMER_W-1:0] nak_timeout_q;
-  logic  [    TIMER_W-1:0] replay_timeout_q;
-  logic  [  SEG_LEN_W-1:0] max_segment_q;
-  logic  [    NUM_ERR-1:0] err_status_q;
-  logic  [    NUM_ERR-1:0] int_enable_q;
-  logic  [    COUNT_W-1:0] count_q             [NUM_COUNTERS];
-  logic                    irq_q;
-  logic  [            2:0] ctrl_next;
-  logic  [    TIMER_W-1:0] watchdog_next;
-  logic  [    TIMER_W-1:0] nak_timeout_next;
-  logic  [    TIMER_W-1:0] replay_timeout_next;
-  logic  [  SEG_LEN_W-1:0] max_segment_next;
-  logic  [    NUM_ERR-1:0] int_enable_next;
-  word_t                   read_data;
-  logic  [    COUNT_W-1:0] count_read;
+  logic                     enable_q;
+  logic                     scrub_en_q;
+  logic                     retrain_q;
+  logic  [     TIMER_W-1:0] watchdog_q;
+  logic  [     TIMER_W-1:0] nak_timeout_q;
+  logic  [     TIMER_W-1:0] replay_timeout_q;
+  logic  [   SEG_LEN_W-1:0] max_segment_q;
+  logic  [     NUM_ERR-1:0] err_status_q;
+  logic  [     NUM_ERR-1:0] int_enable_q;
+  logic  [     COUNT_W-1:0] count_q                 [NUM_COUNTERS];
+  logic                     irq_q;
+  logic  [             2:0] ctrl_next;
+  logic  [     TIMER_W-1:0] watchdog_next;
+  logic  [     TIMER_W-1:0] nak_timeout_next;
+  logic  [     TIMER_W-1:0] replay_timeout_next;
+  logic  [   SEG_LEN_W-1:0] max_segment_next;
+  logic  [     NUM_ERR-1:0] int_enable_next;
+  logic  [     NUM_ERR-1:0] err_status_next;
+
+  // events with the own upsets merged
+  logic  [NUM_COUNTERS-1:0] count_event;
+  logic  [     NUM_ERR-1:0] err_event;
+
+  // voter mismatches
+  logic  [             2:0] ready_mismatch;
+  logic  [             2:0] ctrl_mismatch;
+  logic  [             2:0] retrain_mismatch;
+  logic  [             2:0] watchdog_mismatch;
+  logic  [             2:0] nak_timeout_mismatch;
+  logic  [             2:0] replay_timeout_mismatch;
+  logic  [             2:0] max_segment_mismatch;
+  logic  [             2:0] int_enable_mismatch;
+  logic  [             2:0] err_status_mismatch;
+  logic  [             2:0] irq_mismatch;
+  logic                     regs_upset;
+
+  word_t                    read_data;
+  logic  [     COUNT_W-1:0] count_read;
 
   // zero wait states once out of reset
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ready_q <= 1'b0;
-    end else begin
-      ready_q <= 1'b1;
-    end
-  end
+  ptd_tmr_reg #(
+      .WIDTH(1)
+  ) u_ready_reg (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (1'b1),
+      .d       (1'b1),
+      .q       (ready_q),
+      .mismatch(ready_mismatch)
+  );
 
   assign access   = apb_psel && apb_penable && ready_q;
   assign write_en = access && apb_pwrite && mapped;
@@ -145,51 +167,120 @@ module ptd_regs
       (apb_pwdata[NUM_ERR-1:0] & strobe_mask[NUM_ERR-1:0]);
 
   // control registers
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      enable_q         <= 1'b1;
-      scrub_en_q       <= 1'b1;
-      retrain_q        <= 1'b0;
-      watchdog_q       <= TIMER_W'(WATCHDOG_DEFAULT);
-      nak_timeout_q    <= TIMER_W'(NAK_TIMEOUT_DEFAULT);
-      replay_timeout_q <= TIMER_W'(REPLAY_TIMEOUT_DEFAULT);
-      max_segment_q    <= SEG_MAX;
-      int_enable_q     <= '0;
-    end else begin
-      retrain_q <= write_en && hit_ctrl && ctrl_next[1];
-      if (write_en && hit_ctrl) begin
-        enable_q   <= ctrl_next[0];
-        scrub_en_q <= ctrl_next[2];
-      end
-      if (write_en && hit_watchdog) begin
-        watchdog_q <= watchdog_next;
-      end
-      if (write_en && hit_nak_timeout) begin
-        nak_timeout_q <= nak_timeout_next;
-      end
-      if (write_en && hit_replay_timeout) begin
-        replay_timeout_q <= replay_timeout_next;
-      end
-      if (write_en && hit_max_segment) begin
-        max_segment_q <= max_segment_next;
-      end
-      if (write_en && hit_int_enable) begin
-        int_enable_q <= int_enable_next;
-      end
-    end
+  ptd_tmr_reg #(
+      .WIDTH(2),
+      .RESET(2'b11)
+  ) u_ctrl_reg (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (write_en && hit_ctrl),
+      .d       ({ctrl_next[2], ctrl_next[0]}),
+      .q       ({scrub_en_q, enable_q}),
+      .mismatch(ctrl_mismatch)
+  );
+
+  ptd_tmr_reg #(
+      .WIDTH(1)
+  ) u_retrain_reg (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (1'b1),
+      .d       (write_en && hit_ctrl && ctrl_next[1]),
+      .q       (retrain_q),
+      .mismatch(retrain_mismatch)
+  );
+
+  ptd_tmr_reg #(
+      .WIDTH(TIMER_W),
+      .RESET(TIMER_W'(WATCHDOG_DEFAULT))
+  ) u_watchdog_reg (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (write_en && hit_watchdog),
+      .d       (watchdog_next),
+      .q       (watchdog_q),
+      .mismatch(watchdog_mismatch)
+  );
+
+  ptd_tmr_reg #(
+      .WIDTH(TIMER_W),
+      .RESET(TIMER_W'(NAK_TIMEOUT_DEFAULT))
+  ) u_nak_timeout_reg (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (write_en && hit_nak_timeout),
+      .d       (nak_timeout_next),
+      .q       (nak_timeout_q),
+      .mismatch(nak_timeout_mismatch)
+  );
+
+  ptd_tmr_reg #(
+      .WIDTH(TIMER_W),
+      .RESET(TIMER_W'(REPLAY_TIMEOUT_DEFAULT))
+  ) u_replay_timeout_reg (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (write_en && hit_replay_timeout),
+      .d       (replay_timeout_next),
+      .q       (replay_timeout_q),
+      .mismatch(replay_timeout_mismatch)
+  );
+
+  ptd_tmr_reg #(
+      .WIDTH(SEG_LEN_W),
+      .RESET(SEG_MAX)
+  ) u_max_segment_reg (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (write_en && hit_max_segment),
+      .d       (max_segment_next),
+      .q       (max_segment_q),
+      .mismatch(max_segment_mismatch)
+  );
+
+  ptd_tmr_reg #(
+      .WIDTH(NUM_ERR)
+  ) u_int_enable_reg (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (write_en && hit_int_enable),
+      .d       (int_enable_next),
+      .q       (int_enable_q),
+      .mismatch(int_enable_mismatch)
+  );
+
+  // own upsets, counted with those of the other units
+  assign regs_upset = |{ready_mismatch, ctrl_mismatch, retrain_mismatch, watchdog_mismatch,
+      nak_timeout_mismatch, replay_timeout_mismatch, max_segment_mismatch, int_enable_mismatch,
+      err_status_mismatch, irq_mismatch};
+
+  always_comb begin
+    count_event = ev_reg_count;
+    err_event = ev_reg_err;
+    count_event[CNT_UPSET] = ev_reg_count[CNT_UPSET] || regs_upset;
+    err_event[ERR_UPSET] = ev_reg_err[ERR_UPSET] || regs_upset;
   end
 
   // sticky errors, a new event wins over its clear
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      err_status_q <= '0;
-    end else if (write_en && hit_err_status) begin
-      err_status_q <= (err_status_q & ~(apb_pwdata[NUM_ERR-1:0] & strobe_mask[NUM_ERR-1:0])) |
-          ev_reg_err;
+  always_comb begin
+    if (write_en && hit_err_status) begin
+      err_status_next = (err_status_q & ~(apb_pwdata[NUM_ERR-1:0] & strobe_mask[NUM_ERR-1:0])) |
+          err_event;
     end else begin
-      err_status_q <= err_status_q | ev_reg_err;
+      err_status_next = err_status_q | err_event;
     end
   end
+
+  ptd_tmr_reg #(
+      .WIDTH(NUM_ERR)
+  ) u_err_status_reg (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (1'b1),
+      .d       (err_status_next),
+      .q       (err_status_q),
+      .mismatch(err_status_mismatch)
+  );
 
   // counters, a write of any value clears and an event in that cycle counts
   always_ff @(posedge clk or negedge rst_n) begin
@@ -200,21 +291,24 @@ module ptd_regs
     end else begin
       for (int i = 0; i < NUM_COUNTERS; i++) begin
         if (write_en && hit_count && count_index == COUNT_IDX_W'(i)) begin
-          count_q[i] <= COUNT_W'(ev_reg_count[i]);
-        end else if (ev_reg_count[i] && count_q[i] != COUNT_MAX) begin
+          count_q[i] <= COUNT_W'(count_event[i]);
+        end else if (count_event[i] && count_q[i] != COUNT_MAX) begin
           count_q[i] <= count_q[i] + 1'b1;
         end
       end
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      irq_q <= 1'b0;
-    end else begin
-      irq_q <= |(err_status_q & int_enable_q);
-    end
-  end
+  ptd_tmr_reg #(
+      .WIDTH(1)
+  ) u_irq_reg (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (1'b1),
+      .d       (|(err_status_q & int_enable_q)),
+      .q       (irq_q),
+      .mismatch(irq_mismatch)
+  );
 
   // counter select
   always_comb begin

@@ -1,3 +1,4 @@
++incdir+dv/tb
 -f rtl/common/common.f
 -f rtl/ctrl/ctrl.f
 -f rtl/ctrl/chk.f

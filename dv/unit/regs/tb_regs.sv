@@ -1,8 +1,12 @@
+`include "tb_upset.svh"
+
 module tb_regs;
   import ptd_pkg::*;
 
   localparam int unsigned CYCLE_LIMIT = 200_000;
   localparam logic [31:0] COUNT_MAX = 32'hFFFF_FFFF;
+  localparam logic [31:0] ERR_MASK = 32'((1 << NUM_ERR) - 1);
+  localparam int unsigned UPSET_TARGETS = 10;
 
   typedef enum {
     ACCESS_RO,
@@ -51,6 +55,22 @@ module tb_regs;
   logic        [     NUM_ERR-1:0] ev_err = '0;
   logic                           irq_ms;
   logic                           irq_s4;
+
+  // lockstep copy of the ms instance, never upset
+  logic        [  APB_DATA_W-1:0] prdata_ref;
+  logic                           pready_ref;
+  logic                           pslverr_ref;
+  logic                           ref_enable;
+  logic                           ref_retrain;
+  logic                           ref_scrub_en;
+  logic        [     TIMER_W-1:0] ref_watchdog;
+  logic        [     TIMER_W-1:0] ref_nak_timeout;
+  logic        [     TIMER_W-1:0] ref_replay_timeout;
+  logic        [   SEG_LEN_W-1:0] ref_max_seg;
+  logic                           irq_ref;
+  logic        [NUM_COUNTERS-1:0] ev_count_ref;
+  logic        [     NUM_ERR-1:0] ev_err_ref;
+  logic                           upset_now = 1'b0;
 
   ptd_regs #(
       .BUILD_S4(1'b0)
@@ -115,19 +135,61 @@ module tb_regs;
       .irq               (irq_s4)
   );
 
+  // the reference sees each upset as an outside upset event of the same cycle
+  assign ev_count_ref = ev_count | (NUM_COUNTERS'(upset_now) << CNT_UPSET);
+  assign ev_err_ref   = ev_err | (NUM_ERR'(upset_now) << ERR_UPSET);
+
+  ptd_regs #(
+      .BUILD_S4(1'b0)
+  ) u_ref (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .apb_psel          (psel_ms),
+      .apb_penable       (penable),
+      .apb_pwrite        (pwrite),
+      .apb_paddr         (paddr),
+      .apb_pwdata        (pwdata),
+      .apb_pstrb         (pstrb),
+      .apb_prdata        (prdata_ref),
+      .apb_pready        (pready_ref),
+      .apb_pslverr       (pslverr_ref),
+      .reg_enable        (ref_enable),
+      .reg_retrain       (ref_retrain),
+      .reg_scrub_en      (ref_scrub_en),
+      .reg_watchdog      (ref_watchdog),
+      .reg_nak_timeout   (ref_nak_timeout),
+      .reg_replay_timeout(ref_replay_timeout),
+      .reg_max_seg       (ref_max_seg),
+      .fsm_reg_state     (fsm_state),
+      .fsm_reg_session   (fsm_session),
+      .fsm_reg_tx_mask   (fsm_tx_mask),
+      .fsm_reg_rx_mask   (fsm_rx_mask),
+      .fsm_reg_attempt   (fsm_attempt),
+      .ev_reg_count      (ev_count_ref),
+      .ev_reg_err        (ev_err_ref),
+      .irq               (irq_ref)
+  );
+
   always #5 clk = ~clk;
 
   // register model
-  reg_spec_t          spec             [           $];
-  logic        [31:0] model_value      [logic          [11:0]];
-  logic        [31:0] model_count      [NUM_COUNTERS];
-  logic        [31:0] model_err;
-  logic        [31:0] model_int_enable;
-  int                 errors;
-  int                 checks;
-  int                 cycles;
-  int                 retrain_pulses;
-  int unsigned        seed;
+  reg_spec_t                         spec             [            $];
+  logic        [               31:0] model_value      [logic           [11:0]];
+  logic        [               31:0] model_count      [ NUM_COUNTERS];
+  logic        [               31:0] model_err;
+  logic        [               31:0] model_int_enable;
+  int                                errors;
+  int                                checks;
+  int                                cycles;
+  int                                retrain_pulses;
+  int unsigned                       seed;
+  logic        [`TB_UPSET_MAX_W-1:0] tb_upset_word;
+  bit                                upset_run;
+  bit                                event_run;
+  int                                upsets;
+  int                                upset_hits       [UPSET_TARGETS];
+  int                                copy_hits        [            3];
+  int                                lockstep_checks;
 
   task automatic fail(string text);
     errors++;
@@ -161,9 +223,9 @@ module tb_regs;
     add_reg("STATUS", 12'h020, ACCESS_RO, 32'h0, '0);
     add_reg("TX_LANES", 12'h024, ACCESS_RO, 32'h0, '0);
     add_reg("RX_LANES", 12'h028, ACCESS_RO, 32'h0, '0);
-    add_reg("ERR_STATUS", 12'h030, ACCESS_W1C, 32'h0, 32'h0000_03FF);
-    add_reg("INT_ENABLE", 12'h034, ACCESS_RW, 32'h0, 32'h0000_03FF);
-    for (int i = 0; i < 21; i++) begin
+    add_reg("ERR_STATUS", 12'h030, ACCESS_W1C, 32'h0, ERR_MASK);
+    add_reg("INT_ENABLE", 12'h034, ACCESS_RW, 32'h0, ERR_MASK);
+    for (int i = 0; i < NUM_COUNTERS; i++) begin
       add_reg($sformatf("COUNT%0d", i), 12'h100 + 12'(4 * i), ACCESS_COUNT, 32'h0, '0);
     end
   endtask
@@ -309,11 +371,77 @@ module tb_regs;
 
   always @(posedge clk) begin
     cycles <= cycles + 1;
-    if (reg_retrain) retrain_pulses <= retrain_pulses + 1;
+    if (rst_n && reg_retrain) retrain_pulses <= retrain_pulses + 1;
     if (cycles > CYCLE_LIMIT) begin
       $error("watchdog: %0d cycles", cycles);
       $display("TEST FAILED");
       $finish;
+    end
+  end
+
+  // lockstep compare, mid-cycle while an upset copy is held
+  always @(negedge clk) begin
+    if (rst_n) begin
+      lockstep_checks++;
+      if (prdata_ms !== prdata_ref || pready_ms !== pready_ref || pslverr_ms !== pslverr_ref ||
+          reg_enable !== ref_enable || reg_retrain !== ref_retrain ||
+          reg_scrub_en !== ref_scrub_en || reg_watchdog !== ref_watchdog ||
+          reg_nak_timeout !== ref_nak_timeout || reg_replay_timeout !== ref_replay_timeout ||
+          reg_max_seg !== ref_max_seg || irq_ms !== irq_ref) begin
+        fail($sformatf(
+             "lockstep: prdata %h/%h pready %b/%b pslverr %b/%b irq %b/%b at %h",
+             prdata_ms,
+             prdata_ref,
+             pready_ms,
+             pready_ref,
+             pslverr_ms,
+             pslverr_ref,
+             irq_ms,
+             irq_ref,
+             paddr
+             ));
+      end
+    end
+  end
+
+  // one upset at most per cycle, in a random copy of a random voted register
+  always @(posedge clk) begin
+    #1 upset_now = 1'b0;
+    if (upset_run && $urandom_range(0, 2) == 0) begin
+      int target;
+      int copy;
+      int position;
+      target   = $urandom_range(0, UPSET_TARGETS - 1);
+      copy     = $urandom_range(0, 2);
+      position = $urandom_range(0, 31);
+      #1;
+      case (target)
+        0: `TB_UPSET(u_ms.u_ready_reg, copy, position)
+        1: `TB_UPSET(u_ms.u_ctrl_reg, copy, position)
+        2: `TB_UPSET(u_ms.u_retrain_reg, copy, position)
+        3: `TB_UPSET(u_ms.u_watchdog_reg, copy, position)
+        4: `TB_UPSET(u_ms.u_nak_timeout_reg, copy, position)
+        5: `TB_UPSET(u_ms.u_replay_timeout_reg, copy, position)
+        6: `TB_UPSET(u_ms.u_max_segment_reg, copy, position)
+        7: `TB_UPSET(u_ms.u_int_enable_reg, copy, position)
+        8: `TB_UPSET(u_ms.u_err_status_reg, copy, position)
+        default: `TB_UPSET(u_ms.u_irq_reg, copy, position)
+      endcase
+      upset_now = 1'b1;
+      upsets++;
+      upset_hits[target]++;
+      copy_hits[copy]++;
+    end
+  end
+
+  // random events beside the upsets, never the upset counter or bit
+  always @(posedge clk) begin
+    if (event_run) begin
+      #1;
+      ev_count = ($urandom_range(0, 3) == 0) ? NUM_COUNTERS'($urandom) : '0;
+      ev_err = ($urandom_range(0, 7) == 0) ? NUM_ERR'($urandom) : '0;
+      ev_count[CNT_UPSET] = 1'b0;
+      ev_err[ERR_UPSET] = 1'b0;
     end
   end
 
@@ -328,6 +456,12 @@ module tb_regs;
     checks = 0;
     cycles = 0;
     retrain_pulses = 0;
+    upsets = 0;
+    lockstep_checks = 0;
+    upset_run = 1'b0;
+    event_run = 1'b0;
+    upset_hits = '{default: 0};
+    copy_hits = '{default: 0};
     model_err = '0;
     model_int_enable = '0;
     for (int i = 0; i < NUM_COUNTERS; i++) model_count[i] = '0;
@@ -408,8 +542,8 @@ module tb_regs;
         12'h02C,
         12'h038,
         12'h0FC,
-        12'h154,
-        12'h158,
+        12'h100 + 12'(4 * NUM_COUNTERS),
+        12'h104 + 12'(4 * NUM_COUNTERS),
         12'h200,
         12'hFFC,
         12'h001,
@@ -427,7 +561,7 @@ module tb_regs;
     read_all("after unmapped writes");
 
     // sticky status, write one to clear, per byte lane
-    pulse('0, 10'h3FF);
+    pulse('0, '1);
     read_check(find("ERR_STATUS"), "w1c set");
     write_reg(find("ERR_STATUS"), 32'h0000_0105, 4'hF);
     read_check(find("ERR_STATUS"), "w1c clear");
@@ -436,7 +570,7 @@ module tb_regs;
     write_reg(find("ERR_STATUS"), 32'h0000_0300, 4'h2);
     read_check(find("ERR_STATUS"), "w1c strobe");
     for (int round = 0; round < 20; round++) begin
-      pulse('0, 10'($urandom));
+      pulse('0, NUM_ERR'($urandom));
       write_reg(find("ERR_STATUS"), $urandom, 4'($urandom));
       read_check(find("ERR_STATUS"), "w1c random");
     end
@@ -445,7 +579,7 @@ module tb_regs;
     write_reg(find("ERR_STATUS"), 32'hFFFF_FFFF, 4'hF);
     write_reg(find("INT_ENABLE"), 32'h0, 4'hF);
     check_irq("irq clear");
-    pulse('0, 10'h040);
+    pulse('0, NUM_ERR'(1 << ERR_KEEP));
     check_irq("irq disabled");
     write_reg(find("INT_ENABLE"), 32'h0000_0040, 4'hF);
     check_irq("irq enabled");
@@ -453,7 +587,7 @@ module tb_regs;
     check_irq("irq cleared");
     for (int round = 0; round < 20; round++) begin
       write_reg(find("INT_ENABLE"), $urandom, 4'hF);
-      pulse('0, 10'($urandom));
+      pulse('0, NUM_ERR'($urandom));
       check_irq("irq random");
       write_reg(find("ERR_STATUS"), $urandom, 4'hF);
       check_irq("irq random");
@@ -471,8 +605,9 @@ module tb_regs;
 
     // saturation
     for (int i = 0; i < NUM_COUNTERS; i++) begin
-      u_ms.count_q[i] = COUNT_MAX - 32'(i % 4);
-      model_count[i]  = COUNT_MAX - 32'(i % 4);
+      u_ms.count_q[i]  = COUNT_MAX - 32'(i % 4);
+      u_ref.count_q[i] = COUNT_MAX - 32'(i % 4);
+      model_count[i]   = COUNT_MAX - 32'(i % 4);
     end
     for (int round = 0; round < 6; round++) pulse('1, '0);
     read_all("saturation");
@@ -499,6 +634,46 @@ module tb_regs;
     ev_count = '0;
     model_count[3] = 1;
     read_check(spec[15], "clear with event");
+
+    // upsets under apb traffic and events
+    write_reg(find("ERR_STATUS"), 32'hFFFF_FFFF, 4'hF);
+    write_reg(spec[12+CNT_UPSET], '0, 4'hF);
+    upsets = 0;
+    event_run = 1'b1;
+    upset_run = 1'b1;
+    for (int round = 0; round < 2000; round++) begin
+      reg_spec_t entry;
+      logic [31:0] value;
+      bit write;
+      entry = spec[$urandom_range(0, spec.size()-1)];
+      value = $urandom;
+      write = $urandom_range(0, 1);
+      if (entry.address == 12'h100 + 12'(4 * CNT_UPSET)) write = 1'b0;
+      apb(1'b0, write, entry.address, value, 4'($urandom), data, error);
+    end
+    write_reg(find("ERR_STATUS"), 32'hFFFF_FFFF, 4'hF);
+    repeat (20) @(posedge clk);
+    upset_run = 1'b0;
+    event_run = 1'b0;
+    repeat (2) @(posedge clk);
+    #1;
+    ev_count = '0;
+    ev_err   = '0;
+    repeat (2) @(posedge clk);
+    apb(1'b0, 1'b0, 12'h100 + 12'(4 * CNT_UPSET), '0, '0, data, error);
+    check(!error && data == 32'(upsets), $sformatf("upset count %0d, %0d upsets", data, upsets));
+    apb(1'b0, 1'b0, 12'h030, '0, '0, data, error);
+    check(!error && data[ERR_UPSET], $sformatf("upset bit not set, status %h", data));
+    write_reg(find("ERR_STATUS"), 32'hFFFF_FFFF, 4'hF);
+    check(upsets > 1000, $sformatf("only %0d upsets", upsets));
+    for (int i = 0; i < UPSET_TARGETS; i++) begin
+      check(upset_hits[i] > 0, $sformatf("voted register %0d never upset", i));
+    end
+    for (int i = 0; i < 3; i++) begin
+      check(copy_hits[i] > 0, $sformatf("copy %0d never upset", i));
+    end
+    check(lockstep_checks > 5000, $sformatf("only %0d lockstep checks", lockstep_checks));
+    $display("%0d upsets, %0d lockstep cycles", upsets, lockstep_checks);
 
     if (checks < 300) fail($sformatf("only %0d checks", checks));
     $display("%0d checks, %0d errors", checks, errors);

@@ -60,6 +60,7 @@ module tb_regs_header;
     compare("ERR_LINK_UP", ERR_LINK_UP);
     compare("ERR_RETRAIN", ERR_RETRAIN);
     compare("ERR_CORRECTED", ERR_CORRECTED);
+    compare("ERR_UPSET", ERR_UPSET);
     compare("NUM_ERR", NUM_ERR);
     compare("ERR_MASK", (1 << NUM_ERR) - 1);
     compare("CNT_CRC_ERROR", CNT_CRC_ERROR);
@@ -83,6 +84,7 @@ module tb_regs_header;
     compare("CNT_FLIT_SENT", CNT_FLIT_SENT);
     compare("CNT_FLIT_RECEIVED", CNT_FLIT_RECEIVED);
     compare("CNT_BUFFER_CORRECT", CNT_BUFFER_CORRECT);
+    compare("CNT_UPSET", CNT_UPSET);
     compare("NUM_COUNTERS", NUM_COUNTERS);
 
     // every header entry is compared
