@@ -26,13 +26,32 @@ module ptd_axis_rx
     logic                  user;
   } out_beat_t;
 
-  out_beat_t entry_beat;
-  out_beat_t out_q;
-  out_beat_t skid_q;
-  logic      out_valid_q;
-  logic      skid_valid_q;
-  logic      entry_take;
-  logic      out_free;
+  typedef struct packed {
+    logic [BEAT_W-1:0]     data;
+    logic [BEAT_BYTES-1:0] keep;
+  } payload_t;
+
+  typedef struct packed {
+    logic last;
+    logic user;
+  } side_t;
+
+  out_beat_t       entry_beat;
+  payload_t        out_payload_q;
+  payload_t        skid_payload_q;
+  side_t           out_side_q;
+  side_t           skid_side_q;
+  side_t           out_side_next;
+  logic            out_valid_q;
+  logic            skid_valid_q;
+  logic            entry_take;
+  logic            out_free;
+  logic            out_load;
+  logic            skid_load;
+  logic            valid_en;
+  logic      [2:0] valid_mismatch;
+  logic      [2:0] out_side_mismatch;
+  logic      [2:0] skid_side_mismatch;
 
   // entry to beat
   always_comb begin
@@ -57,33 +76,61 @@ module ptd_axis_rx
   assign br_vb_ready = !skid_valid_q;
   assign entry_take = vb_br_valid && br_vb_ready;
   assign out_free = !out_valid_q || m_axis_tready;
+  assign out_load = out_free && (skid_valid_q || entry_take);
+  assign skid_load = !out_load && entry_take;
+  assign valid_en = out_free || entry_take;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_valid_q  <= 1'b0;
-      skid_valid_q <= 1'b0;
-    end else if (out_free) begin
-      out_valid_q  <= skid_valid_q || entry_take;
-      skid_valid_q <= 1'b0;
-    end else if (entry_take) begin
-      skid_valid_q <= 1'b1;
-    end
-  end
+  ptd_tmr_reg #(
+      .WIDTH(2)
+  ) u_valid_reg (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (valid_en),
+      .d       (out_free ? {skid_valid_q || entry_take, 1'b0} : {out_valid_q, 1'b1}),
+      .q       ({out_valid_q, skid_valid_q}),
+      .mismatch(valid_mismatch)
+  );
+
+  // tlast and tuser beside the plain payload
+  assign out_side_next = skid_valid_q ? skid_side_q : {entry_beat.last, entry_beat.user};
+
+  ptd_tmr_reg #(
+      .WIDTH($bits(side_t))
+  ) u_out_side_reg (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (out_load),
+      .d       (out_side_next),
+      .q       (out_side_q),
+      .mismatch(out_side_mismatch)
+  );
+
+  ptd_tmr_reg #(
+      .WIDTH($bits(side_t))
+  ) u_skid_side_reg (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (skid_load),
+      .d       ({entry_beat.last, entry_beat.user}),
+      .q       (skid_side_q),
+      .mismatch(skid_side_mismatch)
+  );
 
   always_ff @(posedge clk) begin
-    if (out_free && (skid_valid_q || entry_take)) begin
-      out_q <= skid_valid_q ? skid_q : entry_beat;
-    end else if (entry_take) begin
-      skid_q <= entry_beat;
+    if (out_load) begin
+      out_payload_q <= skid_valid_q ? skid_payload_q : {entry_beat.data, entry_beat.keep};
+    end
+    if (skid_load) begin
+      skid_payload_q <= {entry_beat.data, entry_beat.keep};
     end
   end
 
-  assign m_axis_tdata = out_q.data;
-  assign m_axis_tkeep = out_q.keep;
-  assign m_axis_tlast = out_q.last;
-  assign m_axis_tuser = out_q.user;
+  assign m_axis_tdata = out_payload_q.data;
+  assign m_axis_tkeep = out_payload_q.keep;
+  assign m_axis_tlast = out_side_q.last;
+  assign m_axis_tuser = out_side_q.user;
   assign m_axis_tvalid = out_valid_q;
 
-  assign br_reg_mismatch = 1'b0;
+  assign br_reg_mismatch = |{valid_mismatch, out_side_mismatch, skid_side_mismatch};
 
 endmodule

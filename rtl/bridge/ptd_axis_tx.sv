@@ -34,61 +34,92 @@ module ptd_axis_tx
 
   typedef logic [PTR_W-1:0] ptr_t;
 
+  typedef struct packed {
+    logic packet;
+    logic drop;
+    logic keep_error;
+  } input_state_t;
+
+  typedef struct packed {
+    ptr_t write;
+    ptr_t visible;
+    ptr_t grant;
+    ptr_t pop;
+    logic ready;
+  } pointer_state_t;
+
+  typedef struct packed {
+    ptr_t       fetch;
+    logic       read_valid;
+    logic [1:0] stage_count;
+  } fetch_state_t;
+
+  typedef struct packed {
+    logic corrected;
+    logic uncorrectable;
+  } ecc_event_t;
+
   // input side
-  logic                       in_accept;
-  logic                       in_store;
-  logic                       in_packet_q;
-  logic                       in_packet_next;
-  logic                       in_drop_q;
-  logic                       in_keep_ok;
-  logic [     BYTE_CNT_W-1:0] in_high_byte;
-  logic                       in_ready_q;
-  logic                       keep_error_q;
+  logic                                 in_accept;
+  logic                                 in_store;
+  logic                                 in_packet_next;
+  logic                                 in_keep_ok;
+  logic           [     BYTE_CNT_W-1:0] in_high_byte;
+  input_state_t                         input_q;
+  input_state_t                         input_next;
 
   // buffer pointers
-  ptr_t                       write_ptr_q;
-  ptr_t                       visible_ptr_q;
-  ptr_t                       grant_ptr_q;
-  ptr_t                       fetch_ptr_q;
-  ptr_t                       pop_ptr_q;
-  ptr_t                       write_ptr_next;
-  ptr_t                       pop_ptr_next;
-  ptr_t                       fill_next;
+  pointer_state_t                       pointer_q;
+  pointer_state_t                       pointer_next;
+  ptr_t                                 write_ptr_next;
+  ptr_t                                 pop_ptr_next;
+  ptr_t                                 fill_next;
 
   // per-beat flags
-  logic [          DEPTH-1:0] beat_last_q;
-  logic [     BYTE_CNT_W-1:0] beat_bytes_q      [DEPTH];
+  logic           [          DEPTH-1:0] beat_last_q;
+  logic           [          DEPTH-1:0] beat_last_next;
+  logic           [     BYTE_CNT_W-1:0] beat_bytes_q      [DEPTH];
 
   // ram
-  logic [    CODE_BEAT_W-1:0] ram_wr_code;
-  logic [    CODE_BEAT_W-1:0] ram_rd_code;
-  logic                       ram_rd_en;
-  logic                       ram_rd_valid_q;
+  logic           [    CODE_BEAT_W-1:0] ram_wr_code;
+  logic           [    CODE_BEAT_W-1:0] ram_rd_code;
+  logic                                 ram_rd_en;
+  fetch_state_t                         fetch_q;
+  fetch_state_t                         fetch_next;
 
   // decode
-  logic [         BEAT_W-1:0] dec_data;
-  logic [QWORDS_PER_BEAT-1:0] dec_single;
-  logic [QWORDS_PER_BEAT-1:0] dec_double;
+  logic           [         BEAT_W-1:0] dec_data;
+  logic           [QWORDS_PER_BEAT-1:0] dec_single;
+  logic           [QWORDS_PER_BEAT-1:0] dec_double;
   // verilator lint_off UNUSEDSIGNAL // ecc events have no port yet
   // verilator lint_on UNUSEDSIGNAL
 
   // output stage
-  logic [         BEAT_W-1:0] stage_head_q;
-  logic [         BEAT_W-1:0] stage_tail_q;
-  logic [                1:0] stage_count_q;
-  logic [                1:0] stage_room;
-  logic                       stage_push;
-  logic                       stage_load_head;
-  logic                       stage_load_tail;
+  logic           [         BEAT_W-1:0] stage_head_q;
+  logic           [         BEAT_W-1:0] stage_tail_q;
+  logic           [                1:0] stage_room;
+  logic                                 stage_push;
+  logic                                 stage_load_head;
+  logic                                 stage_load_tail;
 
   // offer
-  ptr_t                       offer_avail;
-  logic [         WINDOW-1:0] offer_last;
-  logic                       offer_found;
-  logic [       WINDOW_W-1:0] offer_pos;
-  logic [         ADDR_W-1:0] offer_eop_addr;
-  logic                       offer_mid_q;
-  logic                       grant_ends_packet;
+  ptr_t                                 offer_avail;
+  logic           [         WINDOW-1:0] offer_last;
+  logic                                 offer_found;
+  logic           [       WINDOW_W-1:0] offer_pos;
+  logic           [         ADDR_W-1:0] offer_eop_addr;
+  logic                                 offer_mid_q;
+  logic                                 grant_ends_packet;
+  ecc_event_t                           ecc_event_q;
+  ecc_event_t                           ecc_event_next;
+
+  // voter mismatches
+  logic           [                2:0] input_mismatch;
+  logic           [                2:0] pointer_mismatch;
+  logic           [                2:0] last_mismatch;
+  logic           [                2:0] fetch_mismatch;
+  logic           [                2:0] event_mismatch;
+  logic           [                2:0] offer_mismatch;
 
   // keep rule and kept bytes
   always_comb begin
@@ -104,70 +135,90 @@ module ptd_axis_tx
       (s_axis_tkeep != '0) && ((s_axis_tkeep & (s_axis_tkeep + 1'b1)) == '0) : (&s_axis_tkeep);
 
   // input handshake
-  assign s_axis_tready = in_ready_q && !fsm_failed;
+  assign s_axis_tready = pointer_q.ready && !fsm_failed;
   assign in_accept = s_axis_tvalid && s_axis_tready;
-  assign in_store = in_accept && !in_drop_q && !fsm_cut;
-  assign in_packet_next = in_accept ? !s_axis_tlast : in_packet_q;
+  assign in_store = in_accept && !input_q.drop && !fsm_cut;
+  assign in_packet_next = in_accept ? !s_axis_tlast : input_q.packet;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      in_packet_q  <= 1'b0;
-      in_drop_q    <= 1'b0;
-      keep_error_q <= 1'b0;
-    end else begin
-      in_packet_q  <= in_packet_next;
-      keep_error_q <= in_store && !in_keep_ok;
-      if (fsm_cut) begin
-        in_drop_q <= in_packet_next;
-      end else if (in_accept && s_axis_tlast) begin
-        in_drop_q <= 1'b0;
-      end
+  always_comb begin
+    input_next.packet     = in_packet_next;
+    input_next.keep_error = in_store && !in_keep_ok;
+    input_next.drop       = input_q.drop;
+    if (fsm_cut) begin
+      input_next.drop = in_packet_next;
+    end else if (in_accept && s_axis_tlast) begin
+      input_next.drop = 1'b0;
     end
   end
 
-  assign br_reg_keep_error = keep_error_q;
+  ptd_tmr_reg #(
+      .WIDTH($bits(input_state_t))
+  ) u_input_reg (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (1'b1),
+      .d       (input_next),
+      .q       (input_q),
+      .mismatch(input_mismatch)
+  );
+
+  assign br_reg_keep_error = input_q.keep_error;
 
   // pointers
   // The offer trails the write pointer by one cycle. A beat is then counted only after its RAM read
   // has been issued, so a granted beat is always in the output stage by the cycle it can be popped.
-  assign write_ptr_next = write_ptr_q + ptr_t'(in_store);
-  assign pop_ptr_next = pop_ptr_q + ptr_t'(pk_br_pop);
+  assign write_ptr_next = pointer_q.write + ptr_t'(in_store);
+  assign pop_ptr_next = pointer_q.pop + ptr_t'(pk_br_pop);
   assign fill_next = write_ptr_next - pop_ptr_next;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      write_ptr_q   <= '0;
-      visible_ptr_q <= '0;
-      grant_ptr_q   <= '0;
-      pop_ptr_q     <= '0;
-      in_ready_q    <= 1'b0;
-    end else if (fsm_cut) begin
-      write_ptr_q   <= '0;
-      visible_ptr_q <= '0;
-      grant_ptr_q   <= '0;
-      pop_ptr_q     <= '0;
-      in_ready_q    <= 1'b1;
+  always_comb begin
+    if (fsm_cut) begin
+      pointer_next       = '0;
+      pointer_next.ready = 1'b1;
     end else begin
-      write_ptr_q   <= write_ptr_next;
-      visible_ptr_q <= write_ptr_q;
-      pop_ptr_q     <= pop_ptr_next;
-      in_ready_q    <= fill_next < ptr_t'(DEPTH);
-      if (ta_br_grant) begin
-        grant_ptr_q <= grant_ptr_q + ptr_t'(ta_br_grant_len);
-      end
+      pointer_next.write   = write_ptr_next;
+      pointer_next.visible = pointer_q.write;
+      pointer_next.pop     = pop_ptr_next;
+      pointer_next.ready   = fill_next < ptr_t'(DEPTH);
+      pointer_next.grant   = pointer_q.grant + (ta_br_grant ? ptr_t'(ta_br_grant_len) : '0);
     end
   end
 
+  ptd_tmr_reg #(
+      .WIDTH($bits(pointer_state_t))
+  ) u_pointer_reg (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (1'b1),
+      .d       (pointer_next),
+      .q       (pointer_q),
+      .mismatch(pointer_mismatch)
+  );
+
   // per-beat flags
+  always_comb begin
+    beat_last_next = beat_last_q;
+    beat_last_next[pointer_q.write[ADDR_W-1:0]] = s_axis_tlast;
+  end
+
+  ptd_tmr_reg #(
+      .WIDTH(DEPTH)
+  ) u_last_reg (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (in_store),
+      .d       (beat_last_next),
+      .q       (beat_last_q),
+      .mismatch(last_mismatch)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      beat_last_q <= '0;
       for (int i = 0; i < DEPTH; i++) begin
         beat_bytes_q[i] <= '0;
       end
     end else if (in_store) begin
-      beat_last_q[write_ptr_q[ADDR_W-1:0]]  <= s_axis_tlast;
-      beat_bytes_q[write_ptr_q[ADDR_W-1:0]] <= in_high_byte;
+      beat_bytes_q[pointer_q.write[ADDR_W-1:0]] <= in_high_byte;
     end
   end
 
@@ -192,70 +243,83 @@ module ptd_axis_tx
   ) u_ram (
       .clk    (clk),
       .wr_en  (in_store),
-      .wr_addr(write_ptr_q[ADDR_W-1:0]),
+      .wr_addr(pointer_q.write[ADDR_W-1:0]),
       .wr_data(ram_wr_code),
       .rd_en  (ram_rd_en),
-      .rd_addr(fetch_ptr_q[ADDR_W-1:0]),
+      .rd_addr(fetch_q.fetch[ADDR_W-1:0]),
       .rd_data(ram_rd_code)
   );
 
   // prefetch into the output stage
   // A read is issued only while the stage can take its data, counting the read in flight and
   // this cycle's pop, so two stage entries keep one beat per cycle flowing.
-  assign stage_room = 2'd2 - stage_count_q - 2'(ram_rd_valid_q) + 2'(pk_br_pop);
-  assign ram_rd_en  = (fetch_ptr_q != write_ptr_q) && (stage_room != 2'd0) && !fsm_cut;
+  assign stage_room = 2'd2 - fetch_q.stage_count - 2'(fetch_q.read_valid) + 2'(pk_br_pop);
+  assign ram_rd_en  = (fetch_q.fetch != pointer_q.write) && (stage_room != 2'd0) && !fsm_cut;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fetch_ptr_q    <= '0;
-      ram_rd_valid_q <= 1'b0;
-      stage_count_q  <= '0;
-    end else if (fsm_cut) begin
-      fetch_ptr_q    <= '0;
-      ram_rd_valid_q <= 1'b0;
-      stage_count_q  <= '0;
+  always_comb begin
+    if (fsm_cut) begin
+      fetch_next = '0;
     end else begin
-      fetch_ptr_q    <= fetch_ptr_q + ptr_t'(ram_rd_en);
-      ram_rd_valid_q <= ram_rd_en;
-      stage_count_q  <= stage_count_q + 2'(ram_rd_valid_q) - 2'(pk_br_pop);
+      fetch_next.fetch       = fetch_q.fetch + ptr_t'(ram_rd_en);
+      fetch_next.read_valid  = ram_rd_en;
+      fetch_next.stage_count = fetch_q.stage_count + 2'(fetch_q.read_valid) - 2'(pk_br_pop);
     end
   end
 
-  assign stage_push = ram_rd_valid_q && !fsm_cut;
-  assign stage_load_head = pk_br_pop ? (stage_count_q == 2'd2) || stage_push :
-      (stage_count_q == 2'd0) && stage_push;
-  assign stage_load_tail = stage_push && ((stage_count_q == 2'd2) || (stage_count_q == 2'd1 && !pk_br_pop));
+  ptd_tmr_reg #(
+      .WIDTH($bits(fetch_state_t))
+  ) u_fetch_reg (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (1'b1),
+      .d       (fetch_next),
+      .q       (fetch_q),
+      .mismatch(fetch_mismatch)
+  );
+
+  assign stage_push = fetch_q.read_valid && !fsm_cut;
+  assign stage_load_head = pk_br_pop ? (fetch_q.stage_count == 2'd2) || stage_push :
+      (fetch_q.stage_count == 2'd0) && stage_push;
+  assign stage_load_tail = stage_push &&
+      ((fetch_q.stage_count == 2'd2) || (fetch_q.stage_count == 2'd1 && !pk_br_pop));
 
   always_ff @(posedge clk) begin
     if (stage_load_head) begin
-      stage_head_q <= (stage_count_q == 2'd2) ? stage_tail_q : dec_data;
+      stage_head_q <= (fetch_q.stage_count == 2'd2) ? stage_tail_q : dec_data;
     end
     if (stage_load_tail) begin
       stage_tail_q <= dec_data;
     end
   end
 
-  assign br_pk_beat.data = stage_head_q;
-  assign br_pk_beat.flag = '0;
+  assign br_pk_beat.data              = stage_head_q;
+  assign br_pk_beat.flag              = '0;
 
   // ecc events
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      br_reg_corrected     <= 1'b0;
-      br_reg_uncorrectable <= 1'b0;
-    end else begin
-      br_reg_corrected     <= ram_rd_valid_q && !fsm_cut && (|dec_single);
-      br_reg_uncorrectable <= ram_rd_valid_q && !fsm_cut && (|dec_double);
-    end
-  end
+  assign ecc_event_next.corrected     = stage_push && (|dec_single);
+  assign ecc_event_next.uncorrectable = stage_push && (|dec_double);
+
+  ptd_tmr_reg #(
+      .WIDTH($bits(ecc_event_t))
+  ) u_event_reg (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (1'b1),
+      .d       (ecc_event_next),
+      .q       (ecc_event_q),
+      .mismatch(event_mismatch)
+  );
+
+  assign br_reg_corrected     = ecc_event_q.corrected;
+  assign br_reg_uncorrectable = ecc_event_q.uncorrectable;
 
   // offer window
-  assign offer_avail = visible_ptr_q - grant_ptr_q;
+  assign offer_avail          = pointer_q.visible - pointer_q.grant;
 
   always_comb begin
     for (int i = 0; i < WINDOW; i++) begin
       offer_last[i] = (ptr_t'(i) < offer_avail) &&
-          beat_last_q[ADDR_W'(grant_ptr_q[ADDR_W-1:0] + ADDR_W'(i))];
+          beat_last_q[ADDR_W'(pointer_q.grant[ADDR_W-1:0] + ADDR_W'(i))];
     end
     offer_found = |offer_last;
     offer_pos   = '0;
@@ -266,7 +330,7 @@ module ptd_axis_tx
     end
   end
 
-  assign offer_eop_addr = grant_ptr_q[ADDR_W-1:0] + ADDR_W'(offer_pos);
+  assign offer_eop_addr = pointer_q.grant[ADDR_W-1:0] + ADDR_W'(offer_pos);
 
   always_comb begin
     br_ta_offer = '0;
@@ -285,16 +349,18 @@ module ptd_axis_tx
   // packet position of the next grant
   assign grant_ends_packet = offer_found && (ta_br_grant_len == br_ta_offer.held);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      offer_mid_q <= 1'b0;
-    end else if (fsm_cut) begin
-      offer_mid_q <= 1'b0;
-    end else if (ta_br_grant) begin
-      offer_mid_q <= !grant_ends_packet;
-    end
-  end
+  ptd_tmr_reg #(
+      .WIDTH(1)
+  ) u_offer_reg (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (fsm_cut || ta_br_grant),
+      .d       (!fsm_cut && !grant_ends_packet),
+      .q       (offer_mid_q),
+      .mismatch(offer_mismatch)
+  );
 
-  assign br_reg_mismatch = 1'b0;
+  assign br_reg_mismatch = |{input_mismatch, pointer_mismatch, last_mismatch, fetch_mismatch,
+      event_mismatch, offer_mismatch};
 
 endmodule

@@ -1,9 +1,13 @@
+`include "tb_upset.svh"
+
 module tb_stream;
   import ptd_pkg::*;
 
   localparam int unsigned NCH = 2;
   localparam int unsigned FIFO_DEPTH = RX_DEPTH;
   localparam int unsigned CYCLE_LIMIT = 3_000_000;
+  localparam int unsigned TX_TARGETS = 6;
+  localparam int unsigned UPSET_TARGETS = NCH * (TX_TARGETS + 3);
 
   typedef struct {
     logic [BEAT_W-1:0]     data;
@@ -47,6 +51,24 @@ module tb_stream;
   logic                        m_tuser           [NCH];
   logic                        m_tvalid          [NCH];
   logic                        m_tready          [NCH];
+  logic                        tx_mismatch       [NCH];
+  logic                        rx_mismatch       [NCH];
+
+  // lockstep copies, never upset
+  logic                        ref_s_tready      [NCH];
+  txc_offer_t                  ref_offer         [NCH];
+  txc_beat_t                   ref_pk_beat       [NCH];
+  logic                        ref_keep_error    [NCH];
+  logic                        ref_corrected     [NCH];
+  logic                        ref_uncorrectable [NCH];
+  logic                        ref_tx_mismatch   [NCH];
+  logic                        ref_vb_ready      [NCH];
+  logic       [    BEAT_W-1:0] ref_m_tdata       [NCH];
+  logic       [BEAT_BYTES-1:0] ref_m_tkeep       [NCH];
+  logic                        ref_m_tlast       [NCH];
+  logic                        ref_m_tuser       [NCH];
+  logic                        ref_m_tvalid      [NCH];
+  logic                        ref_rx_mismatch   [NCH];
 
   for (genvar c = 0; c < NCH; c++) begin : g_ch
     ptd_axis_tx u_tx (
@@ -64,21 +86,59 @@ module tb_stream;
         .pk_br_pop        (pop[c]),
         .fsm_cut          (fsm_cut),
         .fsm_failed       (fsm_failed),
-        .br_reg_keep_error(keep_error[c])
+        .br_reg_keep_error(keep_error[c]),
+        .br_reg_mismatch  (tx_mismatch[c])
+    );
+
+    ptd_axis_tx u_tx_ref (
+        .clk                 (clk),
+        .rst_n               (rst_n),
+        .s_axis_tdata        (s_tdata[c]),
+        .s_axis_tkeep        (s_tkeep[c]),
+        .s_axis_tlast        (s_tlast[c]),
+        .s_axis_tvalid       (s_tvalid[c]),
+        .s_axis_tready       (ref_s_tready[c]),
+        .br_ta_offer         (ref_offer[c]),
+        .br_pk_beat          (ref_pk_beat[c]),
+        .ta_br_grant         (grant[c]),
+        .ta_br_grant_len     (grant_len),
+        .pk_br_pop           (pop[c]),
+        .fsm_cut             (fsm_cut),
+        .fsm_failed          (fsm_failed),
+        .br_reg_keep_error   (ref_keep_error[c]),
+        .br_reg_corrected    (ref_corrected[c]),
+        .br_reg_uncorrectable(ref_uncorrectable[c]),
+        .br_reg_mismatch     (ref_tx_mismatch[c])
     );
 
     ptd_axis_rx u_rx (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .vb_br_entry  (vb_entry[c]),
-        .vb_br_valid  (vb_valid[c]),
-        .br_vb_ready  (vb_ready[c]),
-        .m_axis_tdata (m_tdata[c]),
-        .m_axis_tkeep (m_tkeep[c]),
-        .m_axis_tlast (m_tlast[c]),
-        .m_axis_tuser (m_tuser[c]),
-        .m_axis_tvalid(m_tvalid[c]),
-        .m_axis_tready(m_tready[c])
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .vb_br_entry    (vb_entry[c]),
+        .vb_br_valid    (vb_valid[c]),
+        .br_vb_ready    (vb_ready[c]),
+        .m_axis_tdata   (m_tdata[c]),
+        .m_axis_tkeep   (m_tkeep[c]),
+        .m_axis_tlast   (m_tlast[c]),
+        .m_axis_tuser   (m_tuser[c]),
+        .m_axis_tvalid  (m_tvalid[c]),
+        .m_axis_tready  (m_tready[c]),
+        .br_reg_mismatch(rx_mismatch[c])
+    );
+
+    ptd_axis_rx u_rx_ref (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .vb_br_entry    (vb_entry[c]),
+        .vb_br_valid    (vb_valid[c]),
+        .br_vb_ready    (ref_vb_ready[c]),
+        .m_axis_tdata   (ref_m_tdata[c]),
+        .m_axis_tkeep   (ref_m_tkeep[c]),
+        .m_axis_tlast   (ref_m_tlast[c]),
+        .m_axis_tuser   (ref_m_tuser[c]),
+        .m_axis_tvalid  (ref_m_tvalid[c]),
+        .m_axis_tready  (m_tready[c]),
+        .br_reg_mismatch(ref_rx_mismatch[c])
     );
 
     assign corrected[c]     = u_tx.br_reg_corrected;
@@ -88,44 +148,53 @@ module tb_stream;
   always #5 clk = ~clk;
 
   // test state
-  in_beat_t                     src_q            [NCH] [$];
-  out_beat_t                    exp_q            [NCH] [$];
-  rx_entry_t                    fifo_q           [NCH] [$];
-  int                           src_rate         [NCH];
-  int                           out_rate         [NCH];
-  int                           src_pause        [NCH];
-  int                           pause_percent;
-  int                           link_gap_percent;
-  int                           budget           [NCH];
-  int                           max_seg;
-  bit                           link_hold;
-  int                           errors;
-  int                           checks;
-  int                           cycles;
-  int                           keep_errors      [NCH];
-  int                           corrections      [NCH];
-  int                           uncorrectables   [NCH];
-  int                           link_pops;
-  int                           beats_out        [NCH];
-  int unsigned                  seed;
+  in_beat_t                          src_q            [          NCH] [$];
+  out_beat_t                         exp_q            [          NCH] [$];
+  rx_entry_t                         fifo_q           [          NCH] [$];
+  int                                src_rate         [          NCH];
+  int                                out_rate         [          NCH];
+  int                                src_pause        [          NCH];
+  int                                pause_percent;
+  int                                link_gap_percent;
+  int                                budget           [          NCH];
+  int                                max_seg;
+  bit                                link_hold;
+  int                                errors;
+  int                                checks;
+  int                                cycles;
+  int                                keep_errors      [          NCH];
+  int                                corrections      [          NCH];
+  int                                uncorrectables   [          NCH];
+  int                                link_pops;
+  int                                beats_out        [          NCH];
+  int unsigned                       seed;
+
+  // upsets of voted registers
+  logic        [`TB_UPSET_MAX_W-1:0] tb_upset_word;
+  bit                                upset_run;
+  int                                upsets;
+  int                                mismatch_cycles;
+  int                                lockstep_checks;
+  int                                upset_hits       [UPSET_TARGETS];
+  int                                copy_hits        [            3];
 
   // link segment in progress
-  int                           seg_ch;
-  int                           seg_left;
-  bit                           seg_sop;
-  bit                           seg_eop;
-  bit                           seg_first;
-  logic        [BYTE_CNT_W-1:0] seg_bytes;
-  int                           rr_next;
-  bit                           last_pushed_eop  [NCH];
-  bit                           granted_mid      [NCH];
+  int                                seg_ch;
+  int                                seg_left;
+  bit                                seg_sop;
+  bit                                seg_eop;
+  bit                                seg_first;
+  logic        [     BYTE_CNT_W-1:0] seg_bytes;
+  int                                rr_next;
+  bit                                last_pushed_eop  [          NCH];
+  bit                                granted_mid      [          NCH];
 
   // handshakes of the current cycle, taken at the next edge
-  bit                           src_hs           [NCH];
-  bit                           vb_hs            [NCH];
-  bit                           out_hs           [NCH];
-  out_beat_t                    out_seen         [NCH];
-  bit                           tready_reset_ok;
+  bit                                src_hs           [          NCH];
+  bit                                vb_hs            [          NCH];
+  bit                                out_hs           [          NCH];
+  out_beat_t                         out_seen         [          NCH];
+  bit                                tready_reset_ok;
 
   function automatic logic [BEAT_W-1:0] random_beat();
     logic [BEAT_W-1:0] value;
@@ -452,12 +521,74 @@ module tb_stream;
       if (ch == 0) begin
         g_ch[0].u_tx.u_ram.g_model.memory_q[address][position] =
             ~g_ch[0].u_tx.u_ram.g_model.memory_q[address][position];
+        g_ch[0].u_tx_ref.u_ram.g_model.memory_q[address][position] =
+            ~g_ch[0].u_tx_ref.u_ram.g_model.memory_q[address][position];
       end else begin
         g_ch[1].u_tx.u_ram.g_model.memory_q[address][position] =
             ~g_ch[1].u_tx.u_ram.g_model.memory_q[address][position];
+        g_ch[1].u_tx_ref.u_ram.g_model.memory_q[address][position] =
+            ~g_ch[1].u_tx_ref.u_ram.g_model.memory_q[address][position];
       end
     end
   endtask
+
+  // lockstep compare and mismatch count, on the values of the cycle that ends at this edge
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int c = 0; c < NCH; c++) begin
+        lockstep_checks++;
+        if (s_tready[c] !== ref_s_tready[c] || offer[c] !== ref_offer[c] ||
+            (pop[c] && pk_beat[c] !== ref_pk_beat[c]) || keep_error[c] !== ref_keep_error[c] ||
+            corrected[c] !== ref_corrected[c] || uncorrectable[c] !== ref_uncorrectable[c] ||
+            vb_ready[c] !== ref_vb_ready[c] || m_tvalid[c] !== ref_m_tvalid[c] ||
+            m_tlast[c] !== ref_m_tlast[c] || m_tuser[c] !== ref_m_tuser[c] ||
+            (m_tvalid[c] && (m_tdata[c] !== ref_m_tdata[c] || m_tkeep[c] !== ref_m_tkeep[c]))) begin
+          fail($sformatf("channel %0d: outputs differ from the lockstep copy", c));
+        end
+        if (ref_tx_mismatch[c] !== 1'b0 || ref_rx_mismatch[c] !== 1'b0) begin
+          fail($sformatf("channel %0d: mismatch in the lockstep copy", c));
+        end
+        if (tx_mismatch[c] === 1'b1) mismatch_cycles++;
+        if (rx_mismatch[c] === 1'b1) mismatch_cycles++;
+      end
+    end
+  end
+
+  // one upset at most per cycle, in a random copy of a random voted register
+  always @(negedge clk) begin
+    if (upset_run && $urandom_range(0, 3) == 0) begin
+      int target;
+      int copy;
+      int position;
+      target   = $urandom_range(0, UPSET_TARGETS - 1);
+      copy     = $urandom_range(0, 2);
+      position = $urandom_range(0, 63);
+      #1;
+      case (target)
+        0: `TB_UPSET(g_ch[0].u_tx.u_input_reg, copy, position)
+        1: `TB_UPSET(g_ch[0].u_tx.u_pointer_reg, copy, position)
+        2: `TB_UPSET(g_ch[0].u_tx.u_last_reg, copy, position)
+        3: `TB_UPSET(g_ch[0].u_tx.u_fetch_reg, copy, position)
+        4: `TB_UPSET(g_ch[0].u_tx.u_event_reg, copy, position)
+        5: `TB_UPSET(g_ch[0].u_tx.u_offer_reg, copy, position)
+        6: `TB_UPSET(g_ch[0].u_rx.u_valid_reg, copy, position)
+        7: `TB_UPSET(g_ch[0].u_rx.u_out_side_reg, copy, position)
+        8: `TB_UPSET(g_ch[0].u_rx.u_skid_side_reg, copy, position)
+        9: `TB_UPSET(g_ch[1].u_tx.u_input_reg, copy, position)
+        10: `TB_UPSET(g_ch[1].u_tx.u_pointer_reg, copy, position)
+        11: `TB_UPSET(g_ch[1].u_tx.u_last_reg, copy, position)
+        12: `TB_UPSET(g_ch[1].u_tx.u_fetch_reg, copy, position)
+        13: `TB_UPSET(g_ch[1].u_tx.u_event_reg, copy, position)
+        14: `TB_UPSET(g_ch[1].u_tx.u_offer_reg, copy, position)
+        15: `TB_UPSET(g_ch[1].u_rx.u_valid_reg, copy, position)
+        16: `TB_UPSET(g_ch[1].u_rx.u_out_side_reg, copy, position)
+        default: `TB_UPSET(g_ch[1].u_rx.u_skid_side_reg, copy, position)
+      endcase
+      upsets++;
+      upset_hits[target]++;
+      copy_hits[copy]++;
+    end
+  end
 
   initial begin
     int  cut_cycle;
@@ -476,6 +607,12 @@ module tb_stream;
     rr_next = 0;
     link_hold = 1'b0;
     tready_reset_ok = 1'b1;
+    upset_run = 1'b0;
+    upsets = 0;
+    mismatch_cycles = 0;
+    lockstep_checks = 0;
+    upset_hits = '{default: 0};
+    copy_hits = '{default: 0};
     for (int c = 0; c < NCH; c++) begin
       budget[c] = 1 << 30;
       src_pause[c] = 0;
@@ -642,7 +779,7 @@ module tb_stream;
     send_packet(0, 6 * BEAT_BYTES);
     while (src_q[0].size() != 0) @(negedge clk);
     repeat (5) @(negedge clk);
-    address = int'(g_ch[0].u_tx.write_ptr_q[$clog2(INGRESS_DEPTH)-1:0]);
+    address = int'(g_ch[0].u_tx.pointer_q.write[$clog2(INGRESS_DEPTH)-1:0]);
     upset(0, (address + INGRESS_DEPTH - 2) % INGRESS_DEPTH, 1, 1);
     upset(0, (address + INGRESS_DEPTH - 1) % INGRESS_DEPTH, 3, 1);
     sync();
@@ -659,7 +796,7 @@ module tb_stream;
     exp_q[0][exp_q[0].size()-1].any_data = 1'b1;
     while (src_q[0].size() != 0) @(negedge clk);
     repeat (5) @(negedge clk);
-    address = int'(g_ch[0].u_tx.write_ptr_q[$clog2(INGRESS_DEPTH)-1:0]);
+    address = int'(g_ch[0].u_tx.pointer_q.write[$clog2(INGRESS_DEPTH)-1:0]);
     upset(0, (address + INGRESS_DEPTH - 1) % INGRESS_DEPTH, 2, 2);
     sync();
     link_hold = 1'b0;
@@ -670,6 +807,32 @@ module tb_stream;
     // one more random round after the special cases
     set_rates(70, 70, 80, 80, 2, 10, 8);
     random_traffic("after special cases", 6);
+
+    // upsets of voted registers under traffic
+    upset_run = 1'b1;
+    for (int round = 0; round < 6; round++) begin
+      set_rates($urandom_range(30, 100), $urandom_range(30, 100), $urandom_range(30, 100),
+                $urandom_range(30, 100), $urandom_range(0, 3), $urandom_range(0, 30),
+                $urandom_range(1, 8));
+      random_traffic($sformatf("upset round %0d", round), 6);
+    end
+    upset_run = 1'b0;
+    repeat (4) @(negedge clk);
+    checks++;
+    if (mismatch_cycles != upsets) begin
+      fail($sformatf("%0d mismatch cycles for %0d upsets", mismatch_cycles, upsets));
+    end
+    checks++;
+    if (upsets < 1000) fail($sformatf("only %0d upsets", upsets));
+    for (int i = 0; i < UPSET_TARGETS; i++) begin
+      checks++;
+      if (upset_hits[i] == 0) fail($sformatf("voted register %0d never upset", i));
+    end
+    for (int i = 0; i < 3; i++) begin
+      checks++;
+      if (copy_hits[i] == 0) fail($sformatf("copy %0d never upset", i));
+    end
+    $display("%0d upsets, %0d lockstep cycles", upsets, lockstep_checks);
 
     if (checks < 1000) fail($sformatf("only %0d checks", checks));
     $display("%0d checks, %0d beats out, %0d errors", checks, beats_out[0] + beats_out[1], errors);
