@@ -5,18 +5,43 @@ module ptd_reset_sync (
     output logic rs_reg_mismatch
 );
 
-  (* async_reg = "true" *) logic [1:0] release_q;
+  localparam int unsigned STAGES = 2;
 
+  // copy k holds {second stage, first stage} of synchronizer k
+  (* keep = "true", async_reg = "true" *)logic [STAGES-1:0] copy0_q;
+  (* keep = "true", async_reg = "true" *)logic [STAGES-1:0] copy1_q;
+  (* keep = "true", async_reg = "true" *)logic [STAGES-1:0] copy2_q;
+  logic [STAGES-1:0] voted;
+  logic [       2:0] mismatch;
+
+  ptd_tmr_voter #(
+      .WIDTH(STAGES)
+  ) u_voter (
+      .copy0   (copy0_q),
+      .copy1   (copy1_q),
+      .copy2   (copy2_q),
+      .voted   (voted),
+      .mismatch(mismatch)
+  );
+
+  // Every second stage loads the vote of the first stages, so the three release in the same cycle even
+  // when one first stage sees the release a cycle late.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      release_q <= '0;
+      copy0_q <= '0;
+      copy1_q <= '0;
+      copy2_q <= '0;
     end else begin
-      release_q <= {release_q[0], 1'b1};
+      copy0_q <= {voted[STAGES-2:0], 1'b1};
+      copy1_q <= {voted[STAGES-2:0], 1'b1};
+      copy2_q <= {voted[STAGES-2:0], 1'b1};
     end
   end
 
-  assign rst_sync_n = release_q[1];
+  // a majority glitches on no single copy change
+  assign rst_sync_n = voted[STAGES-1];
 
-  assign rs_reg_mismatch = 1'b0;
+  // first stages may differ for a cycle while the reset is released
+  assign rs_reg_mismatch = rst_sync_n && (|mismatch);
 
 endmodule
