@@ -1,0 +1,25 @@
+module ptd_ram_2p_chk #(
+    parameter int unsigned WORDS = 64
+) (
+    input logic                     clk,
+    input logic                     wr_en,
+    input logic [$clog2(WORDS)-1:0] wr_addr,
+    input logic                     rd_en,
+    input logic [$clog2(WORDS)-1:0] rd_addr
+);
+
+  // the sram macros return undefined data for a read of the word written in the same cycle
+  assert property (@(posedge clk) wr_en && rd_en |-> wr_addr != rd_addr)
+  else $error("ptd_ram_2p: read of address %0d in the cycle it is written", rd_addr);
+
+endmodule
+
+bind ptd_ram_2p ptd_ram_2p_chk #(
+    .WORDS(WORDS)
+) u_chk (
+    .clk    (clk),
+    .wr_en  (wr_en),
+    .wr_addr(wr_addr),
+    .rd_en  (rd_en),
+    .rd_addr(rd_addr)
+);
