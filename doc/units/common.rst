@@ -162,7 +162,27 @@ it is held stable for longer than the synchronizer delay and qualified by a
 synchronized flag.
 
 ``ptd_reset_sync`` asserts ``rst_sync_n`` as soon as ``rst_n`` falls and
-releases it on the second rising edge of ``clk`` after ``rst_n`` rises.
+releases it on the second rising edge of ``clk`` after ``rst_n`` rises, or on
+the third when a first stage resolves the release a cycle late.
+
+It is built as three two-stage synchronizers (``copy0_q`` to ``copy2_q``, each
+holding second and first stage) and a voter, and ``rst_sync_n`` is the vote
+of the second stages. Every first stage loads 1 and every second stage loads
+the vote of the first stages, so an upset of one flop lasts one cycle and
+never reaches ``rst_sync_n``. The three first stages may see the release one
+cycle apart. Because all second stages load the same vote, they still change
+together, and ``rst_sync_n`` rises once and cleanly. ``rs_reg_mismatch`` is
+high in a cycle in which a copy differs from the vote while ``rst_sync_n`` is
+high, so the first stages that differ during a release are not reported. This
+assumes that a metastable first stage resolves within one cycle.
+
+The unit test ``reset_sync`` releases the reset with zero, one and two late
+first stages (emulated by clearing a first stage after the first edge) and
+checks the release edge, asserts the reset between edges and checks that
+``rst_sync_n`` falls at once, and makes 600 upsets of random copies and stages
+out of reset. ``rst_sync_n`` must never fall while ``rst_n`` is high, and the
+cycles with ``rs_reg_mismatch`` high must equal the upsets. The test upsets
+``u_dut`` (``copy0_q`` to ``copy2_q``, bits 0 and 1).
 
 The synchronizer flops carry the ``async_reg`` attribute, so synthesis keeps
 them together and does not retime them.
@@ -192,7 +212,9 @@ read of the same port.
 In the behavioural model of ``ptd_ram_2p``, a read of the address that is
 written in the same cycle returns the old word. The SRAM macros have no
 conflict handling between their ports, so under ``PTD_SRAM_MACROS`` that read
-returns an undefined word. The design must not use read data from such a
+returns an undefined word. The design must not issue such a read, and the
+checker ``ptd_ram_2p_chk``, bound to every ``ptd_ram_2p``
+(``rtl/common/chk.f``), flags a read of the address written in the same
 cycle. Neither wrapper resets its contents, and nothing may be read before it
 has been written.
 
@@ -300,10 +322,10 @@ Tests
        and 16, 40,000 cycles each
      - a queue
    * - ``ram``
-     - random reads and writes with frequent same-address collisions on the
-       design's array sizes, a small flop array and two tall arrays
-     - an array, with the old word expected on a collision
+     - random reads and writes, often of the word written in the cycle
+       before, on the design's array sizes, a small flop array and two tall
+       arrays, never a read of the word being written
+     - an array
 
 The ``ram`` test lives in ``dv/unit/common/ram.test``. It also passes with
-``PTD_SRAM_MACROS`` defined and the PDK macro models compiled in, except that
-collision reads are then not compared.
+``PTD_SRAM_MACROS`` defined and the PDK macro models compiled in.

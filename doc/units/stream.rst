@@ -65,11 +65,22 @@ Transmit bridge
 Ingress buffer
 ~~~~~~~~~~~~~~
 
-The buffer holds ``DEPTH`` beats (parameter, default ``INGRESS_DEPTH`` = 16, a power of two), which is two
-maximum segments. Each beat is stored in one ``ptd_ram_2p`` word as four SECDED code words of 72 bits, so the
-RAM is 16 words of 288 bits (4,608 bits). It maps to nine two-port SRAM macros of 64 words by 32 bits, of which
-16 words are used, so a ``DEPTH`` of up to 64 takes no more RAM area. The end-of-packet flag and the index of the
+The buffer holds ``DEPTH`` beats (parameter, default ``INGRESS_DEPTH``, a power of two). Each beat is stored in
+one ``ptd_ram_2p`` word as four SECDED code words of 72 bits. The end-of-packet flag and the index of the
 highest kept byte of every beat are kept in flops beside the RAM, because the offer needs them without a read.
+
+The buffer is sized to the macro depth of 64 beats. At 16 beats the RAM is 16 words of 288 bits (4,608
+bits), which is above the 4,096-bit limit for flops, so it maps to nine two-port macros of 64 words by 32 bits
+with three quarters of every macro unused. The check bits leave no way to bring 16 beats under the limit, and
+fewer than 16 beats would stall the input while a full segment waits for its grant. A depth of 64 fills the
+same nine macros, so it costs no RAM area, and it lets a channel absorb eight maximum segments while the link
+serves other channels. The cost is 48 more end-of-packet flags and kept-byte indices in flops and a 64-way
+select in the offer window. A cut discards up to 64 accepted beats instead of 16, which is signaled like any
+other loss. ``INGRESS_DEPTH`` is set in ``ptd_pkg``, where it is still 16, and the bridge and its test work at
+either depth.
+
+The RAM is never read at the address that is written in the same cycle, because a read needs a fetch pointer
+behind the write pointer and a write needs a free entry.
 
 Four pointers of ``$clog2(DEPTH) + 1`` bits walk the buffer in order: write, grant, fetch and pop. Beats from
 pop to grant are committed, beats from grant to write are held. A beat leaves the buffer when it is popped.
@@ -152,6 +163,44 @@ to increment the uncorrectable counter and set the uncorrectable bit of ``ERR_ST
 a stream beat may be corrupt. The bridge has no port for either pulse yet, so the link core sees neither until
 the two outputs are added.
 
+Voted registers
+~~~~~~~~~~~~~~~
+
+Every control register of the transmit bridge is a ``ptd_tmr_reg`` (three copies, a majority vote, and a
+reload of the vote into every copy in each cycle). A mismatch of any copy raises ``br_reg_mismatch`` for that
+cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 64
+
+   * - Instance
+     - Width
+     - Holds
+   * - ``u_input_reg``
+     - 3
+     - input packet open, drop after a cut, TKEEP error pulse
+   * - ``u_pointer_reg``
+     - ``4 * PTR_W + 1``
+     - write, visible, grant and pop pointers, TREADY
+   * - ``u_fetch_reg``
+     - ``PTR_W + 3``
+     - fetch pointer, read in flight, output stage count
+   * - ``u_last_reg``
+     - ``DEPTH``
+     - end-of-packet flag of every buffered beat
+   * - ``u_offer_reg``
+     - 1
+     - packet open at the grant pointer (``sop`` of the offer)
+   * - ``u_event_reg``
+     - 2
+     - corrected and uncorrectable pulses
+
+The RAM, the kept-byte indices and the two output stage entries stay plain. They are payload and side data
+that will carry the (72,64) code from the input pins on, as the architecture describes. At 16 beats the
+transmit bridge has 153 voted flops and 80 plain kept-byte flops, at 64 beats 327 and 320, and the output
+stage adds 512 plain flops.
+
 Cut and failed link
 ~~~~~~~~~~~~~~~~~~~
 
@@ -229,6 +278,27 @@ register, and ``br_vb_ready`` is the inverted valid flop of the skid register, s
 path from ``m_axis_tready`` to ``br_vb_ready``. The bridge moves one entry per cycle while TREADY is high and
 tolerates any TREADY pattern.
 
+The valid flops and the TLAST and TUSER flops of both registers are voted. TDATA and TKEEP (two times 288
+flops) stay plain until they carry the end-to-end code. A mismatch of any copy raises ``br_reg_mismatch`` for
+that cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 64
+
+   * - Instance
+     - Width
+     - Holds
+   * - ``u_valid_reg``
+     - 2
+     - valid of the output and the skid register
+   * - ``u_out_side_reg``
+     - 2
+     - TLAST and TUSER of the output register
+   * - ``u_skid_side_reg``
+     - 2
+     - TLAST and TUSER of the skid register
+
 Assertions
 ----------
 
@@ -292,7 +362,7 @@ and every grant checks ``sop``, ``flag_mask``, ``id`` and ``kind`` against the l
    * - TKEEP rule
      - five beats that break the rule are delivered with the kept-byte count above and give five pulses
    * - cut mid-packet
-     - ten beats of a 40-beat packet cross, the buffer is cut, the output ends the packet with the abort beat,
+     - ten beats of a packet of ``DEPTH`` + 24 beats cross, the buffer is cut, the output ends the packet with the abort beat,
        the rest of the input packet is taken and dropped, and the next packets arrive intact
    * - cut with whole packets
      - packets waiting in the buffer at the cut are never delivered
@@ -302,6 +372,21 @@ and every grant checks ``sop``, ``flag_mask``, ``id`` and ``kind`` against the l
      - two single-bit errors are corrected with two pulses, a double error gives one uncorrectable pulse
    * - reset
      - TREADY low in reset and in the first cycle after it
+   * - voted registers
+     - six rounds of random traffic with an upset in about one cycle of four, in one copy of a random voted
+       register of either channel, every register and every copy hit, about 1,300 upsets
+
+Each bridge has a lockstep copy on the same inputs that is never upset, and TREADY, the offer, the TKEEP and
+ECC pulses, ``br_vb_ready``, TVALID, TLAST and TUSER of the two are compared in every cycle, the popped beat
+when it is popped and TDATA and TKEEP while TVALID is high. The number of cycles with ``br_reg_mismatch`` high
+must equal the number of upsets, and the lockstep copies never report a mismatch. RAM bit flips are made in
+both copies.
+
+Upset paths
+~~~~~~~~~~~
+
+The test upsets ``g_ch[c].u_tx.<instance>`` for the six transmit instances and ``g_ch[c].u_rx.<instance>`` for
+the three receive instances above, for channels 0 and 1.
 
 The test passes in both simulators with about 10,300 checked beats and a link rate of 1.0 beats per cycle in the
 slow-source case. It also starts the transmit bridges from a random state, and it reaches every line of both
