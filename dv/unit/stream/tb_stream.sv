@@ -699,7 +699,7 @@ module tb_stream;
     // cut with a packet half sent: ten beats cross, the rest is dropped
     sync();
     budget[0] = 10;
-    send_packet(0, 40 * BEAT_BYTES, 1'b0);
+    send_packet(0, (INGRESS_DEPTH + 24) * BEAT_BYTES, 1'b0);
     for (int i = 0; i < 10; i++) begin
       out_beat_t beat;
       beat.data = src_q[0][i].data;
