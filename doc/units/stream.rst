@@ -65,19 +65,17 @@ Transmit bridge
 Ingress buffer
 ~~~~~~~~~~~~~~
 
-The buffer holds ``DEPTH`` beats (parameter, default ``INGRESS_DEPTH``, a power of two). Each beat is stored in
-one ``ptd_ram_2p`` word as four SECDED code words of 72 bits. The end-of-packet flag and the index of the
-highest kept byte of every beat are kept in flops beside the RAM, because the offer needs them without a read.
+The buffer holds ``DEPTH`` beats (parameter, default ``INGRESS_DEPTH``, 16, a power of two). Each beat is four
+SECDED code words of 72 bits, split over two ``ptd_ram_2p`` arrays of 144 bits. The end-of-packet flag and the
+index of the highest kept byte of every beat are kept in flops beside the RAM, because the offer needs them
+without a read.
 
-The buffer is sized to the macro depth of 64 beats. At 16 beats the RAM is 16 words of 288 bits (4,608
-bits), which is above the 4,096-bit limit for flops, so it maps to nine two-port macros of 64 words by 32 bits
-with three quarters of every macro unused. The check bits leave no way to bring 16 beats under the limit, and
-fewer than 16 beats would stall the input while a full segment waits for its grant. A depth of 64 fills the
-same nine macros, so it costs no RAM area, and it lets a channel absorb eight maximum segments while the link
-serves other channels. The cost is 48 more end-of-packet flags and kept-byte indices in flops and a 64-way
-select in the offer window. A cut discards up to 64 accepted beats instead of 16, which is signaled like any
-other loss. ``INGRESS_DEPTH`` is set in ``ptd_pkg``, where it is still 16, and the bridge and its test work at
-either depth.
+The buffer stays at 16 beats, two maximum segments, and is built from flops. As one array of 16 words of 288
+bits (4,608 bits) it would pass the wrapper's 4,096-bit threshold and map to nine two-port macros of 64 words by
+32 bits, with three quarters of every macro unused. Split into two arrays of 2,304 bits, it stays in flops and
+costs less area than the nine macros. A depth of 64 would fill the macros, but it puts a 64-entry select into the
+offer, which is on the longest path of the transmit side, and a cut would discard up to 64 accepted beats. The
+bridge and its test also work at a depth of 64.
 
 The RAM is never read at the address that is written in the same cycle, because a read needs a fetch pointer
 behind the write pointer and a write needs a free entry.

@@ -29,6 +29,8 @@ module ptd_axis_tx
   localparam int unsigned ADDR_W = $clog2(DEPTH);
   localparam int unsigned PTR_W = ADDR_W + 1;
   localparam int unsigned CODE_BEAT_W = QWORDS_PER_BEAT * CODE_W;
+  localparam int unsigned RAM_HALVES = 2;
+  localparam int unsigned HALF_W = CODE_BEAT_W / RAM_HALVES;
   localparam int unsigned WINDOW = MAX_SEG_BEATS;
   localparam int unsigned WINDOW_W = $clog2(WINDOW);
 
@@ -237,18 +239,21 @@ module ptd_axis_tx
     );
   end
 
-  ptd_ram_2p #(
-      .WORDS(DEPTH),
-      .WIDTH(CODE_BEAT_W)
-  ) u_ram (
-      .clk    (clk),
-      .wr_en  (in_store),
-      .wr_addr(pointer_q.write[ADDR_W-1:0]),
-      .wr_data(ram_wr_code),
-      .rd_en  (ram_rd_en),
-      .rd_addr(fetch_q.fetch[ADDR_W-1:0]),
-      .rd_data(ram_rd_code)
-  );
+  // two half-beat arrays, each under the flop threshold of the ram wrapper
+  for (genvar h = 0; h < RAM_HALVES; h++) begin : g_half
+    ptd_ram_2p #(
+        .WORDS(DEPTH),
+        .WIDTH(HALF_W)
+    ) u_ram (
+        .clk    (clk),
+        .wr_en  (in_store),
+        .wr_addr(pointer_q.write[ADDR_W-1:0]),
+        .wr_data(ram_wr_code[h*HALF_W+:HALF_W]),
+        .rd_en  (ram_rd_en),
+        .rd_addr(fetch_q.fetch[ADDR_W-1:0]),
+        .rd_data(ram_rd_code[h*HALF_W+:HALF_W])
+    );
+  end
 
   // prefetch into the output stage
   // A read is issued only while the stage can take its data, counting the read in flight and

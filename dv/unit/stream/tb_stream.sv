@@ -514,21 +514,40 @@ module tb_stream;
     $display("%s: done after %0d cycles, %0d beats checked", phase, cycles, checks);
   endtask
 
-  // flip bits of a stored beat
+  // flip bits of a stored beat, in the half-beat array that holds each bit
   task automatic upset(int ch, int address, int qword, int bits);
+    localparam int HalfWidth = QWORDS_PER_BEAT * CODE_W / 2;
     for (int b = 0; b < bits; b++) begin
       int position = qword * CODE_W + 3 + 17 * b;
-      if (ch == 0) begin
-        g_ch[0].u_tx.u_ram.g_model.memory_q[address][position] =
-            ~g_ch[0].u_tx.u_ram.g_model.memory_q[address][position];
-        g_ch[0].u_tx_ref.u_ram.g_model.memory_q[address][position] =
-            ~g_ch[0].u_tx_ref.u_ram.g_model.memory_q[address][position];
-      end else begin
-        g_ch[1].u_tx.u_ram.g_model.memory_q[address][position] =
-            ~g_ch[1].u_tx.u_ram.g_model.memory_q[address][position];
-        g_ch[1].u_tx_ref.u_ram.g_model.memory_q[address][position] =
-            ~g_ch[1].u_tx_ref.u_ram.g_model.memory_q[address][position];
-      end
+      int bit_index = position % HalfWidth;
+      case ({
+        ch[0], position >= HalfWidth
+      })
+        2'b00: begin
+          g_ch[0].u_tx.g_half[0].u_ram.g_model.memory_q[address][bit_index] =
+              ~g_ch[0].u_tx.g_half[0].u_ram.g_model.memory_q[address][bit_index];
+          g_ch[0].u_tx_ref.g_half[0].u_ram.g_model.memory_q[address][bit_index] =
+              ~g_ch[0].u_tx_ref.g_half[0].u_ram.g_model.memory_q[address][bit_index];
+        end
+        2'b01: begin
+          g_ch[0].u_tx.g_half[1].u_ram.g_model.memory_q[address][bit_index] =
+              ~g_ch[0].u_tx.g_half[1].u_ram.g_model.memory_q[address][bit_index];
+          g_ch[0].u_tx_ref.g_half[1].u_ram.g_model.memory_q[address][bit_index] =
+              ~g_ch[0].u_tx_ref.g_half[1].u_ram.g_model.memory_q[address][bit_index];
+        end
+        2'b10: begin
+          g_ch[1].u_tx.g_half[0].u_ram.g_model.memory_q[address][bit_index] =
+              ~g_ch[1].u_tx.g_half[0].u_ram.g_model.memory_q[address][bit_index];
+          g_ch[1].u_tx_ref.g_half[0].u_ram.g_model.memory_q[address][bit_index] =
+              ~g_ch[1].u_tx_ref.g_half[0].u_ram.g_model.memory_q[address][bit_index];
+        end
+        default: begin
+          g_ch[1].u_tx.g_half[1].u_ram.g_model.memory_q[address][bit_index] =
+              ~g_ch[1].u_tx.g_half[1].u_ram.g_model.memory_q[address][bit_index];
+          g_ch[1].u_tx_ref.g_half[1].u_ram.g_model.memory_q[address][bit_index] =
+              ~g_ch[1].u_tx_ref.g_half[1].u_ram.g_model.memory_q[address][bit_index];
+        end
+      endcase
     end
   endtask
 
