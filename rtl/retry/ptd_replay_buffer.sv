@@ -27,12 +27,15 @@ module ptd_replay_buffer
     output logic                    scrub_idle_request,
     output logic                    fill_done,
     output logic                    scrub_correct,
-    output logic                    scrub_uncorrectable
+    output logic                    scrub_uncorrectable,
+    output logic                    mismatch
 );
 
   localparam int unsigned BANK_W = $clog2(REPLAY_BANKS);
-  localparam int unsigned ENTRY_W = BEAT_W + 2;
   localparam int unsigned QUEUE_DEPTH = 2;
+  localparam int unsigned QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
+  localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH) + 1;
+  localparam logic [QUEUE_PTR_W-1:0] QUEUE_LAST = QUEUE_PTR_W'(QUEUE_DEPTH - 1);
 
   typedef struct packed {
     logic [BEAT_W-1:0] data;
@@ -40,29 +43,47 @@ module ptd_replay_buffer
     logic              double_err;
   } read_entry_t;
 
-  logic        [     REPLAY_BANKS-1:0]                   wr_use;
-  logic        [     REPLAY_BANKS-1:0]                   rd_use;
-  logic        [     REPLAY_BANKS-1:0]                   bank_free;
-  logic        [     REPLAY_ROW_W-1:0]                   wr_row;
-  logic        [     REPLAY_ROW_W-1:0]                   rd_row;
-  logic        [     REPLAY_BANKS-1:0][     QWORD_W-1:0] dec_data;
-  logic        [     REPLAY_BANKS-1:0]                   dec_single;
-  logic        [     REPLAY_BANKS-1:0]                   dec_double;
-  logic        [     REPLAY_BANKS-1:0]                   scrub_use;
-  logic        [     REPLAY_BANKS-1:0]                   scrub_we;
-  logic        [     REPLAY_BANKS-1:0][REPLAY_ROW_W-1:0] scrub_row;
-  logic        [     REPLAY_BANKS-1:0][     QWORD_W-1:0] scrub_data;
+  typedef struct packed {
+    logic              inflight;
+    logic [BANK_W-1:0] rotate;
+    logic              last;
+  } read_state_t;
 
-  logic                                                  rd_inflight_q;
-  logic        [           BANK_W-1:0]                   rd_rotate_q;
-  logic                                                  rd_last_q;
-  read_entry_t                                           read_entry;
-  read_entry_t                                           head;
-  logic                                                  queue_empty;
-  // verilator lint_off UNUSEDSIGNAL
-  logic                                                  queue_full;  // read by the bound checker
-  logic        [$clog2(QUEUE_DEPTH):0]                   queue_count;  // read by the bound checker
-  // verilator lint_on UNUSEDSIGNAL
+  // the decode flags steer the loss, so they are voted beside the pointers
+  typedef struct packed {
+    logic [QUEUE_PTR_W-1:0]   write_ptr;
+    logic [QUEUE_PTR_W-1:0]   read_ptr;
+    logic [QUEUE_COUNT_W-1:0] count;
+    logic [QUEUE_DEPTH-1:0]   single;
+    logic [QUEUE_DEPTH-1:0]   double_err;
+  } queue_state_t;
+
+  logic         [REPLAY_BANKS-1:0]                   wr_use;
+  logic         [REPLAY_BANKS-1:0]                   rd_use;
+  logic         [REPLAY_BANKS-1:0]                   bank_free;
+  logic         [REPLAY_ROW_W-1:0]                   wr_row;
+  logic         [REPLAY_ROW_W-1:0]                   rd_row;
+  logic         [REPLAY_BANKS-1:0][     QWORD_W-1:0] dec_data;
+  logic         [REPLAY_BANKS-1:0]                   dec_single;
+  logic         [REPLAY_BANKS-1:0]                   dec_double;
+  logic         [REPLAY_BANKS-1:0]                   scrub_use;
+  logic         [REPLAY_BANKS-1:0]                   scrub_we;
+  logic         [REPLAY_BANKS-1:0][REPLAY_ROW_W-1:0] scrub_row;
+  logic         [REPLAY_BANKS-1:0][     QWORD_W-1:0] scrub_data;
+
+  read_state_t                                       read_q;
+  read_state_t                                       read_d;
+  logic         [             2:0]                   read_mismatch;
+  read_entry_t                                       read_entry;
+  queue_state_t                                      queue_q;
+  queue_state_t                                      queue_d;
+  logic         [             2:0]                   queue_mismatch;
+  logic         [ QUEUE_DEPTH-1:0][      BEAT_W-1:0] queue_data_q;
+  logic                                              queue_push;
+  logic                                              queue_pop;
+  logic                                              queue_empty;
+  logic                                              queue_full;
+  logic                                              scrub_mismatch;
 
   assign wr_row = {wr_slot, wr_beat};
   assign rd_row = {rd_slot, rd_beat};
@@ -138,31 +159,39 @@ module ptd_replay_buffer
       .idle_request (scrub_idle_request),
       .fill_done    (fill_done),
       .correct      (scrub_correct),
-      .uncorrectable(scrub_uncorrectable)
+      .uncorrectable(scrub_uncorrectable),
+      .mismatch     (scrub_mismatch)
   );
 
   // replay read in flight
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_inflight_q <= 1'b0;
-      rd_rotate_q   <= '0;
-      rd_last_q     <= 1'b0;
-    end else begin
-      rd_inflight_q <= rd_en && !rd_flush;
-      if (rd_en) begin
-        rd_rotate_q <= rd_slot[BANK_W-1:0];
-        rd_last_q   <= (rd_beat == 2'd3);
-      end
+  always_comb begin
+    read_d.inflight = rd_en && !rd_flush;
+    read_d.rotate   = read_q.rotate;
+    read_d.last     = read_q.last;
+    if (rd_en) begin
+      read_d.rotate = rd_slot[BANK_W-1:0];
+      read_d.last   = (rd_beat == 2'd3);
     end
   end
+
+  ptd_tmr_reg #(
+      .WIDTH($bits(read_state_t))
+  ) u_read (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (1'b1),
+      .d       (read_d),
+      .q       (read_q),
+      .mismatch(read_mismatch)
+  );
 
   // beat assembly after decode
   always_comb begin
     read_entry = '0;
     for (int q = 0; q < REPLAY_BANKS; q++) begin
       logic [BANK_W-1:0] bank;
-      bank = BANK_W'(q) + rd_rotate_q;
-      if (!(rd_last_q && (q == REPLAY_BANKS - 1))) begin
+      bank = BANK_W'(q) + read_q.rotate;
+      if (!(read_q.last && (q == REPLAY_BANKS - 1))) begin
         read_entry.data[q*QWORD_W+:QWORD_W] = dec_data[bank];
         read_entry.single |= dec_single[bank];
         read_entry.double_err |= dec_double[bank];
@@ -171,25 +200,53 @@ module ptd_replay_buffer
   end
 
   // decoded beats wait here across a stall of the lane
-  ptd_fifo #(
-      .DEPTH(QUEUE_DEPTH),
-      .WIDTH(ENTRY_W)
+  assign queue_empty = (queue_q.count == '0);
+  assign queue_full  = (queue_q.count == QUEUE_COUNT_W'(QUEUE_DEPTH));
+  assign queue_push  = read_q.inflight && !rd_flush && !queue_full;
+  assign queue_pop   = rd_pop && !queue_empty;
+
+  always_comb begin
+    queue_d = queue_q;
+    if (rd_flush) begin
+      queue_d = '0;
+    end else begin
+      if (queue_push) begin
+        queue_d.write_ptr = (queue_q.write_ptr == QUEUE_LAST) ? '0 : queue_q.write_ptr + 1'b1;
+        queue_d.single[queue_q.write_ptr] = read_entry.single;
+        queue_d.double_err[queue_q.write_ptr] = read_entry.double_err;
+      end
+      if (queue_pop) begin
+        queue_d.read_ptr = (queue_q.read_ptr == QUEUE_LAST) ? '0 : queue_q.read_ptr + 1'b1;
+      end
+      if (queue_push != queue_pop) begin
+        queue_d.count = queue_push ? queue_q.count + 1'b1 : queue_q.count - 1'b1;
+      end
+    end
+  end
+
+  ptd_tmr_reg #(
+      .WIDTH($bits(queue_state_t))
   ) u_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (rd_flush),
-      .push     (rd_inflight_q && !rd_flush),
-      .push_data(read_entry),
-      .full     (queue_full),
-      .pop      (rd_pop),
-      .pop_data (head),
-      .empty    (queue_empty),
-      .count    (queue_count)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (1'b1),
+      .d       (queue_d),
+      .q       (queue_q),
+      .mismatch(queue_mismatch)
   );
 
+  // queued beats are payload
+  always_ff @(posedge clk) begin
+    if (queue_push) begin
+      queue_data_q[queue_q.write_ptr] <= read_entry.data;
+    end
+  end
+
   assign rd_valid  = !queue_empty;
-  assign rd_data   = head.data;
-  assign rd_single = head.single;
-  assign rd_double = head.double_err;
+  assign rd_data   = queue_data_q[queue_q.read_ptr];
+  assign rd_single = queue_q.single[queue_q.read_ptr];
+  assign rd_double = queue_q.double_err[queue_q.read_ptr];
+
+  assign mismatch  = (|read_mismatch) || (|queue_mismatch) || scrub_mismatch;
 
 endmodule

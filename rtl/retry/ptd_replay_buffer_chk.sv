@@ -11,7 +11,11 @@ module ptd_replay_buffer_chk
     input logic                    rd_pop,
     input logic                    rd_valid,
     input logic                    fill_done,
-    input logic                    wr_en
+    input logic                    wr_en,
+    input logic                    read_inflight,
+    input logic                    queue_full,
+    input logic                    queue_empty,
+    input logic [             1:0] queue_count
 );
 
   // one user per bank and cycle
@@ -36,18 +40,44 @@ module ptd_replay_buffer_chk
   assert property (@(posedge clk) disable iff (!rst_n) rd_pop |-> rd_valid)
   else $error("ptd_replay_buffer: pop of an empty read queue");
 
+  a_queue_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) read_inflight && !rd_flush |-> !queue_full)
+  else $error("ptd_replay_buffer: decoded beat with the read queue full");
+
+  a_queue_count :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_count <= 2'd2)
+  else $error("ptd_replay_buffer: read queue count %0d", queue_count);
+
+  a_queue_step :
+  assert property (@(posedge clk) disable iff (!rst_n) !rd_flush |=> queue_count == $past(
+      queue_count
+  ) + 2'($past(
+      read_inflight && !rd_flush
+  )) - 2'($past(
+      rd_pop
+  )))
+  else $error("ptd_replay_buffer: read queue count did not follow push and pop");
+
+  a_queue_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_flush |=> queue_empty)
+  else $error("ptd_replay_buffer: read queue not empty after a flush");
+
 endmodule
 
 bind ptd_replay_buffer ptd_replay_buffer_chk u_ptd_replay_buffer_chk (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .wr_use   (wr_use),
-    .rd_use   (rd_use),
-    .scrub_use(scrub_use),
-    .rd_en    (rd_en),
-    .rd_flush (rd_flush),
-    .rd_pop   (rd_pop),
-    .rd_valid (rd_valid),
-    .fill_done(fill_done),
-    .wr_en    (wr_en)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .wr_use       (wr_use),
+    .rd_use       (rd_use),
+    .scrub_use    (scrub_use),
+    .rd_en        (rd_en),
+    .rd_flush     (rd_flush),
+    .rd_pop       (rd_pop),
+    .rd_valid     (rd_valid),
+    .fill_done    (fill_done),
+    .wr_en        (wr_en),
+    .read_inflight(read_q.inflight),
+    .queue_full   (queue_full),
+    .queue_empty  (queue_empty),
+    .queue_count  (queue_q.count)
 );

@@ -47,18 +47,63 @@ module ptd_retry_rx
 
   localparam rx_state_t RX_STATE_RESET = '{last_seq: '1, pending: 1'b0};
 
+  typedef struct packed {
+    logic                   active;
+    logic [FLIT_BEAT_W-1:0] next;
+    logic                   sel;
+  } assembly_t;
+
+  typedef struct packed {
+    logic      done;
+    logic      crc_ok;
+    logic      sel;
+    flit_hdr_t hdr;
+  } check_t;
+
+  typedef struct packed {
+    logic               req;
+    logic [TIMER_W-1:0] timer;
+  } nak_t;
+
+  typedef struct packed {
+    logic                   active;
+    logic [FLIT_BEAT_W-1:0] next;
+    logic                   sel;
+    logic                   up_valid;
+    logic [FLIT_BEAT_W-1:0] up_idx;
+  } delivery_t;
+
+  typedef struct packed {
+    logic                ack_valid;
+    logic                header_valid;
+    logic [SEQ_W-1:0]    ack;
+    logic                nak;
+    logic [VC_W-1:0]     credit_vc;
+    logic [CREDIT_W-1:0] credit_count;
+    logic                crc_error;
+  } header_t;
+
+  localparam header_t HEADER_RESET = '{
+      ack_valid: 1'b0,
+      header_valid: 1'b0,
+      ack: '1,
+      nak: 1'b0,
+      credit_vc: '0,
+      credit_count: '0,
+      crc_error: 1'b0
+  };
+
   rx_state_t st_q;
   rx_state_t st_d;
-  // verilator lint_off UNUSEDSIGNAL
   logic [2:0] st_mismatch;
-  // verilator lint_on UNUSEDSIGNAL
 
   // flit assembly
+  assembly_t asm_q;
+  assembly_t asm_d;
+  logic asm_en;
+  logic [2:0] asm_mismatch;
   logic [1:0][BEATS_PER_FLIT-2:0][BEAT_W-1:0] store_q;
   logic [1:0][TAIL_W-1:0] store_tail_q;
-  logic asm_active_q;
-  logic [FLIT_BEAT_W-1:0] asm_next_q;
-  logic asm_sel_q;
   logic [CRC_W-1:0] crc_q;
   logic [CRC_W-1:0] crc_in;
   logic [CRC_W-1:0] crc_beat;
@@ -69,12 +114,11 @@ module ptd_retry_rx
   logic frame_error;
 
   // flit check result
-  logic done_q;
-  logic done_crc_ok_q;
-  logic done_sel_q;
   // verilator lint_off UNUSEDSIGNAL
-  flit_hdr_t done_hdr_q;  // reserved bits are ignored
+  check_t chk_q;  // reserved header bits are ignored
   // verilator lint_on UNUSEDSIGNAL
+  check_t chk_d;
+  logic [2:0] chk_mismatch;
 
   // decision
   logic good;
@@ -88,17 +132,15 @@ module ptd_retry_rx
   logic want_nak;
   logic clear_nak;
 
-  logic nak_req_q;
-  logic nak_req_d;
-  logic [TIMER_W-1:0] nak_timer_q;
+  nak_t nak_q;
+  nak_t nak_d;
+  logic [2:0] nak_mismatch;
   logic nak_timeout;
 
   // delivery
-  logic dl_active_q;
-  logic [FLIT_BEAT_W-1:0] dl_next_q;
-  logic dl_sel_q;
-  logic up_valid_q;
-  logic [FLIT_BEAT_W-1:0] up_idx_q;
+  delivery_t dl_q;
+  delivery_t dl_d;
+  logic [2:0] dl_mismatch;
   logic [BEAT_W-1:0] up_payload_q;
   logic up_load;
   logic up_sel;
@@ -106,13 +148,9 @@ module ptd_retry_rx
   logic [BEAT_W-1:0] up_payload;
 
   // events
-  logic ack_valid_q;
-  logic header_valid_q;
-  logic [SEQ_W-1:0] ack_q;
-  logic nak_q;
-  logic [VC_W-1:0] credit_vc_q;
-  logic [CREDIT_W-1:0] credit_count_q;
-  logic crc_error_q;
+  header_t hd_q;
+  header_t hd_d;
+  logic [2:0] hd_mismatch;
   logic nak_sent_q;
 
   // sequence state, triplicated
@@ -130,9 +168,9 @@ module ptd_retry_rx
 
   // beats of a flit arrive in order, possibly with gaps
   assign beat_start    = (lr_rr_beat_idx == '0);
-  assign beat_in_order = beat_start || (asm_active_q && (lr_rr_beat_idx == asm_next_q));
+  assign beat_in_order = beat_start || (asm_q.active && (lr_rr_beat_idx == asm_q.next));
   assign beat_take     = lr_rr_valid && beat_in_order && !fsm_cut;
-  assign frame_error   = lr_rr_valid && !beat_in_order && asm_active_q && !fsm_cut;
+  assign frame_error   = lr_rr_valid && !beat_in_order && asm_q.active && !fsm_cut;
   assign crc_in        = beat_start ? CRC_INIT : crc_q;
 
   ptd_crc32 #(
@@ -151,32 +189,62 @@ module ptd_retry_rx
       .crc_out(crc_last)
   );
 
+  // assembly position
+  always_comb begin
+    asm_d = asm_q;
+    if (fsm_cut || frame_error) begin
+      asm_d.active = 1'b0;
+    end else if (beat_take) begin
+      asm_d.active = (lr_rr_beat_idx != LAST_BEAT);
+      asm_d.next   = lr_rr_beat_idx + 1'b1;
+      if (lr_rr_beat_idx == LAST_BEAT) begin
+        asm_d.sel = !asm_q.sel;
+      end
+    end
+  end
+
+  assign asm_en = fsm_cut || frame_error || beat_take;
+
+  ptd_tmr_reg #(
+      .WIDTH($bits(assembly_t))
+  ) u_assembly (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (asm_en),
+      .d       (asm_d),
+      .q       (asm_q),
+      .mismatch(asm_mismatch)
+  );
+
+  // flit under check
+  always_comb begin
+    chk_d      = chk_q;
+    chk_d.done = 1'b0;
+    if (beat_take && (lr_rr_beat_idx == LAST_BEAT)) begin
+      chk_d.done   = 1'b1;
+      chk_d.crc_ok = (~crc_last == lr_rr_beat[BEAT_W-1-:CRC_W]);
+      chk_d.hdr    = lr_rr_beat[TAIL_W+:HDR_W];
+      chk_d.sel    = asm_q.sel;
+    end
+  end
+
+  ptd_tmr_reg #(
+      .WIDTH($bits(check_t))
+  ) u_check (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (1'b1),
+      .d       (chk_d),
+      .q       (chk_q),
+      .mismatch(chk_mismatch)
+  );
+
+  // running crc, an upset fails the flit's check and is replayed
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      asm_active_q  <= 1'b0;
-      asm_next_q    <= '0;
-      asm_sel_q     <= 1'b0;
-      crc_q         <= '0;
-      done_q        <= 1'b0;
-      done_crc_ok_q <= 1'b0;
-      done_sel_q    <= 1'b0;
-      done_hdr_q    <= '0;
-    end else begin
-      done_q <= 1'b0;
-      if (fsm_cut || frame_error) begin
-        asm_active_q <= 1'b0;
-      end else if (beat_take) begin
-        asm_active_q <= (lr_rr_beat_idx != LAST_BEAT);
-        asm_next_q   <= lr_rr_beat_idx + 1'b1;
-        crc_q        <= crc_beat;
-        if (lr_rr_beat_idx == LAST_BEAT) begin
-          done_q        <= 1'b1;
-          done_crc_ok_q <= (~crc_last == lr_rr_beat[BEAT_W-1-:CRC_W]);
-          done_hdr_q    <= lr_rr_beat[TAIL_W+:HDR_W];
-          done_sel_q    <= asm_sel_q;
-          asm_sel_q     <= !asm_sel_q;
-        end
-      end
+      crc_q <= '0;
+    end else if (beat_take) begin
+      crc_q <= crc_beat;
     end
   end
 
@@ -185,76 +253,82 @@ module ptd_retry_rx
     if (beat_take) begin
       for (int b = 0; b < BEATS_PER_FLIT - 1; b++) begin
         if (lr_rr_beat_idx == FLIT_BEAT_W'(b)) begin
-          store_q[asm_sel_q][b] <= lr_rr_beat;
+          store_q[asm_q.sel][b] <= lr_rr_beat;
         end
       end
       if (lr_rr_beat_idx == LAST_BEAT) begin
-        store_tail_q[asm_sel_q] <= lr_rr_beat[TAIL_W-1:0];
+        store_tail_q[asm_q.sel] <= lr_rr_beat[TAIL_W-1:0];
       end
     end
   end
 
   // flit decision
-  assign is_data = (done_hdr_q.ftype == FLIT_DATA);
-  assign is_idle = (done_hdr_q.ftype == FLIT_IDLE);
-  assign good = done_q && done_crc_ok_q && (is_data || is_idle);
+  assign is_data = (chk_q.hdr.ftype == FLIT_DATA);
+  assign is_idle = (chk_q.hdr.ftype == FLIT_IDLE);
+  assign good = chk_q.done && chk_q.crc_ok && (is_data || is_idle);
   assign expected = st_q.last_seq + 1'b1;
-  assign newer_offset = done_hdr_q.seq - st_q.last_seq;
-  assign in_order = (done_hdr_q.seq == expected);
-  assign older = ((st_q.last_seq - done_hdr_q.seq) < WINDOW);
+  assign newer_offset = chk_q.hdr.seq - st_q.last_seq;
+  assign in_order = (chk_q.hdr.seq == expected);
+  assign older = ((st_q.last_seq - chk_q.hdr.seq) < WINDOW);
   assign deliver = good && is_data && in_order && fsm_rr_accept_en;
-  assign clear_nak = deliver || (good && is_idle && (done_hdr_q.seq == st_q.last_seq));
-  assign want_nak     = frame_error || (done_q && !good) ||
+  assign clear_nak = deliver || (good && is_idle && (chk_q.hdr.seq == st_q.last_seq));
+  assign want_nak     = frame_error || (chk_q.done && !good) ||
       (good && is_data && !in_order && !older) ||
       (good && is_idle && (newer_offset != '0) && (newer_offset <= WINDOW));
 
   // nak request and timeout
-  assign nak_timeout = st_q.pending && !nak_req_q && (reg_rr_nak_timeout != '0) &&
-      (nak_timer_q >= reg_rr_nak_timeout);
+  assign nak_timeout = st_q.pending && !nak_q.req && (reg_rr_nak_timeout != '0) &&
+      (nak_q.timer >= reg_rr_nak_timeout);
 
   always_comb begin
     st_d      = st_q;
-    nak_req_d = nak_req_q;
+    nak_d.req = nak_q.req;
     if (rt_rr_nak_sent) begin
-      nak_req_d = 1'b0;
+      nak_d.req = 1'b0;
     end
     if (nak_timeout) begin
-      nak_req_d = 1'b1;
+      nak_d.req = 1'b1;
     end
     if (deliver) begin
-      st_d.last_seq = done_hdr_q.seq;
+      st_d.last_seq = chk_q.hdr.seq;
     end
     if (clear_nak) begin
       st_d.pending = 1'b0;
-      nak_req_d    = 1'b0;
+      nak_d.req    = 1'b0;
     end else if (want_nak && !st_q.pending) begin
       st_d.pending = 1'b1;
-      nak_req_d    = 1'b1;
+      nak_d.req    = 1'b1;
     end
     if (fsm_cut) begin
       st_d      = RX_STATE_RESET;
-      nak_req_d = 1'b0;
+      nak_d.req = 1'b0;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      nak_req_q   <= 1'b0;
-      nak_timer_q <= '0;
-    end else begin
-      nak_req_q <= nak_req_d;
-      if (fsm_cut || !st_q.pending || nak_req_q || nak_timeout) begin
-        nak_timer_q <= '0;
-      end else if (nak_timer_q != '1) begin
-        nak_timer_q <= nak_timer_q + 1'b1;
-      end
+  always_comb begin
+    nak_d.timer = nak_q.timer;
+    if (fsm_cut || !st_q.pending || nak_q.req || nak_timeout) begin
+      nak_d.timer = '0;
+    end else if (nak_q.timer != '1) begin
+      nak_d.timer = nak_q.timer + 1'b1;
     end
   end
+
+  ptd_tmr_reg #(
+      .WIDTH($bits(nak_t))
+  ) u_nak (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (1'b1),
+      .d       (nak_d),
+      .q       (nak_q),
+      .mismatch(nak_mismatch)
+  );
 
   // payload delivery, four beats back to back
-  assign up_load = deliver || dl_active_q;
-  assign up_sel  = dl_active_q ? dl_sel_q : done_sel_q;
-  assign up_idx  = dl_active_q ? dl_next_q : '0;
+  assign up_load = deliver || dl_q.active;
+  assign up_sel  = dl_q.active ? dl_q.sel : chk_q.sel;
+  assign up_idx  = dl_q.active ? dl_q.next : '0;
 
   always_comb begin
     up_payload = '0;
@@ -266,26 +340,32 @@ module ptd_retry_rx
     endcase
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dl_active_q <= 1'b0;
-      dl_next_q   <= '0;
-      dl_sel_q    <= 1'b0;
-      up_valid_q  <= 1'b0;
-      up_idx_q    <= '0;
-    end else if (fsm_cut) begin
-      dl_active_q <= 1'b0;
-      up_valid_q  <= 1'b0;
+  always_comb begin
+    dl_d = dl_q;
+    if (fsm_cut) begin
+      dl_d.active   = 1'b0;
+      dl_d.up_valid = 1'b0;
     end else begin
-      up_valid_q <= up_load;
+      dl_d.up_valid = up_load;
       if (up_load) begin
-        up_idx_q    <= up_idx;
-        dl_sel_q    <= up_sel;
-        dl_next_q   <= up_idx + 1'b1;
-        dl_active_q <= (up_idx != LAST_BEAT);
+        dl_d.up_idx = up_idx;
+        dl_d.sel    = up_sel;
+        dl_d.next   = up_idx + 1'b1;
+        dl_d.active = (up_idx != LAST_BEAT);
       end
     end
   end
+
+  ptd_tmr_reg #(
+      .WIDTH($bits(delivery_t))
+  ) u_delivery (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (1'b1),
+      .d       (dl_d),
+      .q       (dl_q),
+      .mismatch(dl_mismatch)
+  );
 
   always_ff @(posedge clk) begin
     if (up_load) begin
@@ -293,51 +373,62 @@ module ptd_retry_rx
     end
   end
 
-  assign rr_up_valid    = up_valid_q;
-  assign rr_up_beat_idx = up_idx_q;
+  assign rr_up_valid    = dl_q.up_valid;
+  assign rr_up_beat_idx = dl_q.up_idx;
   assign rr_up_payload  = up_payload_q;
 
   // events
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ack_valid_q    <= 1'b0;
-      header_valid_q <= 1'b0;
-      ack_q          <= '1;
-      nak_q          <= 1'b0;
-      credit_vc_q    <= '0;
-      credit_count_q <= '0;
-      crc_error_q    <= 1'b0;
-      nak_sent_q     <= 1'b0;
-    end else begin
-      ack_valid_q <= good && !fsm_cut;
+  always_comb begin
+    hd_d              = hd_q;
+    hd_d.ack_valid    = good && !fsm_cut;
 
-      // a good flit that leaves the pipeline after a cut still carries the old session's counts
-      header_valid_q <= good && !fsm_cut && fsm_rr_accept_en;
-      crc_error_q <= (done_q && !good) || frame_error;
-      nak_sent_q <= rt_rr_nak_sent && nak_req_q;
-      if (good) begin
-        ack_q          <= done_hdr_q.ack;
-        nak_q          <= done_hdr_q.nak;
-        credit_vc_q    <= done_hdr_q.credit_vc;
-        credit_count_q <= done_hdr_q.credit_count;
-      end
+    // a good flit that leaves the pipeline after a cut still carries the old session's counts
+    hd_d.header_valid = good && !fsm_cut && fsm_rr_accept_en;
+    hd_d.crc_error    = (chk_q.done && !good) || frame_error;
+    if (good) begin
+      hd_d.ack          = chk_q.hdr.ack;
+      hd_d.nak          = chk_q.hdr.nak;
+      hd_d.credit_vc    = chk_q.hdr.credit_vc;
+      hd_d.credit_count = chk_q.hdr.credit_count;
     end
   end
 
-  assign rr_rt_ack_valid      = header_valid_q;
-  assign rr_rt_ack            = ack_q;
-  assign rr_rt_nak            = nak_q;
-  assign rr_rt_tx_ack         = st_q.last_seq;
-  assign rr_rt_tx_nak         = nak_req_q;
-  assign rr_ta_credit_valid   = header_valid_q;
-  assign rr_ta_credit_vc      = credit_vc_q;
-  assign rr_ta_credit_count   = credit_count_q;
-  assign rr_fsm_good_flit     = ack_valid_q;
-  assign rr_fsm_crc_error     = crc_error_q;
-  assign rr_reg_crc_error     = crc_error_q;
-  assign rr_reg_nak_sent      = nak_sent_q;
-  assign rr_reg_flit_received = ack_valid_q;
+  ptd_tmr_reg #(
+      .WIDTH($bits(header_t)),
+      .RESET(HEADER_RESET)
+  ) u_header (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (1'b1),
+      .d       (hd_d),
+      .q       (hd_q),
+      .mismatch(hd_mismatch)
+  );
 
-  assign rr_reg_mismatch      = |st_mismatch;
+  // counter event only
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nak_sent_q <= 1'b0;
+    end else begin
+      nak_sent_q <= rt_rr_nak_sent && nak_q.req;
+    end
+  end
+
+  assign rr_rt_ack_valid = hd_q.header_valid;
+  assign rr_rt_ack = hd_q.ack;
+  assign rr_rt_nak = hd_q.nak;
+  assign rr_rt_tx_ack = st_q.last_seq;
+  assign rr_rt_tx_nak = nak_q.req;
+  assign rr_ta_credit_valid = hd_q.header_valid;
+  assign rr_ta_credit_vc = hd_q.credit_vc;
+  assign rr_ta_credit_count = hd_q.credit_count;
+  assign rr_fsm_good_flit = hd_q.ack_valid;
+  assign rr_fsm_crc_error = hd_q.crc_error;
+  assign rr_reg_crc_error = hd_q.crc_error;
+  assign rr_reg_nak_sent = nak_sent_q;
+  assign rr_reg_flit_received = hd_q.ack_valid;
+
+  assign rr_reg_mismatch = (|st_mismatch) || (|asm_mismatch) || (|chk_mismatch) ||
+      (|nak_mismatch) || (|dl_mismatch) || (|hd_mismatch);
 
 endmodule

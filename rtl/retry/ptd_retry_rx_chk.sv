@@ -110,8 +110,8 @@ bind ptd_retry_rx ptd_retry_rx_chk u_ptd_retry_rx_chk (
     .rr_fsm_crc_error  (rr_fsm_crc_error),
     .last_seq          (st_q.last_seq),
     .pending           (st_q.pending),
-    .done_q            (done_q),
-    .done_crc_ok_q     (done_crc_ok_q),
+    .done_q            (chk_q.done),
+    .done_crc_ok_q     (chk_q.crc_ok),
     .deliver           (deliver),
-    .dl_active_q       (dl_active_q)
+    .dl_active_q       (dl_q.active)
 );

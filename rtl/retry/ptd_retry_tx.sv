@@ -74,81 +74,114 @@ module ptd_retry_tx
       loss: 1'b0
   };
 
-  window_t                       win_q;
-  window_t                       win_d;
+  typedef struct packed {
+    logic [FLIT_BEAT_W-1:0] beat;
+    flit_kind_e             kind;
+    logic                   kill;
+    logic                   bad;
+  } flit_state_t;
+
+  localparam flit_state_t FLIT_STATE_RESET = '{
+      beat: '0,
+      kind: KIND_IDLE,
+      kill: 1'b0,
+      bad: 1'b0
+  };
+
+  typedef struct packed {
+    logic             started;
+    logic             valid;
+    logic [SEQ_W-1:0] seq;
+  } prefetch_t;
+
+  typedef struct packed {
+    logic ack_advance;
+    logic loss;
+    logic replay;
+    logic scrub_correct;
+    logic uncorrectable;
+    logic replay_correct;
+  } events_t;
+
+  window_t                        win_q;
+  window_t                        win_d;
+  logic        [             2:0] win_mismatch;
   // verilator lint_off UNUSEDSIGNAL
-  logic       [             2:0] win_mismatch;
-  logic                          rd_valid;  // read by the bound checker
+  logic                           rd_valid;  // read by the bound checker
   // verilator lint_on UNUSEDSIGNAL
 
-  logic       [ FLIT_BEAT_W-1:0] beat_q;
-  flit_kind_e                    kind_q;
-  logic                          kill_q;
-  logic                          bad_q;
-  logic       [       CRC_W-1:0] crc_q;
-  logic       [      BEAT_W-1:0] out_q;
-  logic                          pf_started_q;
-  logic                          pf_valid_q;
-  logic       [       SEQ_W-1:0] pf_seq_q;
-  logic       [     TIMER_W-1:0] timer_q;
+  flit_state_t                    flit_q;
+  flit_state_t                    flit_d;
+  logic                           flit_en;
+  logic        [             2:0] flit_mismatch;
+  prefetch_t                      pf_q;
+  prefetch_t                      pf_d;
+  logic                           pf_en;
+  logic        [             2:0] pf_mismatch;
+  logic        [     TIMER_W-1:0] timer_q;
+  logic        [     TIMER_W-1:0] timer_d;
+  logic        [             2:0] timer_mismatch;
+  events_t                        ev_q;
+  events_t                        ev_d;
+  logic        [             2:0] ev_mismatch;
+  logic                           buffer_mismatch;
 
-  logic                          advance;
-  logic       [ FLIT_BEAT_W-1:0] load_beat;
-  logic                          flit_start;
-  logic       [       SEQ_W-1:0] outstanding;
-  logic                          window_full;
-  logic                          data_allowed;
-  logic                          choose_replay;
-  logic                          choose_new;
-  flit_kind_e                    kind_now;
-  logic                          kill_now;
-  logic                          load_new;
-  logic                          load_replay;
-  logic                          load_last;
-  logic       [      SLOT_W-1:0] own_slot;
-  logic       [      SLOT_W-1:0] oldest_slot;
-  logic       [      BEAT_W-1:0] beat_data;
-  logic                          bad_now;
-  logic                          invert;
-  logic                          commit;
-  logic                          read_own;
-  logic                          prefetch_ok;
-  logic                          read_next0;
-  logic                          read_next1;
-  logic                          flush;
+  logic        [       CRC_W-1:0] crc_q;
+  logic        [      BEAT_W-1:0] out_q;
 
-  logic       [       CRC_W-1:0] crc_in;
-  logic       [       CRC_W-1:0] crc_beat;
-  logic       [       CRC_W-1:0] crc_last;
-  flit_hdr_t                     hdr;
-  logic       [      BEAT_W-1:0] out_d;
+  logic                           advance;
+  logic        [ FLIT_BEAT_W-1:0] load_beat;
+  logic                           flit_start;
+  logic        [       SEQ_W-1:0] outstanding;
+  logic                           window_full;
+  logic                           data_allowed;
+  logic                           choose_replay;
+  logic                           choose_new;
+  flit_kind_e                     kind_now;
+  logic                           kill_now;
+  logic                           load_new;
+  logic                           load_replay;
+  logic                           load_last;
+  logic        [      SLOT_W-1:0] own_slot;
+  logic        [      SLOT_W-1:0] oldest_slot;
+  logic        [      BEAT_W-1:0] beat_data;
+  logic                           bad_now;
+  logic                           invert;
+  logic                           cut_last;
+  logic                           crc_invert;
+  logic                           commit;
+  logic                           read_own;
+  logic                           prefetch_ok;
+  logic                           read_next0;
+  logic                           read_next1;
+  logic                           flush;
 
-  logic                          ack_moves;
-  logic                          nak_now;
-  logic                          restart_now;
-  logic                          timeout;
+  logic        [       CRC_W-1:0] crc_in;
+  logic        [       CRC_W-1:0] crc_beat;
+  logic        [       CRC_W-1:0] crc_last;
+  flit_hdr_t                      hdr;
+  logic        [      BEAT_W-1:0] out_d;
 
-  logic                          wr_en;
-  logic                          rd_en;
-  logic       [      SLOT_W-1:0] rd_slot;
-  logic       [ FLIT_BEAT_W-1:0] rd_beat;
-  logic       [      BEAT_W-1:0] rd_data;
-  logic                          rd_single;
-  logic                          rd_double;
-  logic       [REPLAY_SLOTS-1:0] poison;
-  logic                          scrub_idle_request;
-  logic                          fill_done;
-  logic                          scrub_correct;
-  logic                          scrub_uncorrectable;
+  logic                           ack_moves;
+  logic                           nak_now;
+  logic                           restart_now;
+  logic                           timeout;
 
-  logic                          ack_advance_q;
-  logic                          loss_q;
-  logic                          replay_q;
-  logic                          nak_received_q;
-  logic                          scrub_correct_q;
-  logic                          uncorrectable_q;
-  logic                          replay_correct_q;
-  logic                          flit_sent_q;
+  logic                           wr_en;
+  logic                           rd_en;
+  logic        [      SLOT_W-1:0] rd_slot;
+  logic        [ FLIT_BEAT_W-1:0] rd_beat;
+  logic        [      BEAT_W-1:0] rd_data;
+  logic                           rd_single;
+  logic                           rd_double;
+  logic        [REPLAY_SLOTS-1:0] poison;
+  logic                           scrub_idle_request;
+  logic                           fill_done;
+  logic                           scrub_correct;
+  logic                           scrub_uncorrectable;
+
+  logic                           nak_received_q;
+  logic                           flit_sent_q;
 
   // window state, triplicated
   ptd_tmr_reg #(
@@ -164,27 +197,27 @@ module ptd_retry_tx
   );
 
   assign advance = lt_rt_ready;
-  assign load_beat = beat_q + 1'b1;
-  assign flit_start = advance && (beat_q == LAST_BEAT);
+  assign load_beat = flit_q.beat + 1'b1;
+  assign flit_start = advance && (flit_q.beat == LAST_BEAT);
   assign load_last = advance && (load_beat == LAST_BEAT);
   assign outstanding = win_q.next_seq - win_q.acked - 1'b1;
   assign window_full = (outstanding >= SEQ_W'(REPLAY_SLOTS));
 
   // flit choice at beat 0
   assign data_allowed = fsm_rt_data_en && !win_q.loss && !scrub_idle_request && !fsm_cut;
-  assign choose_replay = data_allowed && win_q.replay_on && !win_q.restart && pf_valid_q &&
-      (pf_seq_q == win_q.replay_seq);
+  assign choose_replay = data_allowed && win_q.replay_on && !win_q.restart && pf_q.valid &&
+      (pf_q.seq == win_q.replay_seq);
   assign choose_new = data_allowed && !win_q.replay_on && !win_q.restart && pk_rt_avail &&
       !window_full && fill_done;
 
   always_comb begin
-    kind_now = kind_q;
+    kind_now = flit_q.kind;
     if (flit_start) begin
       kind_now = choose_replay ? KIND_REPLAY : choose_new ? KIND_NEW : KIND_IDLE;
     end
   end
 
-  assign kill_now    = !flit_start && (kill_q || fsm_cut);
+  assign kill_now    = !flit_start && (flit_q.kill || fsm_cut);
   assign load_new    = advance && (kind_now == KIND_NEW) && !kill_now;
   assign load_replay = advance && (kind_now == KIND_REPLAY) && !kill_now;
   assign own_slot    = flit_start ? win_q.replay_seq[SLOT_W-1:0] : win_q.flit_seq[SLOT_W-1:0];
@@ -208,44 +241,59 @@ module ptd_retry_tx
   assign read_own = load_replay && (load_beat <= 2'd1);
   assign prefetch_ok = win_q.replay_on && !win_q.restart && !win_q.loss && fsm_rt_data_en &&
       !scrub_idle_request && !fsm_cut && fill_done &&
-      ((kind_q == KIND_IDLE) || (kind_q == KIND_REPLAY));
+      ((flit_q.kind == KIND_IDLE) || (flit_q.kind == KIND_REPLAY));
   assign read_next0 = advance && (load_beat == 2'd2) && prefetch_ok;
-  assign read_next1 = advance && (load_beat == 2'd3) && prefetch_ok && pf_started_q &&
-      (pf_seq_q == win_q.replay_seq);
+  assign read_next1 = advance && (load_beat == 2'd3) && prefetch_ok && pf_q.started &&
+      (pf_q.seq == win_q.replay_seq);
   assign rd_en = read_own || read_next0 || read_next1;
   assign rd_slot = read_own ? own_slot : win_q.replay_seq[SLOT_W-1:0];
   assign rd_beat = read_own ? load_beat + 2'd2 : {1'b0, read_next1};
-  assign flush = fsm_cut || (flit_start && !choose_replay && pf_started_q);
+  assign flush = fsm_cut || (flit_start && !choose_replay && pf_q.started);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pf_started_q <= 1'b0;
-      pf_valid_q   <= 1'b0;
-      pf_seq_q     <= '0;
-    end else if (fsm_cut || flit_start) begin
-      pf_started_q <= 1'b0;
-      pf_valid_q   <= 1'b0;
+  // read-ahead state
+  always_comb begin
+    pf_d = pf_q;
+    if (fsm_cut || flit_start) begin
+      pf_d.started = 1'b0;
+      pf_d.valid   = 1'b0;
     end else begin
       if (read_next0) begin
-        pf_started_q <= 1'b1;
-        pf_seq_q     <= win_q.replay_seq;
+        pf_d.started = 1'b1;
+        pf_d.seq     = win_q.replay_seq;
       end
       if (read_next1) begin
-        pf_valid_q <= 1'b1;
+        pf_d.valid = 1'b1;
       end
     end
   end
 
+  assign pf_en = fsm_cut || flit_start || read_next0 || read_next1;
+
+  ptd_tmr_reg #(
+      .WIDTH($bits(prefetch_t))
+  ) u_prefetch (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (pf_en),
+      .d       (pf_d),
+      .q       (pf_q),
+      .mismatch(pf_mismatch)
+  );
+
   // uncorrectable word or poisoned slot in the replayed flit
-  assign bad_now = load_replay && ((bad_q && !flit_start) || rd_double || poison[own_slot]);
-  assign invert  = load_last && bad_now;
-  assign commit  = load_last && load_new;
+  assign bad_now = load_replay && ((flit_q.bad && !flit_start) || rd_double || poison[own_slot]);
+  assign invert = load_last && bad_now;
+  assign commit = load_last && load_new;
+
+  // a cut after beat 0 ends the flit with zero beats and a bad crc, so the peer drops it
+  assign cut_last = load_last && kill_now;
+  assign crc_invert = invert || cut_last;
 
   // header
   always_comb begin
     hdr              = '0;
     hdr.ftype        = FLIT_IDLE;
-    hdr.seq          = fsm_cut ? '1 : win_q.next_seq - 1'b1;
+    hdr.seq          = win_q.next_seq - 1'b1;
     hdr.nak          = rr_rt_tx_nak;
     hdr.ack          = rr_rt_tx_ack;
     hdr.credit_vc    = cr_rt_vc;
@@ -278,33 +326,48 @@ module ptd_retry_tx
   always_comb begin
     out_d = beat_data;
     if (load_beat == LAST_BEAT) begin
-      out_d = {invert ? crc_last : ~crc_last, hdr, beat_data[TAIL_W-1:0]};
+      out_d = {crc_invert ? crc_last : ~crc_last, hdr, beat_data[TAIL_W-1:0]};
     end
   end
 
-  // output beat
+  // flit position and kind
+  always_comb begin
+    flit_d = flit_q;
+    if (advance) begin
+      flit_d = '{beat: load_beat, kind: kind_now, kill: kill_now, bad: bad_now};
+    end else if (fsm_cut) begin
+      flit_d.kill = 1'b1;
+    end
+  end
+
+  assign flit_en = advance || fsm_cut;
+
+  ptd_tmr_reg #(
+      .WIDTH($bits(flit_state_t)),
+      .RESET(FLIT_STATE_RESET)
+  ) u_flit (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (flit_en),
+      .d       (flit_d),
+      .q       (flit_q),
+      .mismatch(flit_mismatch)
+  );
+
+  // output beat and running crc
+  // an upset in either fails the flit crc at the peer and costs a replay, so both stay plain
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      beat_q <= '0;
-      out_q  <= '0;
-      crc_q  <= CRC_IDLE_BEAT0;
-      kind_q <= KIND_IDLE;
-      kill_q <= 1'b0;
-      bad_q  <= 1'b0;
+      out_q <= '0;
+      crc_q <= CRC_IDLE_BEAT0;
     end else if (advance) begin
-      beat_q <= load_beat;
-      out_q  <= out_d;
-      crc_q  <= crc_beat;
-      kind_q <= kind_now;
-      kill_q <= kill_now;
-      bad_q  <= bad_now;
-    end else if (fsm_cut) begin
-      kill_q <= 1'b1;
+      out_q <= out_d;
+      crc_q <= crc_beat;
     end
   end
 
   assign rt_lt_beat = out_q;
-  assign rt_lt_last = (beat_q == LAST_BEAT);
+  assign rt_lt_last = (flit_q.beat == LAST_BEAT);
 
   // header side effects
   assign rt_rr_nak_sent = load_last && rr_rt_tx_nak;
@@ -314,18 +377,28 @@ module ptd_retry_tx
   // the timer restarts from the registered event pulses to keep the acknowledge compare off
   // its path, and is held off in the cycle those pulses lag
   assign timeout = (reg_rt_replay_timeout != '0) && (timer_q >= reg_rt_replay_timeout) &&
-      !ack_advance_q && !replay_q;
+      !ev_q.ack_advance && !ev_q.replay;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      timer_q <= '0;
-    end else if (fsm_cut || ack_advance_q || replay_q || (outstanding == '0) || win_q.loss ||
-                 !fsm_rt_data_en) begin
-      timer_q <= '0;
+  always_comb begin
+    timer_d = timer_q;
+    if (fsm_cut || ev_q.ack_advance || ev_q.replay || (outstanding == '0) || win_q.loss ||
+        !fsm_rt_data_en) begin
+      timer_d = '0;
     end else if (timer_q != '1) begin
-      timer_q <= timer_q + 1'b1;
+      timer_d = timer_q + 1'b1;
     end
   end
+
+  ptd_tmr_reg #(
+      .WIDTH(TIMER_W)
+  ) u_timer (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (1'b1),
+      .d       (timer_d),
+      .q       (timer_q),
+      .mismatch(timer_mismatch)
+  );
 
   // window next state
   always_comb begin
@@ -418,42 +491,53 @@ module ptd_retry_tx
       .scrub_idle_request (scrub_idle_request),
       .fill_done          (fill_done),
       .scrub_correct      (scrub_correct),
-      .scrub_uncorrectable(scrub_uncorrectable)
+      .scrub_uncorrectable(scrub_uncorrectable),
+      .mismatch           (buffer_mismatch)
   );
 
-  // events
+  // events that steer state or set sticky bits
+  always_comb begin
+    ev_d.ack_advance    = ack_moves && !fsm_cut;
+    ev_d.loss           = invert;
+    ev_d.replay         = restart_now && !fsm_cut;
+    ev_d.scrub_correct  = scrub_correct;
+    ev_d.uncorrectable  = invert || scrub_uncorrectable;
+    ev_d.replay_correct = load_replay && rd_single;
+  end
+
+  ptd_tmr_reg #(
+      .WIDTH($bits(events_t))
+  ) u_events (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (1'b1),
+      .d       (ev_d),
+      .q       (ev_q),
+      .mismatch(ev_mismatch)
+  );
+
+  // events that only feed counters
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ack_advance_q    <= 1'b0;
-      loss_q           <= 1'b0;
-      replay_q         <= 1'b0;
-      nak_received_q   <= 1'b0;
-      scrub_correct_q  <= 1'b0;
-      uncorrectable_q  <= 1'b0;
-      replay_correct_q <= 1'b0;
-      flit_sent_q      <= 1'b0;
+      nak_received_q <= 1'b0;
+      flit_sent_q    <= 1'b0;
     end else begin
-      ack_advance_q    <= ack_moves && !fsm_cut;
-      loss_q           <= invert;
-      replay_q         <= restart_now && !fsm_cut;
-      nak_received_q   <= rr_rt_ack_valid && rr_rt_nak;
-      scrub_correct_q  <= scrub_correct;
-      uncorrectable_q  <= invert || scrub_uncorrectable;
-      replay_correct_q <= load_replay && rd_single;
-      flit_sent_q      <= load_last;
+      nak_received_q <= rr_rt_ack_valid && rr_rt_nak;
+      flit_sent_q    <= load_last;
     end
   end
 
-  assign rt_fsm_outstanding    = (outstanding != '0);
-  assign rt_fsm_ack_advance    = ack_advance_q;
-  assign rt_fsm_loss           = loss_q;
-  assign rt_reg_replay         = replay_q;
-  assign rt_reg_nak_received   = nak_received_q;
-  assign rt_reg_scrub_correct  = scrub_correct_q;
-  assign rt_reg_uncorrectable  = uncorrectable_q;
-  assign rt_reg_replay_correct = replay_correct_q;
-  assign rt_reg_flit_sent      = flit_sent_q;
+  assign rt_fsm_outstanding = (outstanding != '0);
+  assign rt_fsm_ack_advance = ev_q.ack_advance;
+  assign rt_fsm_loss = ev_q.loss;
+  assign rt_reg_replay = ev_q.replay;
+  assign rt_reg_nak_received = nak_received_q;
+  assign rt_reg_scrub_correct = ev_q.scrub_correct;
+  assign rt_reg_uncorrectable = ev_q.uncorrectable;
+  assign rt_reg_replay_correct = ev_q.replay_correct;
+  assign rt_reg_flit_sent = flit_sent_q;
 
-  assign rt_reg_mismatch       = |win_mismatch;
+  assign rt_reg_mismatch = (|win_mismatch) || (|flit_mismatch) || (|pf_mismatch) ||
+      (|timer_mismatch) || (|ev_mismatch) || buffer_mismatch;
 
 endmodule

@@ -11,9 +11,16 @@ module ptd_retry_tx_chk
     input logic [            1:0] kind_now,
     input logic [            1:0] kind_q,
     input logic                   kill_q,
+    input logic                   kill_now,
     input logic                   load_replay,
+    input logic                   load_last,
     input logic                   commit,
     input logic                   invert,
+    input logic                   crc_invert,
+    input logic                   advance,
+    input logic [     BEAT_W-1:0] beat_data,
+    input logic [     BEAT_W-1:0] rt_lt_beat,
+    input logic                   rt_lt_last,
     input logic                   rt_fsm_loss,
     input logic [      SEQ_W-1:0] next_seq,
     input logic [      SEQ_W-1:0] acked,
@@ -32,11 +39,15 @@ module ptd_retry_tx_chk
 
   localparam logic [1:0] KIND_IDLE = 2'd0;
   localparam logic [1:0] KIND_REPLAY = 2'd2;
+  localparam int unsigned TAIL_W = BEAT_W - HDR_W - CRC_W;
 
-  logic [SLOT_W-1:0] write_offset;
-  logic              ahead_first_q;
-  logic              ahead_both_q;
-  logic [ SEQ_W-1:0] ahead_seq_q;
+  logic      [SLOT_W-1:0] write_offset;
+  logic                   wire_payload_q;
+  logic                   wire_invert_q;
+  flit_hdr_t              wire_hdr;
+  logic                   ahead_first_q;
+  logic                   ahead_both_q;
+  logic      [ SEQ_W-1:0] ahead_seq_q;
 
   assign write_offset = next_seq[SLOT_W-1:0] - (acked[SLOT_W-1:0] + 1'b1);
 
@@ -55,6 +66,21 @@ module ptd_retry_tx_chk
       ahead_seq_q   <= replay_seq;
     end else if (rd_en && (rd_beat == 2'd1)) begin
       ahead_both_q <= ahead_first_q && (rd_slot == ahead_seq_q[SLOT_W-1:0]);
+    end
+  end
+
+  // payload and crc of the flit on the wire
+  assign wire_hdr = rt_lt_beat[TAIL_W+:HDR_W];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wire_payload_q <= 1'b0;
+      wire_invert_q  <= 1'b0;
+    end else if (advance) begin
+      wire_payload_q <= !rt_lt_last && (wire_payload_q || (rt_lt_beat != '0));
+      if (load_last) begin
+        wire_invert_q <= crc_invert;
+      end
     end
   end
 
@@ -111,6 +137,27 @@ module ptd_retry_tx_chk
   assert property (@(posedge clk) disable iff (!rst_n) wr_en |-> fill_done)
   else $error("ptd_retry_tx: flit written before the initial fill");
 
+  // idle payload
+  a_idle_beat_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    advance && ((kind_now == KIND_IDLE) || kill_now) |-> (beat_data == '0))
+  else $error("ptd_retry_tx: payload in a beat of an IDLE or cut flit");
+
+  a_idle_flit_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    advance && rt_lt_last && (wire_hdr.ftype == FLIT_IDLE) && !wire_invert_q |->
+      !wire_payload_q && (rt_lt_beat[TAIL_W-1:0] == '0))
+  else $error("ptd_retry_tx: IDLE flit with a good crc and a non-zero payload");
+
+  // the lane pauses only at a flit boundary, so a loaded last beat is always sent before a cut
+  a_stall_at_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(advance) |-> $past(rt_lt_last))
+  else $error("ptd_retry_tx: lane paused in the middle of a flit");
+
+  a_cut_flit_invert :
+  assert property (@(posedge clk) disable iff (!rst_n) load_last && kill_now |-> crc_invert)
+  else $error("ptd_retry_tx: flit cut after its first beat sent with a good crc");
+
   // crc inverted only with a loss
   a_invert_loss :
   assert property (@(posedge clk) disable iff (!rst_n) invert |=> rt_fsm_loss)
@@ -145,11 +192,18 @@ bind ptd_retry_tx ptd_retry_tx_chk u_ptd_retry_tx_chk (
     .rt_pk_beat_idx(rt_pk_beat_idx),
     .flit_start    (flit_start),
     .kind_now      (kind_now),
-    .kind_q        (kind_q),
-    .kill_q        (kill_q),
+    .kind_q        (flit_q.kind),
+    .kill_q        (flit_q.kill),
+    .kill_now      (kill_now),
     .load_replay   (load_replay),
+    .load_last     (load_last),
     .commit        (commit),
     .invert        (invert),
+    .crc_invert    (crc_invert),
+    .advance       (advance),
+    .beat_data     (beat_data),
+    .rt_lt_beat    (rt_lt_beat),
+    .rt_lt_last    (rt_lt_last),
     .rt_fsm_loss   (rt_fsm_loss),
     .next_seq      (win_q.next_seq),
     .acked         (win_q.acked),

@@ -29,7 +29,8 @@ module ptd_scrubber
     output logic                                      idle_request,
     output logic                                      fill_done,
     output logic                                      correct,
-    output logic                                      uncorrectable
+    output logic                                      uncorrectable,
+    output logic                                      mismatch
 );
 
   localparam int unsigned PTR_W = REPLAY_ROW_W + 1;
@@ -40,124 +41,152 @@ module ptd_scrubber
   localparam logic [SUM_W-1:0] SUM_BUDGET = SUM_W'(PASS_BUDGET);
 
   typedef struct packed {
-    logic                    valid;
-    logic [REPLAY_ROW_W-1:0] row;
-    logic [QWORD_W-1:0]      data;
-  } pending_t;
+    logic [PTR_W-1:0]        ptr;
+    logic                    inflight;
+    logic [REPLAY_ROW_W-1:0] inflight_row;
+    logic                    pending;
+    logic [REPLAY_ROW_W-1:0] pending_row;
+  } walk_t;
 
-  logic [       PTR_W-1:0]                   fill_ptr_q;
-  logic                                      fill_step;
-  logic                                      walk_on;
-  logic [  TIMER_BITS-1:0]                   timer_q;
-  logic                                      pass_done;
-  logic [REPLAY_BANKS-1:0]                   bank_idle;
-  logic [REPLAY_BANKS-1:0]                   bank_late;
-  logic [REPLAY_BANKS-1:0]                   bank_correct;
-  logic [REPLAY_BANKS-1:0]                   bank_uncorrectable;
-  logic [REPLAY_BANKS-1:0][REPLAY_SLOTS-1:0] bank_poison;
-  logic [REPLAY_SLOTS-1:0]                   poison_set;
-  logic [REPLAY_SLOTS-1:0]                   poison_q;
-  logic                                      idle_request_q;
-  logic                                      correct_q;
-  logic                                      uncorrectable_q;
+  typedef struct packed {
+    logic idle_request;
+    logic correct;
+    logic uncorrectable;
+  } events_t;
+
+  logic    [       PTR_W-1:0]                   fill_ptr_q;
+  logic    [             2:0]                   fill_mismatch;
+  logic                                         fill_step;
+  logic                                         walk_on;
+  logic    [  TIMER_BITS-1:0]                   timer_q;
+  logic    [  TIMER_BITS-1:0]                   timer_d;
+  logic    [             2:0]                   timer_mismatch;
+  logic                                         pass_done;
+  logic    [REPLAY_BANKS-1:0]                   bank_idle;
+  logic    [REPLAY_BANKS-1:0]                   bank_late;
+  logic    [REPLAY_BANKS-1:0]                   bank_correct;
+  logic    [REPLAY_BANKS-1:0]                   bank_uncorrectable;
+  logic    [REPLAY_BANKS-1:0][REPLAY_SLOTS-1:0] bank_poison;
+  logic    [REPLAY_BANKS-1:0]                   bank_mismatch;
+  logic    [REPLAY_SLOTS-1:0]                   poison_set;
+  logic    [REPLAY_SLOTS-1:0]                   poison_q;
+  logic    [REPLAY_SLOTS-1:0]                   poison_d;
+  logic    [             2:0]                   poison_mismatch;
+  events_t                                      ev_q;
+  events_t                                      ev_d;
+  logic    [             2:0]                   ev_mismatch;
 
   // initial zero fill
   assign fill_done = fill_ptr_q[REPLAY_ROW_W];
   assign fill_step = !fill_done && (&bank_free);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fill_ptr_q <= '0;
-    end else if (fill_step) begin
-      fill_ptr_q <= fill_ptr_q + 1'b1;
-    end
-  end
+  ptd_tmr_reg #(
+      .WIDTH(PTR_W)
+  ) u_fill (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (fill_step),
+      .d       (fill_ptr_q + 1'b1),
+      .q       (fill_ptr_q),
+      .mismatch(fill_mismatch)
+  );
 
   assign walk_on = scrub_en && fill_done;
 
   // per-bank walk
   for (genvar b = 0; b < REPLAY_BANKS; b++) begin : g_bank
-    logic     [       PTR_W-1:0] ptr_q;
-    logic                        inflight_q;
-    logic     [REPLAY_ROW_W-1:0] inflight_row_q;
-    pending_t                    pending_q;
-    pending_t                    pending_d;
-    logic                        do_read;
-    logic                        do_write;
-    logic                        written_now;
-    logic     [      SLOT_W-1:0] slot;
-    logic     [      SLOT_W-1:0] slot_offset;
-    logic                        word_used;
-    logic                        slot_live;
-    logic     [       PTR_W+1:0] work_left;
+    walk_t               walk_q;
+    walk_t               walk_d;
+    logic  [        2:0] walk_mismatch;
+    logic  [QWORD_W-1:0] pending_data_q;
+    logic                do_read;
+    logic                do_write;
+    logic                written_now;
+    logic                capture;
+    logic  [ SLOT_W-1:0] slot;
+    logic  [ SLOT_W-1:0] slot_offset;
+    logic                word_used;
+    logic                slot_live;
+    logic  [  PTR_W+1:0] work_left;
 
-    assign do_write = bank_free[b] && pending_q.valid && fill_done;
-    assign do_read = walk_on && bank_free[b] && !pending_q.valid && !inflight_q &&
-        !ptr_q[REPLAY_ROW_W];
-    assign written_now = bank_write[b] && (write_row == inflight_row_q);
+    assign do_write = bank_free[b] && walk_q.pending && fill_done;
+    assign do_read = walk_on && bank_free[b] && !walk_q.pending && !walk_q.inflight &&
+        !walk_q.ptr[REPLAY_ROW_W];
+    assign written_now = bank_write[b] && (write_row == walk_q.inflight_row);
 
     // slot of the word read, and whether it is live
-    assign slot = inflight_row_q[REPLAY_ROW_W-1:2];
+    assign slot = walk_q.inflight_row[REPLAY_ROW_W-1:2];
     assign slot_offset = slot - oldest_slot;
-    assign word_used = !((inflight_row_q[1:0] == 2'd3) && (2'(b) == 2'(slot + SLOT_W'(3))));
+    assign word_used = !((walk_q.inflight_row[1:0] == 2'd3) && (2'(b) == 2'(slot + SLOT_W'(3))));
     assign slot_live = word_used && ({1'b0, slot_offset} < outstanding);
+    assign capture = walk_q.inflight && !written_now &&
+        (read_single[b] || (read_double[b] && !slot_live));
 
     always_comb begin
-      pending_d = pending_q;
+      walk_d = walk_q;
+      walk_d.inflight = do_read;
+      if (do_read) begin
+        walk_d.inflight_row = walk_q.ptr[REPLAY_ROW_W-1:0];
+      end
+      if (!walk_on || pass_done) begin
+        walk_d.ptr = '0;
+      end else if (do_read) begin
+        walk_d.ptr = walk_q.ptr + 1'b1;
+      end
       if (do_write) begin
-        pending_d.valid = 1'b0;
+        walk_d.pending = 1'b0;
       end
-      if (pending_q.valid && bank_write[b] && (write_row == pending_q.row)) begin
-        pending_d.valid = 1'b0;
+      if (walk_q.pending && bank_write[b] && (write_row == walk_q.pending_row)) begin
+        walk_d.pending = 1'b0;
       end
-      if (inflight_q && !written_now) begin
-        if (read_single[b]) begin
-          pending_d = '{valid: 1'b1, row: inflight_row_q, data: read_data[b]};
-        end else if (read_double[b] && !slot_live) begin
-          pending_d = '{valid: 1'b1, row: inflight_row_q, data: '0};
-        end
+      if (capture) begin
+        walk_d.pending     = 1'b1;
+        walk_d.pending_row = walk_q.inflight_row;
       end
     end
 
+    ptd_tmr_reg #(
+        .WIDTH($bits(walk_t))
+    ) u_walk (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .en      (1'b1),
+        .d       (walk_d),
+        .q       (walk_q),
+        .mismatch(walk_mismatch)
+    );
+
+    assign bank_mismatch[b] = |walk_mismatch;
+
+    // corrected word, or zero for a double error outside the window
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        ptr_q          <= '0;
-        inflight_q     <= 1'b0;
-        inflight_row_q <= '0;
-        pending_q      <= '0;
-      end else begin
-        inflight_q <= do_read;
-        pending_q  <= pending_d;
-        if (do_read) begin
-          inflight_row_q <= ptr_q[REPLAY_ROW_W-1:0];
-        end
-        if (!walk_on || pass_done) begin
-          ptr_q <= '0;
-        end else if (do_read) begin
-          ptr_q <= ptr_q + 1'b1;
-        end
+        pending_data_q <= '0;
+      end else if (capture) begin
+        pending_data_q <= read_single[b] ? read_data[b] : '0;
       end
     end
 
-    assign bank_correct[b] = inflight_q && !written_now && read_single[b];
+    assign bank_correct[b] = walk_q.inflight && !written_now && read_single[b];
     // a poisoned word is found again on every pass, count it once
-    assign bank_uncorrectable[b] = inflight_q && read_double[b] && !(slot_live && poison_q[slot]);
+    assign bank_uncorrectable[b] = walk_q.inflight && read_double[b] &&
+        !(slot_live && poison_q[slot]);
 
     always_comb begin
       bank_poison[b] = '0;
-      bank_poison[b][slot] = inflight_q && !written_now && read_double[b] && slot_live;
+      bank_poison[b][slot] = walk_q.inflight && !written_now && read_double[b] && slot_live;
     end
 
     // bank request
     assign scrub_use[b] = !fill_done ? fill_step : (do_write || do_read);
     assign scrub_we[b] = !fill_done || do_write;
     assign scrub_row[b]  = !fill_done ? fill_ptr_q[REPLAY_ROW_W-1:0] :
-        do_write ? pending_q.row : ptr_q[REPLAY_ROW_W-1:0];
-    assign scrub_data[b] = fill_done ? pending_q.data : '0;
+        do_write ? walk_q.pending_row : walk_q.ptr[REPLAY_ROW_W-1:0];
+    assign scrub_data[b] = fill_done ? pending_data_q : '0;
 
     // rows left, three cycles each at worst: read, decode, write-back
-    assign work_left = (PTR_W + 2)'(REPLAY_ROWS) - (PTR_W + 2)'(ptr_q);
-    assign bank_idle[b] = ptr_q[REPLAY_ROW_W] && !inflight_q && !pending_q.valid;
+    assign work_left = (PTR_W + 2)'(REPLAY_ROWS) - (PTR_W + 2)'(walk_q.ptr);
+    assign bank_idle[b] = walk_q.ptr[REPLAY_ROW_W] && !walk_q.inflight && !walk_q.pending;
     assign bank_late[b] = !bank_idle[b] &&
         (SUM_W'(timer_q) + SUM_W'(work_left) + SUM_W'({work_left, 1'b0}) + SUM_MARGIN >=
          SUM_BUDGET);
@@ -173,49 +202,77 @@ module ptd_scrubber
   end
 
   // pass timer
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      timer_q <= '0;
-    end else if (!walk_on || pass_done) begin
-      timer_q <= '0;
+  always_comb begin
+    timer_d = timer_q;
+    if (!walk_on || pass_done) begin
+      timer_d = '0;
     end else if (timer_q != TIMER_MAX) begin
-      timer_q <= timer_q + 1'b1;
+      timer_d = timer_q + 1'b1;
     end
   end
 
+  ptd_tmr_reg #(
+      .WIDTH(TIMER_BITS)
+  ) u_timer (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (1'b1),
+      .d       (timer_d),
+      .q       (timer_q),
+      .mismatch(timer_mismatch)
+  );
+
   // poison marks
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      poison_q <= '0;
-    end else if (cut) begin
-      poison_q <= '0;
+  always_comb begin
+    poison_d = poison_q;
+    if (cut) begin
+      poison_d = '0;
     end else begin
       for (int s = 0; s < REPLAY_SLOTS; s++) begin
         if (|bank_write && (write_row[REPLAY_ROW_W-1:2] == SLOT_W'(s))) begin
-          poison_q[s] <= 1'b0;
+          poison_d[s] = 1'b0;
         end else if (poison_set[s]) begin
-          poison_q[s] <= 1'b1;
+          poison_d[s] = 1'b1;
         end
       end
     end
   end
 
+  ptd_tmr_reg #(
+      .WIDTH(REPLAY_SLOTS)
+  ) u_poison (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (1'b1),
+      .d       (poison_d),
+      .q       (poison_q),
+      .mismatch(poison_mismatch)
+  );
+
   // events
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      idle_request_q  <= 1'b0;
-      correct_q       <= 1'b0;
-      uncorrectable_q <= 1'b0;
-    end else begin
-      idle_request_q  <= walk_on && |bank_late;
-      correct_q       <= |bank_correct;
-      uncorrectable_q <= |bank_uncorrectable;
-    end
+  always_comb begin
+    ev_d.idle_request  = walk_on && |bank_late;
+    ev_d.correct       = |bank_correct;
+    ev_d.uncorrectable = |bank_uncorrectable;
   end
 
-  assign poison        = poison_q;
-  assign idle_request  = idle_request_q;
-  assign correct       = correct_q;
-  assign uncorrectable = uncorrectable_q;
+  ptd_tmr_reg #(
+      .WIDTH($bits(events_t))
+  ) u_events (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (1'b1),
+      .d       (ev_d),
+      .q       (ev_q),
+      .mismatch(ev_mismatch)
+  );
+
+  assign poison = poison_q;
+  assign idle_request = ev_q.idle_request;
+  assign correct = ev_q.correct;
+  assign uncorrectable = ev_q.uncorrectable;
+
+  assign mismatch = (|fill_mismatch) || (|timer_mismatch) || (|poison_mismatch) ||
+      (|ev_mismatch) || (|bank_mismatch);
 
 endmodule

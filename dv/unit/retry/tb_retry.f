@@ -1,3 +1,4 @@
++incdir+dv/tb
 -f rtl/common/common.f
 -f rtl/common/chk.f
 -f rtl/retry/retry.f

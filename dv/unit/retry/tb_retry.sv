@@ -1,3 +1,4 @@
+`include "tb_upset.svh"
 
 module tb_retry;
   import ptd_pkg::*;
@@ -8,6 +9,9 @@ module tb_retry;
 
   localparam int unsigned WATCHDOG_CYCLES = 400_000;
   localparam logic [QWORD_W-1:0] BEAT3_FILL = 64'hDEAD_BEEF_0BAD_F00D;
+  localparam int unsigned REF_TX_W = FLIT_BEAT_W + BEAT_W + 16;
+  localparam int unsigned REF_RX_W = BEAT_W + 2 * FLIT_BEAT_W + 2 * SEQ_W + VC_W + CREDIT_W + 10;
+  localparam int unsigned UPSET_REGS = 21;
 
   typedef struct {
     longint unsigned due;
@@ -121,6 +125,16 @@ module tb_retry;
   logic                          a_crc_error;
   logic        [            2:0] a_rx_events;
 
+  // voter mismatches, and the outputs of the lockstep copies
+  logic                          a_mismatch;
+  logic                          b_mismatch;
+  logic                          b_tx_mismatch;
+  logic                          a_rx_mismatch;
+  logic        [   REF_TX_W-1:0] a_tx_out;
+  logic        [   REF_TX_W-1:0] ref_tx_out;
+  logic        [   REF_RX_W-1:0] b_rx_out;
+  logic        [   REF_RX_W-1:0] ref_rx_out;
+
   ptd_retry_tx u_a_tx (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -153,7 +167,8 @@ module tb_retry;
       .rt_reg_scrub_correct (a_ev_scrub_correct),
       .rt_reg_uncorrectable (a_ev_uncorrectable),
       .rt_reg_replay_correct(a_ev_replay_correct),
-      .rt_reg_flit_sent     (a_ev_flit_sent)
+      .rt_reg_flit_sent     (a_ev_flit_sent),
+      .rt_reg_mismatch      (a_mismatch)
   );
 
   ptd_retry_rx u_b_rx (
@@ -181,7 +196,8 @@ module tb_retry;
       .reg_rr_nak_timeout  (nak_timeout),
       .rr_reg_crc_error    (b_ev_crc_error),
       .rr_reg_nak_sent     (b_ev_nak_sent),
-      .rr_reg_flit_received(b_ev_flit_received)
+      .rr_reg_flit_received(b_ev_flit_received),
+      .rr_reg_mismatch     (b_mismatch)
   );
 
   ptd_retry_tx u_b_tx (
@@ -216,7 +232,8 @@ module tb_retry;
       .rt_reg_scrub_correct (b_events[2]),
       .rt_reg_uncorrectable (b_events[3]),
       .rt_reg_replay_correct(b_events[4]),
-      .rt_reg_flit_sent     (b_events[5])
+      .rt_reg_flit_sent     (b_events[5]),
+      .rt_reg_mismatch      (b_tx_mismatch)
   );
 
   ptd_retry_rx u_a_rx (
@@ -244,8 +261,138 @@ module tb_retry;
       .reg_rr_nak_timeout  (nak_timeout),
       .rr_reg_crc_error    (a_rx_events[0]),
       .rr_reg_nak_sent     (a_rx_events[1]),
-      .rr_reg_flit_received(a_rx_events[2])
+      .rr_reg_flit_received(a_rx_events[2]),
+      .rr_reg_mismatch     (a_rx_mismatch)
   );
+
+  // lockstep copies of die A's transmitter and die B's receiver on the same inputs, never upset
+  // the payload flops of the receiver have no reset, so the payload is compared while it is valid
+  logic [FLIT_BEAT_W-1:0] ref_pk_beat_idx;
+  logic [     BEAT_W-1:0] ref_beat;
+  logic [     BEAT_W-1:0] ref_up_payload;
+  logic [FLIT_BEAT_W-1:0] ref_up_idx;
+  logic [      SEQ_W-1:0] ref_ack;
+  logic [      SEQ_W-1:0] ref_tx_ack;
+  logic [       VC_W-1:0] ref_credit_vc;
+  logic [   CREDIT_W-1:0] ref_credit_count;
+  logic [           15:0] ref_tx_bits;
+  logic [            9:0] ref_rx_bits;
+  logic                   ref_tx_mismatch;
+  logic                   ref_rx_mismatch;
+
+  ptd_retry_tx u_a_tx_ref (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .pk_rt_avail          (pk_avail),
+      .rt_pk_take           (ref_tx_bits[0]),
+      .rt_pk_beat_idx       (ref_pk_beat_idx),
+      .pk_rt_payload        (pk_payload),
+      .rt_lt_beat           (ref_beat),
+      .rt_lt_last           (ref_tx_bits[1]),
+      .lt_rt_ready          (a_ready),
+      .rr_rt_ack_valid      (a_ack_valid),
+      .rr_rt_ack            (a_ack),
+      .rr_rt_nak            (a_nak),
+      .rr_rt_tx_ack         (a_tx_ack),
+      .rr_rt_tx_nak         (a_tx_nak),
+      .rt_rr_nak_sent       (ref_tx_bits[2]),
+      .cr_rt_vc             (a_cr_counter[VC_W-1:0]),
+      .cr_rt_count          (a_cr_counter),
+      .rt_cr_sent           (ref_tx_bits[3]),
+      .fsm_rt_data_en       (data_en),
+      .fsm_rt_resume        (resume),
+      .fsm_cut              (cut),
+      .rt_fsm_outstanding   (ref_tx_bits[4]),
+      .rt_fsm_ack_advance   (ref_tx_bits[5]),
+      .rt_fsm_loss          (ref_tx_bits[6]),
+      .reg_rt_replay_timeout(replay_timeout),
+      .reg_rt_scrub_en      (scrub_en),
+      .rt_reg_replay        (ref_tx_bits[7]),
+      .rt_reg_nak_received  (ref_tx_bits[8]),
+      .rt_reg_scrub_correct (ref_tx_bits[9]),
+      .rt_reg_uncorrectable (ref_tx_bits[10]),
+      .rt_reg_replay_correct(ref_tx_bits[11]),
+      .rt_reg_flit_sent     (ref_tx_bits[12]),
+      .rt_reg_mismatch      (ref_tx_mismatch)
+  );
+
+  assign ref_tx_bits[15:13] = '0;
+
+  ptd_retry_rx u_b_rx_ref (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .lr_rr_beat          (b_rx_beat),
+      .lr_rr_valid         (b_rx_valid),
+      .lr_rr_beat_idx      (b_rx_idx),
+      .rr_up_payload       (ref_up_payload),
+      .rr_up_valid         (ref_rx_bits[0]),
+      .rr_up_beat_idx      (ref_up_idx),
+      .rr_rt_ack_valid     (ref_rx_bits[1]),
+      .rr_rt_ack           (ref_ack),
+      .rr_rt_nak           (ref_rx_bits[2]),
+      .rr_rt_tx_ack        (ref_tx_ack),
+      .rr_rt_tx_nak        (ref_rx_bits[3]),
+      .rt_rr_nak_sent      (b_nak_sent),
+      .rr_ta_credit_valid  (ref_rx_bits[4]),
+      .rr_ta_credit_vc     (ref_credit_vc),
+      .rr_ta_credit_count  (ref_credit_count),
+      .fsm_rr_accept_en    (accept_en),
+      .fsm_cut             (cut),
+      .rr_fsm_good_flit    (ref_rx_bits[5]),
+      .rr_fsm_crc_error    (ref_rx_bits[6]),
+      .reg_rr_nak_timeout  (nak_timeout),
+      .rr_reg_crc_error    (ref_rx_bits[7]),
+      .rr_reg_nak_sent     (ref_rx_bits[8]),
+      .rr_reg_flit_received(ref_rx_bits[9]),
+      .rr_reg_mismatch     (ref_rx_mismatch)
+  );
+
+  assign ref_tx_out = {ref_tx_bits, ref_pk_beat_idx, ref_beat};
+  assign a_tx_out = {
+    3'b000,
+    a_ev_flit_sent,
+    a_ev_replay_correct,
+    a_ev_uncorrectable,
+    a_ev_scrub_correct,
+    a_ev_nak_received,
+    a_ev_replay,
+    a_loss,
+    a_ack_advance,
+    a_outstanding,
+    a_cr_sent,
+    a_nak_sent,
+    a_last,
+    pk_take,
+    pk_beat_idx,
+    a_beat
+  };
+  assign ref_rx_out = {
+    ref_rx_bits,
+    ref_rx_bits[0] ? ref_up_payload : BEAT_W'(0),
+    ref_up_idx,
+    ref_ack,
+    ref_tx_ack,
+    ref_credit_vc,
+    ref_credit_count
+  };
+  assign b_rx_out = {
+    b_ev_flit_received,
+    b_ev_nak_sent,
+    b_ev_crc_error,
+    b_crc_error,
+    b_good_flit,
+    b_credit_valid,
+    b_tx_nak,
+    b_nak,
+    b_ack_valid,
+    up_valid,
+    up_valid ? up_payload : BEAT_W'(0),
+    up_idx,
+    b_ack,
+    b_tx_ack,
+    b_credit_vc,
+    b_credit_count
+  };
 
   // payload pattern, one per flit number and qword
   int unsigned session = 0;
@@ -305,6 +452,7 @@ module tb_retry;
   bit ab_corrupt = 0;
   int ab_corrupt_beat = 0;
   bit ba_drop = 0;
+  bit ba_killed = 0;
   int unsigned corrupted_flits = 0;
   logic [3:0][BEAT_W-1:0] ba_flit;
   int unsigned dropped_flits = 0;
@@ -355,15 +503,19 @@ module tb_retry;
       if (!ab_drop) ab_queue.push_back(entry);
       ab_beat = (ab_beat + 1) % 4;
     end
+    // die B's flit on the wire at a cut goes out with an inverted crc
+    if (cut && ba_beat != 3) ba_killed = 1;
     if (b_ready) begin
       ba_flit[ba_beat] = b_beat;
       if (ba_beat == 3) begin
+        logic [CRC_W-1:0] expected;
+        expected = ba_killed ? ~flit_crc(ba_flit) : flit_crc(ba_flit);
         checks++;
-        if (b_beat[BEAT_W-1-:CRC_W] != flit_crc(ba_flit)) begin
-          $error("die B flit crc %08x, zlib gives %08x", b_beat[BEAT_W-1-:CRC_W], flit_crc(ba_flit
-                 ));
+        if (b_beat[BEAT_W-1-:CRC_W] != expected) begin
+          $error("die B flit crc %08x, expected %08x", b_beat[BEAT_W-1-:CRC_W], expected);
           errors++;
         end
+        ba_killed = 0;
       end
       entry.due  = cycle + longint'(delay_ba);
       entry.idx  = FLIT_BEAT_W'(ba_beat);
@@ -415,6 +567,8 @@ module tb_retry;
   bit wire_prev_replay = 0;
   bit session_lost = 0;
   bit wire_killed = 0;
+  int unsigned wire_cut_beat = 0;
+  int unsigned wire_cut_flits = 0;
   int unsigned wire_idle_run = 0;
   longint unsigned wire_start = 0;
   logic [SEQ_W-1:0] wire_acked = '1;
@@ -437,7 +591,11 @@ module tb_retry;
   endfunction
 
   always @(posedge clk) begin
-    if (cut) wire_killed = !(a_ready && wire_beat == 3);
+    // a cut after the first beat of the flit on the wire ends that flit
+    if (cut && wire_beat != 3) begin
+      wire_killed   = 1;
+      wire_cut_beat = wire_beat;
+    end
     if (a_ready) begin
       if (a_last != (wire_beat == 3)) begin
         $error("rt_lt_last on beat %0d", wire_beat);
@@ -458,12 +616,27 @@ module tb_retry;
         checks++;
         if (sent == ~crc) begin
           inverted = 1;
-          wire_inverted++;
+          if (!wire_killed) wire_inverted++;
         end else if (sent != crc) begin
           $error("flit %0d: crc %08x, zlib gives %08x", wire_flits, sent, crc);
           errors++;
         end
-        if (inverted != a_loss) begin
+        if (wire_killed) begin
+          wire_cut_flits++;
+          if (!inverted || a_loss || hdr.ftype != FLIT_IDLE) begin
+            $error("cut flit: inverted crc %0d, loss pulse %0d, type %0d", inverted, a_loss,
+                   hdr.ftype);
+            errors++;
+          end
+          for (int k = 4 * (wire_cut_beat + 1); k < PAYLOAD_QWORDS; k++) begin
+            if (flit_qword(wire_flit, k) != '0) begin
+              $error("cut flit at beat %0d: qword %0d is %016x", wire_cut_beat, k, flit_qword(
+                     wire_flit, k));
+              errors++;
+              break;
+            end
+          end
+        end else if (inverted != a_loss) begin
           $error("inverted crc %0d without matching loss pulse %0d", inverted, a_loss);
           errors++;
         end
@@ -471,19 +644,20 @@ module tb_retry;
           $error("bad header %08x", hdr);
           errors++;
         end
-        if (hdr.ftype == FLIT_IDLE) begin
+        if (wire_killed) begin
+          wire_prev_idle   = 1;
+          wire_prev_replay = 0;
+        end else if (hdr.ftype == FLIT_IDLE) begin
           wire_idle_run++;
           if (hdr.seq != 8'(next_new - 1)) begin
             $error("idle seq %0d, last sent %0d", hdr.seq, 8'(next_new - 1));
             errors++;
           end
-          if (!wire_killed) begin
-            for (int k = 0; k < PAYLOAD_QWORDS; k++) begin
-              if (flit_qword(wire_flit, k) != '0) begin
-                $error("idle flit with payload");
-                errors++;
-                break;
-              end
+          for (int k = 0; k < PAYLOAD_QWORDS; k++) begin
+            if (flit_qword(wire_flit, k) != '0) begin
+              $error("idle flit with payload");
+              errors++;
+              break;
             end
           end
           wire_prev_idle   = 1;
@@ -535,7 +709,7 @@ module tb_retry;
           wire_prev_replay = !is_new;
           wire_prev_seq = hdr.seq;
         end
-        if (inverted) session_lost = 1;
+        if (inverted && !wire_killed) session_lost = 1;
         wire_killed = 0;
         wire_choice_acked = wire_acked;
       end
@@ -615,6 +789,8 @@ module tb_retry;
   int unsigned n_nak_sent = 0;
   int unsigned n_nak_mid_replay = 0;
   int unsigned n_tmr_mismatch = 0;
+  int unsigned n_upset = 0;
+  int unsigned lockstep_checks = 0;
   int unsigned n_scrub_idle = 0;
 
   always @(posedge clk) begin
@@ -627,7 +803,6 @@ module tb_retry;
         nak_waiting = 1;
       end
       if (cut || a_loss) nak_waiting = 0;
-      if (u_a_tx.win_mismatch != '0 || u_b_rx.st_mismatch != '0) n_tmr_mismatch++;
       if (a_ev_nak_received) n_nak_received++;
       if (a_ev_scrub_correct) n_scrub_correct++;
       if (a_ev_uncorrectable) n_uncorrectable++;
@@ -636,10 +811,31 @@ module tb_retry;
       if (a_loss) n_loss++;
       if (b_ev_crc_error) n_crc_error++;
       if (b_ev_nak_sent) n_nak_sent++;
-      if (a_ack_valid && a_nak && (u_a_tx.win_q.replay_on || u_a_tx.kind_q == 2'd2))
+      if (a_ack_valid && a_nak && (u_a_tx.win_q.replay_on || u_a_tx.flit_q.kind == 2'd2))
         n_nak_mid_replay++;
       if (rst_n && (b_loss || b_outstanding)) begin
         $error("die B sent DATA");
+        errors++;
+      end
+    end
+  end
+
+  // upsets last from the upset to the next clock edge, so every one is seen once at the falling edge
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (a_mismatch || b_mismatch) n_tmr_mismatch++;
+      if (b_tx_mismatch || a_rx_mismatch || ref_tx_mismatch || ref_rx_mismatch) begin
+        $error("mismatch in an instance that is never upset");
+        errors++;
+      end
+      lockstep_checks++;
+      if (a_tx_out !== ref_tx_out) begin
+        $error("die A transmitter outputs %h differ from the lockstep copy %h",
+               a_tx_out ^ ref_tx_out, ref_tx_out);
+        errors++;
+      end
+      if (b_rx_out !== ref_rx_out) begin
+        $error("die B receiver outputs differ from the lockstep copy by %h", b_rx_out ^ ref_rx_out);
         errors++;
       end
     end
@@ -712,8 +908,8 @@ module tb_retry;
       $display(
           "drain: next %0d acked %0d replay %0d on %0d restart %0d pf %0d/%0d kind %0d delivered %0d pk_n %0d b_last %0d",
           u_a_tx.win_q.next_seq, u_a_tx.win_q.acked, u_a_tx.win_q.replay_seq,
-          u_a_tx.win_q.replay_on, u_a_tx.win_q.restart, u_a_tx.pf_started_q, u_a_tx.pf_valid_q,
-          u_a_tx.kind_q, delivered, pk_n, u_b_rx.st_q.last_seq);
+          u_a_tx.win_q.replay_on, u_a_tx.win_q.restart, u_a_tx.pf_q.started, u_a_tx.pf_q.valid,
+          u_a_tx.flit_q.kind, delivered, pk_n, u_b_rx.st_q.last_seq);
     end
     step(100);
     check(delivered == pk_n, $sformatf("delivered %0d of %0d taken", delivered, pk_n));
@@ -721,12 +917,25 @@ module tb_retry;
   endtask
 
   // replay ram access for upsets
+  // the lockstep copy takes the same ram upsets
   task automatic flip_ram(int bank, int row, logic [CODE_W-1:0] mask);
     case (bank)
-      0: u_a_tx.u_buffer.g_bank[0].u_ram.g_model.memory_q[row] ^= mask;
-      1: u_a_tx.u_buffer.g_bank[1].u_ram.g_model.memory_q[row] ^= mask;
-      2: u_a_tx.u_buffer.g_bank[2].u_ram.g_model.memory_q[row] ^= mask;
-      default: u_a_tx.u_buffer.g_bank[3].u_ram.g_model.memory_q[row] ^= mask;
+      0: begin
+        u_a_tx.u_buffer.g_bank[0].u_ram.g_model.memory_q[row] ^= mask;
+        u_a_tx_ref.u_buffer.g_bank[0].u_ram.g_model.memory_q[row] ^= mask;
+      end
+      1: begin
+        u_a_tx.u_buffer.g_bank[1].u_ram.g_model.memory_q[row] ^= mask;
+        u_a_tx_ref.u_buffer.g_bank[1].u_ram.g_model.memory_q[row] ^= mask;
+      end
+      2: begin
+        u_a_tx.u_buffer.g_bank[2].u_ram.g_model.memory_q[row] ^= mask;
+        u_a_tx_ref.u_buffer.g_bank[2].u_ram.g_model.memory_q[row] ^= mask;
+      end
+      default: begin
+        u_a_tx.u_buffer.g_bank[3].u_ram.g_model.memory_q[row] ^= mask;
+        u_a_tx_ref.u_buffer.g_bank[3].u_ram.g_model.memory_q[row] ^= mask;
+      end
     endcase
   endtask
 
@@ -789,9 +998,12 @@ module tb_retry;
     // scrubber limited to idle flits, so that its idle requests meet replays
     corrupt_ab_permille = 50;
     force u_a_tx.u_buffer.u_scrubber.bank_free =
-        u_a_tx.u_buffer.bank_free & {REPLAY_BANKS{u_a_tx.kind_q == 2'd0}};
+        u_a_tx.u_buffer.bank_free & {REPLAY_BANKS{u_a_tx.flit_q.kind == 2'd0}};
+    force u_a_tx_ref.u_buffer.u_scrubber.bank_free =
+        u_a_tx_ref.u_buffer.bank_free & {REPLAY_BANKS{u_a_tx_ref.flit_q.kind == 2'd0}};
     wait_delivered(delivered + 8000, 200000);
     release u_a_tx.u_buffer.u_scrubber.bank_free;
+    release u_a_tx_ref.u_buffer.u_scrubber.bank_free;
 
     corrupt_ab_permille = 0;
     drop_ab_permille = 0;
@@ -926,35 +1138,71 @@ module tb_retry;
     check(n_loss == 0, "no loss across retrains");
   endtask
 
-  // single upsets in one copy of the triplicated sequence state
+  // one copy of a voted register upset by its index
+  logic [`TB_UPSET_MAX_W-1:0] tb_upset_word;
+
+  task automatic upset(int unsigned register, int unsigned copy, int unsigned bit_index);
+    case (register)
+      0: `TB_UPSET(u_a_tx.u_window, copy, bit_index)
+      1: `TB_UPSET(u_a_tx.u_flit, copy, bit_index)
+      2: `TB_UPSET(u_a_tx.u_prefetch, copy, bit_index)
+      3: `TB_UPSET(u_a_tx.u_timer, copy, bit_index)
+      4: `TB_UPSET(u_a_tx.u_events, copy, bit_index)
+      5: `TB_UPSET(u_a_tx.u_buffer.u_read, copy, bit_index)
+      6: `TB_UPSET(u_a_tx.u_buffer.u_queue, copy, bit_index)
+      7: `TB_UPSET(u_a_tx.u_buffer.u_scrubber.u_fill, copy, bit_index)
+      8: `TB_UPSET(u_a_tx.u_buffer.u_scrubber.u_timer, copy, bit_index)
+      9: `TB_UPSET(u_a_tx.u_buffer.u_scrubber.u_poison, copy, bit_index)
+      10: `TB_UPSET(u_a_tx.u_buffer.u_scrubber.u_events, copy, bit_index)
+      11: `TB_UPSET(u_a_tx.u_buffer.u_scrubber.g_bank[0].u_walk, copy, bit_index)
+      12: `TB_UPSET(u_a_tx.u_buffer.u_scrubber.g_bank[1].u_walk, copy, bit_index)
+      13: `TB_UPSET(u_a_tx.u_buffer.u_scrubber.g_bank[2].u_walk, copy, bit_index)
+      14: `TB_UPSET(u_a_tx.u_buffer.u_scrubber.g_bank[3].u_walk, copy, bit_index)
+      15: `TB_UPSET(u_b_rx.u_state, copy, bit_index)
+      16: `TB_UPSET(u_b_rx.u_assembly, copy, bit_index)
+      17: `TB_UPSET(u_b_rx.u_check, copy, bit_index)
+      18: `TB_UPSET(u_b_rx.u_nak, copy, bit_index)
+      19: `TB_UPSET(u_b_rx.u_delivery, copy, bit_index)
+      default: `TB_UPSET(u_b_rx.u_header, copy, bit_index)
+    endcase
+    n_upset++;
+  endtask
+
+  // single upsets in one copy of every voted register of the four units under traffic, with
+  // replays, naks and scrub corrections
   task automatic case_upset();
-    int unsigned upsets;
-    upsets = 0;
+    int unsigned hits[UPSET_REGS][3];
+    int unsigned missed;
+    for (int r = 0; r < UPSET_REGS; r++) hits[r] = '{0, 0, 0};
     corrupt_ab_permille = 10;
     corrupt_ba_permille = 5;
-    while (delivered < 3000 && upsets < 2000) begin
-      step(37 + $urandom % 80);
+    while (delivered < 4000 && n_upset < 4000) begin
+      int unsigned register;
+      int unsigned copy;
+      step(2 + $urandom % 30);
       #1;
-      case ($urandom % 6)
-        0: u_a_tx.u_window.copy0_q[$urandom%35] ^= 1'b1;
-        1: u_a_tx.u_window.copy1_q[$urandom%35] ^= 1'b1;
-        2: u_a_tx.u_window.copy2_q[$urandom%35] ^= 1'b1;
-        3: u_b_rx.u_state.copy0_q[$urandom%9] ^= 1'b1;
-        4: u_b_rx.u_state.copy1_q[$urandom%9] ^= 1'b1;
-        default: u_b_rx.u_state.copy2_q[$urandom%9] ^= 1'b1;
-      endcase
-      upsets++;
+      register = $urandom % UPSET_REGS;
+      copy = $urandom % 3;
+      upset(register, copy, $urandom);
+      hits[register][copy]++;
+      if (n_upset % 50 == 0) begin
+        int slot;
+        slot = $urandom % 32;
+        flip_ram(bank_of(slot, 7), row_of(slot, 7), 72'h1 << ($urandom % 72));
+      end
     end
     corrupt_ab_permille = 0;
     corrupt_ba_permille = 0;
-    $display("upset: %0d single upsets in the sequence state", upsets);
-    step(2);
-    check(delivered >= 3000, "stream kept going through the upsets");
-    // the simulators differ in when a forced copy is seen by the sampling block
-    check(n_tmr_mismatch >= upsets / 2 && n_tmr_mismatch <= upsets, $sformatf(
-          "%0d of %0d upsets seen by the voters", n_tmr_mismatch, upsets));
+    missed = 0;
+    for (int r = 0; r < UPSET_REGS; r++) begin
+      for (int c = 0; c < 3; c++) if (hits[r][c] == 0) missed++;
+    end
+    $display("upset: %0d single upsets, %0d register copies never hit", n_upset, missed);
+    check(missed == 0, "every copy of every voted register upset");
+    check(delivered >= 4000, "stream kept going through the upsets");
     drain();
     check(n_loss == 0, "no loss from upsets");
+    check(n_scrub_correct > 0 && n_replay > 0, "scrubber and replay active during the upsets");
   endtask
 
   // heavy errors both ways, a bursty packer and retrains
@@ -994,7 +1242,9 @@ module tb_retry;
     longint unsigned start;
     int unsigned sent;
     force u_a_tx.u_buffer.u_scrubber.bank_free =
-        u_a_tx.u_buffer.bank_free & {REPLAY_BANKS{u_a_tx.kind_q == 2'd0}};
+        u_a_tx.u_buffer.bank_free & {REPLAY_BANKS{u_a_tx.flit_q.kind == 2'd0}};
+    force u_a_tx_ref.u_buffer.u_scrubber.bank_free =
+        u_a_tx_ref.u_buffer.bank_free & {REPLAY_BANKS{u_a_tx_ref.flit_q.kind == 2'd0}};
     for (int i = 0; i < 4; i++) begin
       int slot;
       slot = $urandom % 32;
@@ -1008,6 +1258,7 @@ module tb_retry;
     check(n_scrub_idle > 0, "scrubber asked for idle flits");
     check(real'(wire_data - sent) / real'(cycle - start) > 0.2, "traffic kept flowing");
     release u_a_tx.u_buffer.u_scrubber.bank_free;
+    release u_a_tx_ref.u_buffer.u_scrubber.bank_free;
     drain();
   endtask
 
@@ -1058,26 +1309,92 @@ module tb_retry;
     end
   endtask
 
+  // wait until beat position of a flit of this kind is on the wire
+  task automatic wait_wire(int unsigned position, logic [1:0] kind);
+    longint unsigned start;
+    start = cycle;
+    do begin
+      @(posedge clk);
+      #1;
+    end while (!(u_a_tx.flit_q.beat == FLIT_BEAT_W'(position) && u_a_tx.flit_q.kind == kind) &&
+               cycle - start < 20000);
+    check(cycle - start < 20000, $sformatf("beat %0d of a flit of kind %0d seen", position, kind));
+  endtask
+
+  // cut now, with the lanes running, so the peer takes the flit that the cut ends
+  task automatic cut_running(bit mid_flit);
+    int unsigned crc_errors;
+    crc_errors = n_crc_error;
+    cut = 1'b1;
+    data_en = 1'b0;
+    accept_en = 1'b0;
+    @(posedge clk);
+    #1;
+    cut = 1'b0;
+    check(u_a_tx.win_q.next_seq == 0 && !a_outstanding, "window empty after the cut");
+    step(60);
+    check(n_crc_error - crc_errors == 32'(mid_flit), $sformatf(
+          "%0d crc errors at the peer after a cut, %0d expected", n_crc_error - crc_errors, mid_flit
+          ));
+    check(!b_tx_nak, "no nak pending at the peer after the cut flit");
+    lanes_down(64);
+    step(40);
+    #1;
+    data_en   = 1'b1;
+    accept_en = 1'b1;
+  endtask
+
   task automatic case_cut();
-    for (int i = 0; i < 3; i++) begin
-      wait_delivered(150 + $urandom % 100, 20000);
-      step($urandom % 8);
-      if (i == 2) begin
-        // this cut comes while the lanes are stalled at a flit boundary
-        do begin
-          @(posedge clk);
-          #1;
-        end while (!(a_last && b_last));
-        @(posedge clk);
-        #1;
-        a_ready = 1'b0;
-        b_ready = 1'b0;
-        step(5);
+    int unsigned mid_cuts;
+    mid_cuts = 0;
+
+    // every beat position of new, replayed and idle flits
+    for (int kind = 0; kind < 3; kind++) begin
+      for (int position = 0; position < 4; position++) begin
+        logic [1:0] want;
+        wait_delivered(100 + $urandom % 100, 20000);
+        want = 2'd1;
+        if (kind == 1) begin
+          want = 2'd2;
+          target_seq = '{int'(8'(next_new + 3))};
+          target_left = '{1};
+          target_hit = '{0};
+        end else if (kind == 2) begin
+          want = 2'd0;
+          avail_percent = 0;
+        end
+        wait_wire(position, want);
+        $display("cut at cycle %0d, beat %0d of a flit of kind %0d on the wire", cycle, position,
+                 want);
+        cut_running(position != 3);
+        if (position != 3) mid_cuts++;
+        avail_percent = 100;
+        target_seq.delete();
+        target_left.delete();
+        target_hit.delete();
       end
-      do_cut();
     end
+
+    // lanes stalled at a flit boundary, where the lane transmitter stops, with beat 0 of the next
+    // flit already loaded
+    wait_delivered(100 + $urandom % 100, 20000);
+    do begin
+      @(posedge clk);
+      #1;
+    end while (!(a_last && b_last));
+    @(posedge clk);
+    #1;
+    a_ready = 1'b0;
+    b_ready = 1'b0;
+    step(5);
+    do_cut();
+    mid_cuts++;
+
     wait_delivered(300, 20000);
     drain();
+    check(wire_cut_flits == mid_cuts, $sformatf(
+          "%0d flits ended by a cut, %0d expected", wire_cut_flits, mid_cuts));
+    check(n_loss == 0, "no loss pulse from a cut");
   endtask
 
   initial begin
@@ -1119,6 +1436,10 @@ module tb_retry;
         "events: replay %0d, nak received %0d, nak sent %0d, crc error %0d, scrub %0d, uncorrectable %0d, replay corrected %0d, loss %0d",
         n_replay, n_nak_received, n_nak_sent, n_crc_error, n_scrub_correct, n_uncorrectable,
         n_replay_correct, n_loss);
+    $display("voters: %0d upsets, %0d mismatch pulses, %0d lockstep compares", n_upset,
+             n_tmr_mismatch, lockstep_checks);
+    check(n_tmr_mismatch == n_upset, "one mismatch pulse for every upset");
+    check(lockstep_checks > 1000, "lockstep copies compared");
     if (checks < 100) begin
       $error("only %0d checks", checks);
       errors++;
