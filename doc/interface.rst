@@ -442,6 +442,11 @@ sent, and then continues with new flits. A NAK that arrives during a replay rest
 retrain within a session it replays every unacknowledged flit. Both timeouts stay well below the watchdog period,
 so a lost NAK or a corrupted replay costs a replay, never a retrain.
 
+A cut in the middle of a flit ends that flit on the wire. Its beats after the
+cut carry a zero payload and an IDLE header, and its CRC is inverted, so the
+receiver drops it as a CRC error and uses none of its header. A cut at a flit
+boundary starts an ordinary IDLE flit.
+
 The replay buffer is SECDED protected and scrubbed. A single-bit error in a replayed word is corrected. A double
 error, or a slot marked poisoned by the scrubber, is an uncorrectable loss. That flit is sent with its CRC
 inverted, no further DATA flit is sent in the session, and the session is cut.

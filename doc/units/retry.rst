@@ -9,15 +9,10 @@ replay RAM free of accumulated upsets. ``ptd_retry_rx`` checks each received
 flit, delivers in-order DATA payloads to the unpacker and produces the
 acknowledge and NAK that go back in the other direction.
 
-The sequence state of both directions is held in ``ptd_tmr_reg`` registers
-(three voted copies, each reloaded from the vote every cycle). On the
-transmit side one register holds the next sequence number, the last
-acknowledged sequence number, the replay pointer, the sequence number of the
-flit being sent, and the replay, restart and loss flags. On the receive side
-one register holds the last sequence number received in order and the
-pending-NAK flag. The expected sequence number is always the last received
-plus one, so it has no register of its own. A single upset in any copy is
-outvoted in the cycle it occurs, so it can neither drop nor duplicate a flit.
+All control state of the four modules is held in voted registers
+(``ptd_tmr_reg``). A single upset in any copy is outvoted in the cycle it
+occurs, so it can neither drop nor duplicate a flit. The voted registers and
+the flops that stay plain are listed under Upset protection.
 
 Transmit pipeline
 -----------------
@@ -55,6 +50,14 @@ the registered state after beat 2, and its result is inverted into bits
 the nak bit is set) and ``rt_cr_sent`` are pulsed in that cycle, which is the
 cycle before the header appears on ``rt_lt_beat``. An IDLE header carries the
 last DATA sequence number sent (255 at the start of a session).
+
+A cut (``fsm_cut``) that comes after beat 0 of a flit has been loaded ends
+that flit. Its remaining beats are loaded with a zero payload and an IDLE
+header, and its CRC is inverted, so the receiver drops it as a CRC error and
+never uses its header. ``rt_fsm_loss`` does not pulse for such a flit. A cut in
+the cycle that loads beat 0 makes that flit an ordinary IDLE flit. Because the
+lane transmitter pauses only at a flit boundary, a cut during a lane stall
+finds beat 0 of the next flit loaded and ends that flit when the lane resumes.
 
 Acknowledges and replay
 -----------------------
@@ -298,6 +301,14 @@ The bound checkers hold the following properties.
    * -
      - a replay flit is chosen only when its beats 0 and 1 were read ahead for
        the replay pointer during the current flit
+   * -
+     - every beat of an IDLE flit, and every beat loaded after a cut, has a
+       zero payload, and an IDLE flit with a good CRC has a zero payload on
+       the wire
+   * -
+     - a flit ended by a cut always has an inverted CRC
+   * -
+     - the lane pauses only after the last beat of a flit
    * - ``ptd_replay_buffer_chk``
      - the scrubber only uses free banks, and write and replay read never
        share a bank
@@ -306,6 +317,9 @@ The bound checkers hold the following properties.
    * -
      - the read queue is never popped empty, and no read is issued with a
        flush
+   * -
+     - the read queue never overflows, its count follows pushes and pops, and
+       a flush empties it
    * - ``ptd_scrubber_chk``
      - every pass ends within its 4,096-cycle budget
    * - ``ptd_retry_rx_chk``
@@ -364,8 +378,11 @@ must carry, so each flit must arrive exactly once and in order.
      - three simulated retrains with lost flits in flight, followed by a
        resume
    * - ``retry_cut``
-     - three cuts at random points, one of them during a lane stall, each
-       new session starting at seq 0
+     - a cut at each of the four beat positions of a new, a replayed and an
+       IDLE flit with the lanes running, so that B takes the flit ended by
+       the cut (exactly one CRC error when the cut comes after beat 0, none
+       otherwise), then a cut during a lane stall, each new session starting
+       at seq 0
    * - ``retry_scrub_starve``
      - the scrubber limited to the cycles of IDLE flits under full traffic,
        so that it must request IDLE flits, errors still found within the
@@ -378,8 +395,157 @@ must carry, so each flit must arrive exactly once and in order.
      - 5 % corruption both ways, 2 % drops, gaps, a bursty packer, short
        timeouts and four retrains, no loss
    * - ``retry_upset``
-     - single upsets in one copy of the triplicated sequence state with 1 %
-       corruption, no loss and no duplicate
+     - single upsets in one copy of every voted register (see Upset
+       protection) with 1 % corruption and single-bit RAM errors, no loss and
+       no duplicate
+
+In every test a second transmitter and a second receiver run in lockstep
+with die A's transmitter and die B's receiver on the same inputs, and every
+output of the pair is compared with its lockstep copy in every cycle. The RAM
+upsets of the tests are applied to both transmitters.
 
 Together the tests reach every line of the four retry modules in the
 line coverage that Verilator collects.
+
+Upset protection
+----------------
+
+Every control flop of the four modules is one copy of a voted register. The
+registers are grouped by the state they hold.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - Register
+     - Bits
+     - Holds
+   * - ``ptd_retry_tx.u_window``
+     - 35
+     - next, acknowledged, replay and current sequence numbers, replay,
+       restart and loss flags
+   * - ``ptd_retry_tx.u_flit``
+     - 6
+     - beat position and kind of the flit on the wire, cut and bad-word flags
+   * - ``ptd_retry_tx.u_prefetch``
+     - 10
+     - read-ahead started and complete flags, and its sequence number
+   * - ``ptd_retry_tx.u_timer``
+     - 16
+     - replay timer
+   * - ``ptd_retry_tx.u_events``
+     - 6
+     - acknowledge advance, loss, replay start, scrub correction,
+       uncorrectable and replay correction pulses
+   * - ``ptd_replay_buffer.u_read``
+     - 4
+     - replay read in flight, its bank rotation and last-beat flag
+   * - ``ptd_replay_buffer.u_queue``
+     - 8
+     - read queue pointers and count, and the decode flags of both entries
+   * - ``ptd_scrubber.u_fill``
+     - 8
+     - initial fill pointer
+   * - ``ptd_scrubber.u_timer``
+     - 14
+     - pass timer
+   * - ``ptd_scrubber.u_poison``
+     - 32
+     - poison mark of every slot
+   * - ``ptd_scrubber.u_events``
+     - 3
+     - IDLE request, correction and uncorrectable pulses
+   * - ``ptd_scrubber.g_bank[0:3].u_walk``
+     - 4 x 24
+     - row pointer, read in flight and its row, write-back pending and its row
+   * - ``ptd_retry_rx.u_state``
+     - 9
+     - last in-order sequence number and pending-NAK flag
+   * - ``ptd_retry_rx.u_assembly``
+     - 4
+     - assembly active flag, next beat index and flit store select
+   * - ``ptd_retry_rx.u_check``
+     - 35
+     - flit-checked flag, CRC result, store select and header of the flit
+       under check
+   * - ``ptd_retry_rx.u_nak``
+     - 17
+     - NAK request and NAK timer
+   * - ``ptd_retry_rx.u_delivery``
+     - 7
+     - delivery position and store select, ``rr_up_valid`` and
+       ``rr_up_beat_idx``
+   * - ``ptd_retry_rx.u_header``
+     - 22
+     - good-flit, header-valid and CRC-error pulses, and the acknowledge, nak
+       and credit fields passed on
+
+This is 332 voted bits, or 996 flops. The mismatch outputs of the registers
+of ``ptd_retry_tx``, ``ptd_replay_buffer`` and ``ptd_scrubber`` are ORed into
+``rt_reg_mismatch``, and those of ``ptd_retry_rx`` into ``rr_reg_mismatch``.
+
+The following flops stay plain.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 50
+
+   * - Flops
+     - Bits
+     - Reason
+   * - ``ptd_retry_tx`` output beat
+     - 256
+     - payload, awaiting the end-to-end code
+   * - ``ptd_replay_buffer`` read queue data
+     - 2 x 256
+     - payload, awaiting the end-to-end code
+   * - ``ptd_scrubber`` write-back word
+     - 4 x 64
+     - decoded data, encoded again on the write, awaiting the end-to-end
+       code
+   * - ``ptd_retry_rx`` flit stores and ``rr_up_payload``
+     - 1,984 and 256
+     - payload, awaiting the end-to-end code
+   * - running CRC state of ``ptd_retry_tx`` and ``ptd_retry_rx``
+     - 2 x 32
+     - an upset fails the CRC check of one flit, which is then replayed
+   * - ``rt_reg_nak_received``, ``rt_reg_flit_sent``, ``rr_reg_nak_sent``
+     - 3
+     - statistics pulses that feed only counters
+
+Note that the write-back word is held as decoded data, so an upset in it
+between the scrub read and the write-back is written with fresh check bits.
+The CRC state is kept plain also because the voter would lengthen the
+256-bit CRC step, the longest path of the unit.
+
+The ``retry_upset`` test upsets one copy of a random voted register every 2
+to 31 cycles under traffic with 1 % corruption in both directions, until
+4,000 flits are delivered. Every register and every copy index is hit. Every
+output of the upset transmitter and receiver must equal that of its lockstep
+copy in every cycle, and the mismatch outputs must pulse exactly once per
+upset. The upset paths, below ``tb_retry.u_a_tx`` and ``tb_retry.u_b_rx``,
+are:
+
+.. code-block:: text
+
+   u_a_tx.u_window
+   u_a_tx.u_flit
+   u_a_tx.u_prefetch
+   u_a_tx.u_timer
+   u_a_tx.u_events
+   u_a_tx.u_buffer.u_read
+   u_a_tx.u_buffer.u_queue
+   u_a_tx.u_buffer.u_scrubber.u_fill
+   u_a_tx.u_buffer.u_scrubber.u_timer
+   u_a_tx.u_buffer.u_scrubber.u_poison
+   u_a_tx.u_buffer.u_scrubber.u_events
+   u_a_tx.u_buffer.u_scrubber.g_bank[0].u_walk
+   u_a_tx.u_buffer.u_scrubber.g_bank[1].u_walk
+   u_a_tx.u_buffer.u_scrubber.g_bank[2].u_walk
+   u_a_tx.u_buffer.u_scrubber.g_bank[3].u_walk
+   u_b_rx.u_state
+   u_b_rx.u_assembly
+   u_b_rx.u_check
+   u_b_rx.u_nak
+   u_b_rx.u_delivery
+   u_b_rx.u_header
