@@ -70,9 +70,29 @@ module ptd_axi_mgr
   localparam int unsigned RSP_DEPTH = INGRESS_DEPTH;
   localparam int unsigned RSP_USED_W = $clog2(RSP_DEPTH + 1);
 
+  typedef struct packed {
+    logic valid;
+    logic last;
+  } w_port_t;
+
+  typedef struct packed {
+    logic select_r;
+    logic rready;
+    logic bready;
+  } rsp_port_t;
+
+  localparam rsp_port_t RSP_PORT_RESET = '{select_r: 1'b1, rready: 1'b0, bready: 1'b0};
+
+  // outstanding and orphaned count of one id
+  typedef struct packed {
+    logic [TRACK_W-1:0] count;
+    logic [TRACK_W-1:0] orphan;
+  } track_t;
+
   // request ingress
   rx_entry_t in_mem_q[IN_DEPTH];
-  logic [IN_IDX_W:0] in_wr_q, in_rd_q, in_used_next;
+  logic [IN_IDX_W:0] in_wr_q, in_rd_q, in_wr_d, in_rd_d, in_used_next;
+  logic in_ready_d;
   logic in_push, in_pop, in_valid;
   /* verilator lint_off UNUSEDSIGNAL */  // stream fields and reserved bits do not apply
   rx_entry_t in_head;
@@ -80,23 +100,34 @@ module ptd_axi_mgr
   flag_qword_t in_flag;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // address and write ports
+  logic ar_valid_d, aw_valid_d, ar_valid_en, aw_valid_en;
+  w_port_t w_port_q, w_port_d;
+  logic w_port_en;
+
   // write packet toward the fabric
-  logic w_open_q, filler_q;
-  logic [BURST_W-1:0] w_left_q;
+  logic w_open_q, filler_q, w_open_d, filler_d, w_packet_en;
+  logic [BURST_W-1:0] w_left_q, w_left_d;
 
   // outstanding and orphaned transactions
-  logic [TRACK_W-1:0] read_count_q[IDS], read_orphan_q[IDS];
-  logic [TRACK_W-1:0] write_count_q[IDS], write_orphan_q[IDS];
-  logic [TRACK_W-1:0] ar_count_next, r_count_next, r_orphan_next;
-  logic [TRACK_W-1:0] aw_count_next, b_count_next, b_orphan_next;
+  track_t [IDS-1:0] read_track_q, read_track_d, write_track_q, write_track_d;
+  logic read_track_en, write_track_en;
   logic [TRACK_W-1:0] read_total_q, write_total_q, write_orphan_total_q;
   logic [TRACK_W-1:0] read_total_next, write_total_next, write_orphan_total_next;
 
   logic hold, ar_free, aw_free, w_free;
   logic ar_load, aw_load, w_load, fill_load;
   logic r_take, b_take, r_orphan, b_orphan, r_done;
-  logic rsp_select_r_q;
+  rsp_port_t rsp_port_q, rsp_port_d;
   logic [RSP_USED_W-1:0] rsp_used_next;
+
+  // upset reports
+  logic [2:0] in_wr_mismatch, in_rd_mismatch, in_ready_mismatch;
+  logic [2:0] ar_valid_mismatch, aw_valid_mismatch, w_port_mismatch;
+  logic [2:0] w_open_mismatch, w_left_mismatch, filler_mismatch, rsp_port_mismatch;
+  logic [2:0] read_track_mismatch, write_track_mismatch;
+  logic [2:0] read_total_mismatch, write_total_mismatch, write_orphan_total_mismatch;
+  logic rsp_reg_mismatch;
 
   assign in_valid = in_wr_q != in_rd_q;
   assign in_head  = in_mem_q[in_rd_q[IN_IDX_W-1:0]];
@@ -111,22 +142,40 @@ module ptd_axi_mgr
     if (fsm_cut) in_used_next = '0;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      in_wr_q <= '0;
-      in_rd_q <= '0;
-      br_vb_ready <= 1'b0;
-    end else begin
-      br_vb_ready <= in_used_next < (IN_IDX_W + 1)'(IN_DEPTH);
-      if (fsm_cut) begin
-        in_wr_q <= '0;
-        in_rd_q <= '0;
-      end else begin
-        if (in_push) in_wr_q <= in_wr_q + 1'b1;
-        if (in_pop) in_rd_q <= in_rd_q + 1'b1;
-      end
-    end
-  end
+  assign in_wr_d = fsm_cut ? '0 : in_wr_q + 1'b1;
+  assign in_rd_d = fsm_cut ? '0 : in_rd_q + 1'b1;
+  assign in_ready_d = in_used_next < (IN_IDX_W + 1)'(IN_DEPTH);
+
+  ptd_tmr_reg #(
+      .WIDTH(IN_IDX_W + 1)
+  ) u_in_wr (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (fsm_cut || in_push),
+      .d       (in_wr_d),
+      .q       (in_wr_q),
+      .mismatch(in_wr_mismatch)
+  );
+
+  ptd_tmr_reg #(
+      .WIDTH(IN_IDX_W + 1)
+  ) u_in_rd (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (fsm_cut || in_pop),
+      .d       (in_rd_d),
+      .q       (in_rd_q),
+      .mismatch(in_rd_mismatch)
+  );
+
+  ptd_tmr_reg u_in_ready (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (1'b1),
+      .d       (in_ready_d),
+      .q       (br_vb_ready),
+      .mismatch(in_ready_mismatch)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -151,9 +200,21 @@ module ptd_axi_mgr
   assign fill_load = filler_q && w_free;
   assign in_pop = ar_load || aw_load || w_load;
 
+  // address channels
+  assign ar_valid_d = ar_load;
+  assign ar_valid_en = ar_load || m_axi_arready;
+
+  ptd_tmr_reg u_ar_valid (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (ar_valid_en),
+      .d       (ar_valid_d),
+      .q       (m_axi_arvalid),
+      .mismatch(ar_valid_mismatch)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      m_axi_arvalid <= 1'b0;
       m_axi_arid <= '0;
       m_axi_araddr <= '0;
       m_axi_arlen <= '0;
@@ -165,7 +226,6 @@ module ptd_axi_mgr
       m_axi_arqos <= '0;
       m_axi_arregion <= '0;
     end else if (ar_load) begin
-      m_axi_arvalid <= 1'b1;
       m_axi_arid <= in_head.id;
       m_axi_araddr <= in_hdr.addr;
       m_axi_arlen <= in_hdr.len;
@@ -176,14 +236,23 @@ module ptd_axi_mgr
       m_axi_arprot <= in_hdr.prot;
       m_axi_arqos <= in_hdr.qos;
       m_axi_arregion <= in_hdr.region;
-    end else if (m_axi_arready) begin
-      m_axi_arvalid <= 1'b0;
     end
   end
 
+  assign aw_valid_d  = aw_load;
+  assign aw_valid_en = aw_load || m_axi_awready;
+
+  ptd_tmr_reg u_aw_valid (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (aw_valid_en),
+      .d       (aw_valid_d),
+      .q       (m_axi_awvalid),
+      .mismatch(aw_valid_mismatch)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      m_axi_awvalid <= 1'b0;
       m_axi_awid <= '0;
       m_axi_awaddr <= '0;
       m_axi_awlen <= '0;
@@ -195,7 +264,6 @@ module ptd_axi_mgr
       m_axi_awqos <= '0;
       m_axi_awregion <= '0;
     end else if (aw_load) begin
-      m_axi_awvalid <= 1'b1;
       m_axi_awid <= in_head.id;
       m_axi_awaddr <= in_hdr.addr;
       m_axi_awlen <= in_hdr.len;
@@ -206,85 +274,135 @@ module ptd_axi_mgr
       m_axi_awprot <= in_hdr.prot;
       m_axi_awqos <= in_hdr.qos;
       m_axi_awregion <= in_hdr.region;
-    end else if (m_axi_awready) begin
-      m_axi_awvalid <= 1'b0;
     end
   end
 
   // write data, zero-strobe beats finish a burst cut short
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      m_axi_wvalid <= 1'b0;
-      m_axi_wdata  <= '0;
-      m_axi_wstrb  <= '0;
-      m_axi_wlast  <= 1'b0;
-    end else if (fill_load) begin
-      m_axi_wvalid <= 1'b1;
-      m_axi_wdata  <= '0;
-      m_axi_wstrb  <= '0;
-      m_axi_wlast  <= w_left_q == BURST_W'(1);
-    end else if (w_load) begin
-      m_axi_wvalid <= 1'b1;
-      m_axi_wdata  <= in_head.data;
-      m_axi_wstrb  <= in_flag.strb;
-      m_axi_wlast  <= w_left_q == BURST_W'(1);
-    end else if (m_axi_wready) begin
-      m_axi_wvalid <= 1'b0;
-    end
+  always_comb begin
+    w_port_d.valid = fill_load || w_load;
+    w_port_d.last  = w_port_q.last;
+    if (fill_load || w_load) w_port_d.last = w_left_q == BURST_W'(1);
   end
+
+  assign w_port_en = fill_load || w_load || m_axi_wready;
+  assign m_axi_wvalid = w_port_q.valid;
+  assign m_axi_wlast = w_port_q.last;
+
+  ptd_tmr_reg #(
+      .WIDTH($bits(w_port_t))
+  ) u_w_port (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (w_port_en),
+      .d       (w_port_d),
+      .q       (w_port_q),
+      .mismatch(w_port_mismatch)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      w_open_q <= 1'b0;
-      w_left_q <= '0;
-      filler_q <= 1'b0;
-    end else begin
-      if (aw_load) begin
-        w_open_q <= 1'b1;
-        w_left_q <= BURST_W'(in_hdr.len) + 1'b1;
-      end else if (w_load || fill_load) begin
-        w_open_q <= w_left_q != BURST_W'(1);
-        w_left_q <= w_left_q - 1'b1;
-      end
-      if (fill_load && w_left_q == BURST_W'(1)) begin
-        filler_q <= 1'b0;
-      end else if (fsm_cut && (w_open_q || aw_load)) begin
-        filler_q <= 1'b1;
-      end
+      m_axi_wdata <= '0;
+      m_axi_wstrb <= '0;
+    end else if (fill_load) begin
+      m_axi_wdata <= '0;
+      m_axi_wstrb <= '0;
+    end else if (w_load) begin
+      m_axi_wdata <= in_head.data;
+      m_axi_wstrb <= in_flag.strb;
     end
   end
+
+  // write packet and filler state
+  always_comb begin
+    w_open_d = w_open_q;
+    w_left_d = w_left_q;
+    filler_d = filler_q;
+    if (aw_load) begin
+      w_open_d = 1'b1;
+      w_left_d = BURST_W'(in_hdr.len) + 1'b1;
+    end else if (w_load || fill_load) begin
+      w_open_d = w_left_q != BURST_W'(1);
+      w_left_d = w_left_q - 1'b1;
+    end
+    if (fill_load && w_left_q == BURST_W'(1)) begin
+      filler_d = 1'b0;
+    end else if (fsm_cut && (w_open_q || aw_load)) begin
+      filler_d = 1'b1;
+    end
+  end
+
+  assign w_packet_en = aw_load || w_load || fill_load || fsm_cut;
+
+  ptd_tmr_reg u_w_open (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (w_packet_en),
+      .d       (w_open_d),
+      .q       (w_open_q),
+      .mismatch(w_open_mismatch)
+  );
+
+  ptd_tmr_reg #(
+      .WIDTH(BURST_W)
+  ) u_w_left (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (w_packet_en),
+      .d       (w_left_d),
+      .q       (w_left_q),
+      .mismatch(w_left_mismatch)
+  );
+
+  ptd_tmr_reg u_filler (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (w_packet_en),
+      .d       (filler_d),
+      .q       (filler_q),
+      .mismatch(filler_mismatch)
+  );
 
   // fabric responses, one channel per cycle
   assign r_take   = m_axi_rvalid && m_axi_rready;
   assign b_take   = m_axi_bvalid && m_axi_bready;
-  assign r_orphan = read_orphan_q[m_axi_rid] != '0;
-  assign b_orphan = write_orphan_q[m_axi_bid] != '0;
+  assign r_orphan = read_track_q[m_axi_rid].orphan != '0;
+  assign b_orphan = write_track_q[m_axi_bid].orphan != '0;
   assign r_done   = r_take && m_axi_rlast;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rsp_select_r_q <= 1'b1;
-      m_axi_rready   <= 1'b0;
-      m_axi_bready   <= 1'b0;
+  always_comb begin
+    rsp_port_d.select_r = rsp_port_q.select_r;
+    if (rsp_port_q.select_r) begin
+      if ((r_take || !m_axi_rvalid) && m_axi_bvalid) rsp_port_d.select_r = 1'b0;
     end else begin
-      if (rsp_select_r_q) begin
-        if ((r_take || !m_axi_rvalid) && m_axi_bvalid) rsp_select_r_q <= 1'b0;
+      if ((b_take || !m_axi_bvalid) && m_axi_rvalid) rsp_port_d.select_r = 1'b1;
+    end
+    rsp_port_d.rready = 1'b0;
+    rsp_port_d.bready = 1'b0;
+    if (rsp_used_next < RSP_USED_W'(RSP_DEPTH)) begin
+      if (rsp_port_q.select_r) begin
+        rsp_port_d.rready = !((r_take || !m_axi_rvalid) && m_axi_bvalid);
+        rsp_port_d.bready = (r_take || !m_axi_rvalid) && m_axi_bvalid;
       end else begin
-        if ((b_take || !m_axi_bvalid) && m_axi_rvalid) rsp_select_r_q <= 1'b1;
-      end
-      m_axi_rready <= 1'b0;
-      m_axi_bready <= 1'b0;
-      if (rsp_used_next < RSP_USED_W'(RSP_DEPTH)) begin
-        if (rsp_select_r_q) begin
-          m_axi_rready <= !((r_take || !m_axi_rvalid) && m_axi_bvalid);
-          m_axi_bready <= (r_take || !m_axi_rvalid) && m_axi_bvalid;
-        end else begin
-          m_axi_bready <= !((b_take || !m_axi_bvalid) && m_axi_rvalid);
-          m_axi_rready <= (b_take || !m_axi_bvalid) && m_axi_rvalid;
-        end
+        rsp_port_d.bready = !((b_take || !m_axi_bvalid) && m_axi_rvalid);
+        rsp_port_d.rready = (b_take || !m_axi_bvalid) && m_axi_rvalid;
       end
     end
   end
+
+  assign m_axi_rready = rsp_port_q.rready;
+  assign m_axi_bready = rsp_port_q.bready;
+
+  ptd_tmr_reg #(
+      .WIDTH($bits(rsp_port_t)),
+      .RESET(RSP_PORT_RESET)
+  ) u_rsp_port (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (1'b1),
+      .d       (rsp_port_d),
+      .q       (rsp_port_q),
+      .mismatch(rsp_port_mismatch)
+  );
 
   ptd_axi_mgr_rsp #(
       .DEPTH(RSP_DEPTH)
@@ -303,7 +421,8 @@ module ptd_axi_mgr
       .ta_br_grant    (ta_br_grant),
       .ta_br_grant_len(ta_br_grant_len),
       .pk_br_pop      (pk_br_pop),
-      .fsm_cut        (fsm_cut)
+      .fsm_cut        (fsm_cut),
+      .reg_mismatch   (rsp_reg_mismatch)
   );
 
   // outstanding counts per id, no request is loaded in the cut cycle
@@ -312,50 +431,87 @@ module ptd_axi_mgr
     write_total_next = write_total_q + TRACK_W'(aw_load) - TRACK_W'(b_take);
     write_orphan_total_next = write_orphan_total_q - TRACK_W'(b_take && b_orphan);
     if (fsm_cut) write_orphan_total_next = write_total_next;
-    ar_count_next = read_count_q[in_head.id] + 1'b1 - TRACK_W'(r_done && in_head.id == m_axi_rid);
-    r_count_next  = read_count_q[m_axi_rid] - 1'b1 + TRACK_W'(ar_load && in_head.id == m_axi_rid);
-    r_orphan_next = read_orphan_q[m_axi_rid] - TRACK_W'(r_orphan);
-    if (fsm_cut) r_orphan_next = r_count_next;
-    aw_count_next = write_count_q[in_head.id] + 1'b1 - TRACK_W'(b_take && in_head.id == m_axi_bid);
-    b_count_next  = write_count_q[m_axi_bid] - 1'b1 + TRACK_W'(aw_load && in_head.id == m_axi_bid);
-    b_orphan_next = write_orphan_q[m_axi_bid] - TRACK_W'(b_orphan);
-    if (fsm_cut) b_orphan_next = b_count_next;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_total_q <= '0;
-      write_total_q <= '0;
-      write_orphan_total_q <= '0;
-      for (int i = 0; i < IDS; i++) begin
-        read_count_q[i]   <= '0;
-        write_count_q[i]  <= '0;
-        read_orphan_q[i]  <= '0;
-        write_orphan_q[i] <= '0;
-      end
-    end else begin
-      read_total_q <= read_total_next;
-      write_total_q <= write_total_next;
-      write_orphan_total_q <= write_orphan_total_next;
-      if (fsm_cut) begin
-        for (int i = 0; i < IDS; i++) begin
-          read_orphan_q[i]  <= read_count_q[i];
-          write_orphan_q[i] <= write_count_q[i];
-        end
-      end
-      if (r_done) begin
-        read_count_q[m_axi_rid]  <= r_count_next;
-        read_orphan_q[m_axi_rid] <= r_orphan_next;
-      end
-      if (ar_load) read_count_q[in_head.id] <= ar_count_next;
-      if (b_take) begin
-        write_count_q[m_axi_bid]  <= b_count_next;
-        write_orphan_q[m_axi_bid] <= b_orphan_next;
-      end
-      if (aw_load) write_count_q[in_head.id] <= aw_count_next;
+  always_comb begin
+    for (int i = 0; i < IDS; i++) begin
+      logic ar_hit, r_hit, aw_hit, b_hit;
+      ar_hit = ar_load && in_head.id == AXI_ID_W'(i);
+      r_hit = r_done && m_axi_rid == AXI_ID_W'(i);
+      aw_hit = aw_load && in_head.id == AXI_ID_W'(i);
+      b_hit = b_take && m_axi_bid == AXI_ID_W'(i);
+      read_track_d[i].count = read_track_q[i].count + TRACK_W'(ar_hit) - TRACK_W'(r_hit);
+      read_track_d[i].orphan = read_track_q[i].orphan -
+          TRACK_W'(r_hit && read_track_q[i].orphan != '0);
+      if (fsm_cut) read_track_d[i].orphan = read_track_d[i].count;
+      write_track_d[i].count = write_track_q[i].count + TRACK_W'(aw_hit) - TRACK_W'(b_hit);
+      write_track_d[i].orphan = write_track_q[i].orphan -
+          TRACK_W'(b_hit && write_track_q[i].orphan != '0);
+      if (fsm_cut) write_track_d[i].orphan = write_track_d[i].count;
     end
   end
 
-  assign br_reg_mismatch = 1'b0;
+  assign read_track_en  = fsm_cut || ar_load || r_done;
+  assign write_track_en = fsm_cut || aw_load || b_take;
+
+  ptd_tmr_reg #(
+      .WIDTH(TRACK_W)
+  ) u_read_total (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (1'b1),
+      .d       (read_total_next),
+      .q       (read_total_q),
+      .mismatch(read_total_mismatch)
+  );
+
+  ptd_tmr_reg #(
+      .WIDTH(TRACK_W)
+  ) u_write_total (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (1'b1),
+      .d       (write_total_next),
+      .q       (write_total_q),
+      .mismatch(write_total_mismatch)
+  );
+
+  ptd_tmr_reg #(
+      .WIDTH(TRACK_W)
+  ) u_write_orphan_total (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (1'b1),
+      .d       (write_orphan_total_next),
+      .q       (write_orphan_total_q),
+      .mismatch(write_orphan_total_mismatch)
+  );
+
+  ptd_tmr_reg #(
+      .WIDTH($bits(read_track_q))
+  ) u_read_track (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (read_track_en),
+      .d       (read_track_d),
+      .q       (read_track_q),
+      .mismatch(read_track_mismatch)
+  );
+
+  ptd_tmr_reg #(
+      .WIDTH($bits(write_track_q))
+  ) u_write_track (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (write_track_en),
+      .d       (write_track_d),
+      .q       (write_track_q),
+      .mismatch(write_track_mismatch)
+  );
+
+  assign br_reg_mismatch = |{in_wr_mismatch, in_rd_mismatch, in_ready_mismatch, ar_valid_mismatch,
+      aw_valid_mismatch, w_port_mismatch, w_open_mismatch, w_left_mismatch, filler_mismatch,
+      rsp_port_mismatch, read_total_mismatch, write_total_mismatch, write_orphan_total_mismatch,
+      read_track_mismatch, write_track_mismatch, rsp_reg_mismatch};
 
 endmodule

@@ -146,12 +146,12 @@ endmodule
 
 bind ptd_axi_mgr ptd_axi_mgr_chk u_ptd_axi_mgr_chk (
     .*,
-    .committed  (u_rsp.rd_q != u_rsp.commit_q),
-    .rsp_used   (u_rsp.wr_q - u_rsp.rd_q),
+    .committed  (u_rsp.queue_q.rd != u_rsp.queue_q.commit),
+    .rsp_used   (u_rsp.queue_q.wr - u_rsp.queue_q.rd),
     .read_total (read_total_q),
     .write_total(write_total_q),
-    .read_known (read_count_q[m_axi_rid] != '0),
-    .write_known(write_count_q[m_axi_bid] != '0),
+    .read_known (read_track_q[m_axi_rid].count != '0),
+    .write_known(write_track_q[m_axi_bid].count != '0),
     .aw_at_head (in_valid && !hold && in_head.kind == KIND_WRITE && in_head.sop),
     .w_at_head  (in_valid && !hold && in_head.kind == KIND_WRITE && !in_head.sop),
     .w_open     (w_open_q),

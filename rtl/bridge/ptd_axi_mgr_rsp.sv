@@ -20,7 +20,8 @@ module ptd_axi_mgr_rsp
     input  logic       [      SEG_LEN_W-1:0] ta_br_grant_len,
     input  logic                             pk_br_pop,
     // control
-    input  logic                             fsm_cut
+    input  logic                             fsm_cut,
+    output logic                             reg_mismatch
 );
 
   localparam int unsigned IDX_W = $clog2(DEPTH);
@@ -34,11 +35,24 @@ module ptd_axi_mgr_rsp
     logic                last;
   } meta_t;
 
+  typedef struct packed {
+    logic [IDX_W:0] wr;
+    logic [IDX_W:0] commit;
+    logic [IDX_W:0] rd;
+  } queue_t;
+
+  typedef struct packed {
+    logic                open;
+    logic [AXI_ID_W-1:0] id;
+  } packet_t;
+
   logic [AXI_DATA_W-1:0] data_q[DEPTH];
   meta_t meta_q[DEPTH];
-  logic [IDX_W:0] wr_q, commit_q, rd_q, avail;
-  logic open_q;
-  logic [AXI_ID_W-1:0] open_id_q;
+  queue_t queue_q, queue_d;
+  packet_t packet_q, packet_d;
+  logic queue_en, packet_en;
+  logic [2:0] queue_mismatch, packet_mismatch;
+  logic [IDX_W:0] avail;
 
   meta_t look[LOOK];
   logic [LOOK-1:0] in_run;
@@ -56,13 +70,13 @@ module ptd_axi_mgr_rsp
 
   assign grant_take = ta_br_grant && !fsm_cut;
   assign pop_take = pk_br_pop && !fsm_cut;
-  assign avail = wr_q - commit_q;
+  assign avail = queue_q.wr - queue_q.commit;
 
   // run detection over the uncommitted head
   always_comb begin
     for (int j = 0; j < LOOK; j++) begin
       logic [IDX_W-1:0] index;
-      index   = commit_q[IDX_W-1:0] + IDX_W'(j);
+      index   = queue_q.commit[IDX_W-1:0] + IDX_W'(j);
       look[j] = meta_q[index];
     end
   end
@@ -114,7 +128,7 @@ module ptd_axi_mgr_rsp
     end else if (avail != '0) begin
       br_ta_offer.held = held;
       br_ta_offer.eop_held = run_end;
-      br_ta_offer.sop = !(open_q && open_id_q == head_meta.id);
+      br_ta_offer.sop = !(packet_q.open && packet_q.id == head_meta.id);
       br_ta_offer.kind = KIND_READ;
       for (int j = 0; j < MAX_SEG_BEATS; j++) begin
         if (SEG_LEN_W'(j) < held) begin
@@ -129,7 +143,7 @@ module ptd_axi_mgr_rsp
   assign seg_eop  = br_ta_offer.eop_held && ta_br_grant_len == br_ta_offer.held;
 
   // head committed beat
-  assign pop_meta = meta_q[rd_q[IDX_W-1:0]];
+  assign pop_meta = meta_q[queue_q.rd[IDX_W-1:0]];
 
   always_comb begin
     b_hdr = '0;
@@ -143,51 +157,78 @@ module ptd_axi_mgr_rsp
       br_pk_beat.data = b_hdr;
       br_pk_beat.flag = '0;
     end else begin
-      br_pk_beat.data = data_q[rd_q[IDX_W-1:0]];
+      br_pk_beat.data = data_q[queue_q.rd[IDX_W-1:0]];
       br_pk_beat.flag = r_flag;
     end
   end
 
   always_comb begin
-    used_next = wr_q - rd_q;
+    used_next = queue_q.wr - queue_q.rd;
     if (push_valid) used_next = used_next + 1'b1;
     if (pop_take) used_next = used_next - 1'b1;
     if (fsm_cut) used_next = '0;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wr_q <= '0;
-      commit_q <= '0;
-      rd_q <= '0;
-      open_q <= 1'b0;
-      open_id_q <= '0;
-    end else if (fsm_cut) begin
-      wr_q <= '0;
-      commit_q <= '0;
-      rd_q <= '0;
-      open_q <= 1'b0;
+  // queue pointers and open packet
+  always_comb begin
+    queue_d  = queue_q;
+    packet_d = packet_q;
+    if (fsm_cut) begin
+      queue_d = '0;
+      packet_d.open = 1'b0;
     end else begin
-      if (push_valid) wr_q <= wr_q + 1'b1;
-      if (pop_take) rd_q <= rd_q + 1'b1;
+      if (push_valid) queue_d.wr = queue_q.wr + 1'b1;
+      if (pop_take) queue_d.rd = queue_q.rd + 1'b1;
       if (grant_take) begin
-        commit_q <= commit_q + (IDX_W + 1)'(ta_br_grant_len);
-        open_q <= !head_meta.is_b && !seg_eop;
-        open_id_q <= head_meta.id;
+        queue_d.commit = queue_q.commit + (IDX_W + 1)'(ta_br_grant_len);
+        packet_d.open = !head_meta.is_b && !seg_eop;
+        packet_d.id = head_meta.id;
       end
     end
   end
+
+  assign queue_en  = fsm_cut || push_valid || pop_take || grant_take;
+  assign packet_en = fsm_cut || grant_take;
+
+  ptd_tmr_reg #(
+      .WIDTH($bits(queue_t))
+  ) u_queue (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (queue_en),
+      .d       (queue_d),
+      .q       (queue_q),
+      .mismatch(queue_mismatch)
+  );
+
+  ptd_tmr_reg #(
+      .WIDTH($bits(packet_t))
+  ) u_packet (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (packet_en),
+      .d       (packet_d),
+      .q       (packet_q),
+      .mismatch(packet_mismatch)
+  );
+
+  assign reg_mismatch = |{queue_mismatch, packet_mismatch};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int i = 0; i < DEPTH; i++) meta_q[i] <= '0;
     end else if (push_valid && !fsm_cut) begin
-      meta_q[wr_q[IDX_W-1:0]] <= '{is_b: push_b, id: push_id, resp: push_resp, last: push_last};
+      meta_q[queue_q.wr[IDX_W-1:0]] <= '{
+          is_b: push_b,
+          id: push_id,
+          resp: push_resp,
+          last: push_last
+      };
     end
   end
 
   always_ff @(posedge clk) begin
-    if (push_valid && !fsm_cut) data_q[wr_q[IDX_W-1:0]] <= push_data;
+    if (push_valid && !fsm_cut) data_q[queue_q.wr[IDX_W-1:0]] <= push_data;
   end
 
 endmodule
