@@ -28,7 +28,7 @@ module ptd_axi_mgr_chk
     input logic       [               AXI_DATA_W-1:0] m_axi_rdata,
     input logic       [                          1:0] m_axi_rresp,
     input logic                                       m_axi_rlast,
-    /* verilator lint_off UNUSEDSIGNAL */  // only the held count is checked
+    /* verilator lint_off UNUSEDSIGNAL */  // flag mask and last bytes are not checked
     input txc_offer_t                                 br_ta_offer,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                                       ta_br_grant,
@@ -46,8 +46,14 @@ module ptd_axi_mgr_chk
     input logic                                       w_open,
     input logic                                       w_load,
     input logic                                       w_eop,
-    input logic                                       w_last
+    input logic                                       w_last,
+    input logic                                       fsm_cut
 );
+
+  localparam int unsigned IDS = 1 << AXI_ID_W;
+
+  logic [IDS-1:0] r_open_q;
+  logic r_segment, r_segment_eop;
 
   // registered readies
   a_ready_reset :
@@ -141,6 +147,37 @@ module ptd_axi_mgr_chk
   a_pop_committed :
   assert property (@(posedge clk) disable iff (!rst_n) pk_br_pop |-> committed)
   else $error("ptd_axi_mgr: pop without a committed beat");
+
+  // response packet framing
+  assign r_segment = ta_br_grant && !fsm_cut && br_ta_offer.kind == KIND_READ;
+  assign r_segment_eop = br_ta_offer.eop_held && ta_br_grant_len == br_ta_offer.held;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_open_q <= '0;
+    end else if (fsm_cut) begin
+      r_open_q <= '0;
+    end else if (r_segment) begin
+      r_open_q[br_ta_offer.id] <= !r_segment_eop;
+    end
+  end
+
+  a_r_packet :
+  assert property (@(posedge clk) disable iff (!rst_n) r_segment |->
+      br_ta_offer.sop != r_open_q[br_ta_offer.id])
+  else
+    $error(
+        "ptd_axi_mgr: R segment of id %0d with sop %0d while its packet is %s",
+        $sampled(
+            br_ta_offer.id
+        ),
+        $sampled(
+            br_ta_offer.sop
+        ),
+        $sampled(
+            r_open_q[br_ta_offer.id]
+        ) ? "open" : "closed"
+    );
 
 endmodule
 

@@ -109,8 +109,10 @@ module ptd_axi_mgr_rsp
     run_end = 1'b0;
     held = '0;
     if (run_len != '0 && run_len <= (SEG_LEN_W + 1)'(MAX_SEG_BEATS)) begin
-      held = SEG_LEN_W'(run_len);
       run_end = run_last || (avail > (IDX_W + 1)'(run_len));
+      // Keep back the newest beat of a run that can still grow. A grant of every held beat would
+      // leave the end mark without a beat to go on if the run then stops.
+      held = run_end ? SEG_LEN_W'(run_len) : SEG_LEN_W'(run_len - 1'b1);
     end else if (run_len != '0) begin
       held = SEG_LEN_W'(MAX_SEG_BEATS);
     end
