@@ -1105,6 +1105,8 @@ module ptd_axi_tb;
     $display("failed case done at cycle %0d", cycle);
   endtask
 
+  `include "ptd_axi_tb_mgr.svh"
+
   string phases;
 
   initial begin
@@ -1137,6 +1139,8 @@ module ptd_axi_tb;
         "l": run_limits();
         "c": run_cut();
         "f": run_failed();
+        "e": run_mgr_runs();
+        "m": run_mgr_upset();
         default: fail("unknown phase");
       endcase
     end

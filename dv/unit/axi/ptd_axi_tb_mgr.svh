@@ -1,0 +1,372 @@
+`include "tb_upset.svh"
+
+  // lockstep copy of the manager bridge, never upset
+  logic [AXI_ID_W-1:0] shadow_awid, shadow_arid;
+  logic [AXI_ADDR_W-1:0] shadow_awaddr, shadow_araddr;
+  logic [7:0] shadow_awlen, shadow_arlen;
+  logic [2:0] shadow_awsize, shadow_arsize, shadow_awprot, shadow_arprot;
+  logic [1:0] shadow_awburst, shadow_arburst;
+  logic shadow_awlock, shadow_arlock;
+  logic [3:0] shadow_awcache, shadow_arcache, shadow_awqos, shadow_arqos;
+  logic [3:0] shadow_awregion, shadow_arregion;
+  logic shadow_awvalid, shadow_wvalid, shadow_wlast, shadow_bready, shadow_arvalid, shadow_rready;
+  logic [AXI_DATA_W-1:0] shadow_wdata;
+  logic [AXI_STRB_W-1:0] shadow_wstrb;
+  txc_offer_t shadow_offer;
+  txc_beat_t shadow_beat;
+  logic shadow_entry_ready, shadow_mismatch, mgr_mismatch;
+
+  ptd_axi_mgr u_mgr_shadow (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .m_axi_awid     (shadow_awid),
+      .m_axi_awaddr   (shadow_awaddr),
+      .m_axi_awlen    (shadow_awlen),
+      .m_axi_awsize   (shadow_awsize),
+      .m_axi_awburst  (shadow_awburst),
+      .m_axi_awlock   (shadow_awlock),
+      .m_axi_awcache  (shadow_awcache),
+      .m_axi_awprot   (shadow_awprot),
+      .m_axi_awqos    (shadow_awqos),
+      .m_axi_awregion (shadow_awregion),
+      .m_axi_awvalid  (shadow_awvalid),
+      .m_axi_awready  (m_awready),
+      .m_axi_wdata    (shadow_wdata),
+      .m_axi_wstrb    (shadow_wstrb),
+      .m_axi_wlast    (shadow_wlast),
+      .m_axi_wvalid   (shadow_wvalid),
+      .m_axi_wready   (m_wready),
+      .m_axi_bid      (m_bid),
+      .m_axi_bresp    (m_bresp),
+      .m_axi_bvalid   (m_bvalid),
+      .m_axi_bready   (shadow_bready),
+      .m_axi_arid     (shadow_arid),
+      .m_axi_araddr   (shadow_araddr),
+      .m_axi_arlen    (shadow_arlen),
+      .m_axi_arsize   (shadow_arsize),
+      .m_axi_arburst  (shadow_arburst),
+      .m_axi_arlock   (shadow_arlock),
+      .m_axi_arcache  (shadow_arcache),
+      .m_axi_arprot   (shadow_arprot),
+      .m_axi_arqos    (shadow_arqos),
+      .m_axi_arregion (shadow_arregion),
+      .m_axi_arvalid  (shadow_arvalid),
+      .m_axi_arready  (m_arready),
+      .m_axi_rid      (m_rid),
+      .m_axi_rdata    (m_rdata),
+      .m_axi_rresp    (m_rresp),
+      .m_axi_rlast    (m_rlast),
+      .m_axi_rvalid   (m_rvalid),
+      .m_axi_rready   (shadow_rready),
+      .br_ta_offer    (shadow_offer),
+      .br_pk_beat     (shadow_beat),
+      .ta_br_grant    (rsp_grant),
+      .ta_br_grant_len(rsp_grant_len),
+      .pk_br_pop      (rsp_pop),
+      .vb_br_entry    (req_entry),
+      .vb_br_valid    (req_entry_valid),
+      .br_vb_ready    (shadow_entry_ready),
+      .fsm_cut        (fsm_cut),
+      .fsm_link_up    (fsm_link_up),
+      .fsm_failed     (fsm_failed),
+      .br_reg_mismatch(shadow_mismatch)
+  );
+
+  assign mgr_mismatch = u_mgr.br_reg_mismatch;
+
+  // every output against the lockstep copy
+  longint unsigned lockstep_checks = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if ({m_awid, m_awaddr, m_awlen, m_awsize, m_awburst, m_awlock, m_awcache, m_awprot, m_awqos,
+           m_awregion, m_awvalid} !== {shadow_awid, shadow_awaddr, shadow_awlen, shadow_awsize,
+           shadow_awburst, shadow_awlock, shadow_awcache, shadow_awprot, shadow_awqos,
+           shadow_awregion, shadow_awvalid})
+        fail($sformatf("manager AW differs from its lockstep copy at cycle %0d", cycle));
+      if ({m_arid, m_araddr, m_arlen, m_arsize, m_arburst, m_arlock, m_arcache, m_arprot, m_arqos,
+           m_arregion, m_arvalid} !== {shadow_arid, shadow_araddr, shadow_arlen, shadow_arsize,
+           shadow_arburst, shadow_arlock, shadow_arcache, shadow_arprot, shadow_arqos,
+           shadow_arregion, shadow_arvalid})
+        fail($sformatf("manager AR differs from its lockstep copy at cycle %0d", cycle));
+      if ({m_wdata, m_wstrb, m_wlast, m_wvalid, m_bready, m_rready} !==
+          {shadow_wdata, shadow_wstrb, shadow_wlast, shadow_wvalid, shadow_bready, shadow_rready})
+        fail($sformatf("manager W or a ready differs from its lockstep copy at cycle %0d", cycle));
+      if ({rsp_offer, req_entry_ready} !== {shadow_offer, shadow_entry_ready} ||
+          (rsp_pop && rsp_beat !== shadow_beat))
+        fail($sformatf("manager channel port differs from its lockstep copy at cycle %0d", cycle));
+      if (shadow_mismatch !== 1'b0) fail("lockstep copy reports an upset");
+      lockstep_checks++;
+    end
+  end
+
+  // response packets offered by the manager
+  bit run_open[IDS];
+  int unsigned run_seg_beats[IDS];
+  int unsigned run_beats = 0;
+  int unsigned rsp_packets = 0, rsp_segments = 0, run_packets = 0;
+
+  always @(posedge clk) begin
+    if (fsm_cut) begin
+      for (int i = 0; i < id_count; i++) begin
+        run_open[i] = 1'b0;
+        run_seg_beats[i] = 0;
+      end
+    end else if (rst_n && rsp_grant && rsp_offer.kind == KIND_READ) begin
+      bit eop;
+      eop = rsp_offer.eop_held && rsp_grant_len == rsp_offer.held;
+      if (rsp_offer.sop == run_open[rsp_offer.id])
+        fail($sformatf(
+             "R segment of id %0d has sop %0d while its packet is %s",
+             rsp_offer.id,
+             rsp_offer.sop,
+             run_open[rsp_offer.id] ? "open" : "closed"
+             ));
+      run_seg_beats[rsp_offer.id] += rsp_grant_len;
+      run_open[rsp_offer.id] = !eop;
+      rsp_segments++;
+      if (eop) begin
+        if (run_beats != 0) begin
+          if (run_seg_beats[rsp_offer.id] != run_beats)
+            fail($sformatf(
+                 "R packet of id %0d has %0d beats, the run had %0d",
+                 rsp_offer.id,
+                 run_seg_beats[rsp_offer.id],
+                 run_beats
+                 ));
+          run_packets++;
+        end
+        run_seg_beats[rsp_offer.id] = 0;
+        rsp_packets++;
+      end
+    end
+  end
+
+  // read data in runs of run_beats, alternating ids, at full rate
+  int unsigned run_id = 0, run_count = 0, run_stops = 0;
+  logic run_valid = 1'b0, run_last = 1'b0;
+  logic [AXI_ID_W-1:0] run_rid = '0;
+  logic [AXI_DATA_W-1:0] run_data = '0;
+  logic [1:0] run_resp = '0;
+  bit run_measure = 1'b0;
+  longint unsigned run_first_pop = 0, run_last_pop = 0;
+  int unsigned run_pops = 0;
+
+  always @(posedge clk) begin
+    if (run_beats != 0 && m_rvalid && m_rready) run_count++;
+    if (run_measure && rsp_pop) begin
+      if (run_pops == 0) run_first_pop = cycle;
+      run_last_pop = cycle;
+      run_pops++;
+    end
+  end
+
+  function automatic bit run_ready(int unsigned id);
+    return mem_r[id].size() > 0 && mem_r[id][0].due <= cycle;
+  endfunction
+
+  always @(negedge clk) begin
+    if (run_beats != 0) begin
+      if (run_count >= run_beats || !run_ready(run_id)) begin
+        int unsigned other;
+        bit found;
+        found = 1'b0;
+        for (int k = 1; k < id_count && !found; k++) begin
+          other = (run_id + k) % IDS;
+          found = run_ready(other);
+        end
+        if (found) begin
+          if (mem_r[run_id].size() > 0 && mem_r[run_id][0].beat != 0) run_stops++;
+          run_id = other;
+          run_count = 0;
+        end else if (run_ready(run_id) && mem_r[run_id][0].beat == 0) begin
+          run_count = 0;
+        end
+      end
+      run_valid = run_ready(run_id) && run_count < run_beats;
+      if (run_valid) begin
+        mem_txn_c r;
+        r = mem_r[run_id][0];
+        run_rid = AXI_ID_W'(run_id);
+        run_data = r.data[r.beat];
+        run_resp = page_resp(r.page, 1'b0, r.beat);
+        run_last = r.beat == r.shape.len;
+      end
+    end
+  end
+
+  function automatic txn_c make_run_read(int unsigned id, int unsigned page, int unsigned beats);
+    txn_c t;
+    t = make_txn(1'b0, page, 256);
+    t.id = AXI_ID_W'(id);
+    t.burst = BURST_INCR;
+    t.size = 5;
+    t.len = beats - 1;
+    t.addr = page_base(page);
+    t.data = new[beats];
+    t.strb = new[beats];
+    t.resp = new[beats];
+    for (int i = 0; i < beats; i++) begin
+      t.strb[i] = '1;
+      t.resp[i] = page_resp(page, 1'b0, i);
+      for (int b = 0; b < byte_count; b++) t.data[i][8*b+:8] = ref_byte(t.addr + 64'(32 * i + b));
+    end
+    return t;
+  endfunction
+
+  // R runs that stop after a multiple of the segment
+  task automatic run_mgr_runs();
+    int unsigned lengths[6] = '{8, 16, 24, 32, 40, 64};
+    grant_rate = 100;
+    pop_rate   = 100;
+    force m_rvalid = run_valid;
+    force m_rid = run_rid;
+    force m_rdata = run_data;
+    force m_rresp = run_resp;
+    force m_rlast = run_last;
+    foreach (lengths[k]) begin
+      int unsigned runs, packets_before, stops_before;
+      runs = 128 / lengths[k] < 3 ? 128 / lengths[k] : 3;
+      run_beats = lengths[k];
+      run_id = 0;
+      run_count = 0;
+      packets_before = run_packets;
+      stops_before = run_stops;
+      issue(make_run_read(1, 5, runs * lengths[k]));
+      issue(make_run_read(2, 6, runs * lengths[k]));
+      wait_quiet();
+      if (run_packets - packets_before != 2 * runs || run_stops - stops_before != 2 * runs - 2) begin
+        fail($sformatf(
+             "runs of %0d: %0d packets and %0d stops, expected %0d and %0d",
+             lengths[k],
+             run_packets - packets_before,
+             run_stops - stops_before,
+             2 * runs,
+             2 * runs - 2
+             ));
+      end
+    end
+
+    // one burst at full rate leaves the bridge without a gap
+    run_beats = 64;
+    run_pops = 0;
+    run_measure = 1'b1;
+    issue(make_run_read(3, 7, 64));
+    wait_quiet();
+    run_measure = 1'b0;
+    if (run_pops != 64 || run_last_pop - run_first_pop != 63) begin
+      fail($sformatf(
+           "64 beats popped as %0d in %0d cycles", run_pops, run_last_pop - run_first_pop + 1));
+    end
+    run_beats = 0;
+    release m_rvalid;
+    release m_rid;
+    release m_rdata;
+    release m_rresp;
+    release m_rlast;
+    grant_rate = 70;
+    pop_rate   = 80;
+    $display("run case done at cycle %0d, %0d run packets, %0d stops", cycle, run_packets,
+             run_stops);
+  endtask
+
+  // upsets of the manager's voted registers
+  localparam int unsigned MGR_VOTED = 17;
+
+  logic [`TB_UPSET_MAX_W-1:0] tb_upset_word;
+  bit mgr_upset_enable = 1'b0, mgr_upset_now = 1'b0;
+  int unsigned mgr_upsets = 0, mgr_upsets_seen = 0, mgr_mismatch_cycles = 0;
+  int unsigned mgr_upset_hits[MGR_VOTED][3];
+  int unsigned rng_upset;
+
+  task automatic upset_mgr(int unsigned index, int unsigned copy, int unsigned bit_index);
+    case (index)
+      0: `TB_UPSET(u_mgr.u_in_wr, copy, bit_index)
+      1: `TB_UPSET(u_mgr.u_in_rd, copy, bit_index)
+      2: `TB_UPSET(u_mgr.u_in_ready, copy, bit_index)
+      3: `TB_UPSET(u_mgr.u_ar_valid, copy, bit_index)
+      4: `TB_UPSET(u_mgr.u_aw_valid, copy, bit_index)
+      5: `TB_UPSET(u_mgr.u_w_port, copy, bit_index)
+      6: `TB_UPSET(u_mgr.u_w_open, copy, bit_index)
+      7: `TB_UPSET(u_mgr.u_w_left, copy, bit_index)
+      8: `TB_UPSET(u_mgr.u_filler, copy, bit_index)
+      9: `TB_UPSET(u_mgr.u_rsp_port, copy, bit_index)
+      10: `TB_UPSET(u_mgr.u_read_total, copy, bit_index)
+      11: `TB_UPSET(u_mgr.u_write_total, copy, bit_index)
+      12: `TB_UPSET(u_mgr.u_write_orphan_total, copy, bit_index)
+      13: `TB_UPSET(u_mgr.u_read_track, copy, bit_index)
+      14: `TB_UPSET(u_mgr.u_write_track, copy, bit_index)
+      15: `TB_UPSET(u_mgr.u_rsp.u_queue, copy, bit_index)
+      default: `TB_UPSET(u_mgr.u_rsp.u_packet, copy, bit_index)
+    endcase
+  endtask
+
+  always @(posedge clk) begin
+    if (mgr_mismatch === 1'b1) begin
+      mgr_mismatch_cycles++;
+      if (!mgr_upset_now) fail($sformatf("br_reg_mismatch without an upset at cycle %0d", cycle));
+    end
+    mgr_upset_now = 1'b0;
+  end
+
+  // one upset at most per cycle, between the falling and the rising edge
+  initial begin
+    int unsigned gap;
+    rng_upset = 32'h5851_F42D ^ (seed * 32'h2C1B_3C6D);
+    gap = 0;
+    forever begin
+      @(negedge clk);
+      if (mgr_upset_enable && rst_n) begin
+        if (gap != 0) begin
+          gap--;
+        end else begin
+          int unsigned index, copy;
+          index = pick(rng_upset, MGR_VOTED);
+          copy  = pick(rng_upset, 3);
+          #1 upset_mgr(index, copy, xorshift(rng_upset));
+          if (mgr_mismatch === 1'b1) mgr_upsets_seen++;
+          mgr_upset_now = 1'b1;
+          mgr_upset_hits[index][copy]++;
+          mgr_upsets++;
+          gap = pick(rng_upset, 6);
+        end
+      end
+    end
+  end
+
+  task automatic run_mgr_upset();
+    int unsigned upsets_before, seen_before, cycles_before;
+    longint unsigned checks_before;
+    for (int i = 0; i < MGR_VOTED; i++) for (int c = 0; c < 3; c++) mgr_upset_hits[i][c] = 0;
+    upsets_before = mgr_upsets;
+    seen_before   = mgr_upsets_seen;
+    cycles_before = mgr_mismatch_cycles;
+    checks_before = lockstep_checks;
+    @(negedge clk);
+    mgr_upset_enable = 1'b1;
+    run_random(300);
+    run_cut();
+    run_random(100);
+    @(negedge clk);
+    mgr_upset_enable = 1'b0;
+    repeat (2) @(posedge clk);
+    for (int i = 0; i < MGR_VOTED; i++) begin
+      for (int c = 0; c < 3; c++) begin
+        if (mgr_upset_hits[i][c] == 0)
+          fail($sformatf("voted register %0d copy %0d never upset", i, c));
+      end
+    end
+    if (mgr_upsets == upsets_before || lockstep_checks == checks_before)
+      fail("no upset was checked");
+    if (mgr_upsets_seen - seen_before != mgr_upsets - upsets_before ||
+        mgr_mismatch_cycles - cycles_before != mgr_upsets - upsets_before) begin
+      fail($sformatf(
+           "%0d upsets, %0d seen at once, %0d cycles with br_reg_mismatch",
+           mgr_upsets - upsets_before,
+           mgr_upsets_seen - seen_before,
+           mgr_mismatch_cycles - cycles_before
+           ));
+    end
+    $display("upset case done at cycle %0d, %0d upsets, %0d lockstep checks", cycle,
+             mgr_upsets - upsets_before, lockstep_checks - checks_before);
+  endtask
