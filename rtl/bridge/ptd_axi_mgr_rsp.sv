@@ -33,6 +33,7 @@ module ptd_axi_mgr_rsp
     logic [AXI_ID_W-1:0] id;
     logic [1:0]          resp;
     logic                last;
+    logic                chained;
   } meta_t;
 
   typedef struct packed {
@@ -59,10 +60,10 @@ module ptd_axi_mgr_rsp
   logic [SEG_LEN_W:0] run_len;
   logic [SEG_LEN_W-1:0] held;
   logic run_end, run_last;
-  meta_t pop_meta;
-  /* verilator lint_off UNUSEDSIGNAL */  // only the kind and id of the head are compared
-  meta_t head_meta;
+  /* verilator lint_off UNUSEDSIGNAL */  // the chain mark is used only by run detection
+  meta_t pop_meta, head_meta, tail_meta;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic push_chained;
 
   logic grant_take, pop_take, seg_eop;
   mm_hdr_t b_hdr;
@@ -89,8 +90,7 @@ module ptd_axi_mgr_rsp
     in_run = '0;
     in_run[0] = chain;
     for (int j = 1; j < LOOK; j++) begin
-      chain = chain && (avail > (IDX_W + 1)'(j)) && !look[j].is_b && look[j].id == head_meta.id &&
-          !look[j-1].last;
+      chain = chain && (avail > (IDX_W + 1)'(j)) && look[j].chained;
       in_run[j] = chain;
     end
     run_len = '0;
@@ -216,6 +216,12 @@ module ptd_axi_mgr_rsp
 
   assign reg_mismatch = |{queue_mismatch, packet_mismatch};
 
+  // An R beat that continues the run of the entry before it is marked when it is written, which
+  // keeps the id compares out of the offer path. The mark of the first entry after a cut is never
+  // read, because its predecessor belongs to the old session.
+  assign tail_meta = meta_q[queue_q.wr[IDX_W-1:0]-1'b1];
+  assign push_chained = !push_b && !tail_meta.is_b && tail_meta.id == push_id && !tail_meta.last;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int i = 0; i < DEPTH; i++) meta_q[i] <= '0;
@@ -224,7 +230,8 @@ module ptd_axi_mgr_rsp
           is_b: push_b,
           id: push_id,
           resp: push_resp,
-          last: push_last
+          last: push_last,
+          chained: push_chained
       };
     end
   end
