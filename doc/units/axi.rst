@@ -57,10 +57,10 @@ of one ID that arrived back to back from the fabric. A run ends at RLAST or wher
 the next beat in the response ingress belongs to another ID or is a B. A run that
 ends at RLAST has eop set and may use implied flags. A run that ends before RLAST
 also has eop set, and its last beat is given an explicit flag qword with
-``last`` = 0, so the subordinate never takes RLAST from eop alone. A run that is
-still growing is offered as an open packet. If its eighth beat is granted and the
-run then ends without RLAST, that packet is never closed, and the next beats of
-the burst start a new packet with sop set.
+``last`` = 0, so the subordinate never takes RLAST from eop alone. While a run
+can still grow, its newest beat is not offered, so every packet keeps a beat
+that can carry its end mark. A run that stops right after a granted segment is
+therefore closed by a segment that holds its last beat.
 
 Subordinate bridge
 ------------------
@@ -352,10 +352,17 @@ Response path
 RREADY and BREADY are registered and never high together. The channel that was
 not served last is preferred when both have a response waiting. Accepted
 responses are written into a 16-entry response ingress. The data is in one flop
-array and the metadata (B or R, ID, response, RLAST) in a separate one. Run
-detection compares the IDs of the nine entries after the commit pointer. The
-offer is the B at the commit pointer as a one-beat packet, or the run starting
-there.
+array and the metadata (B or R, ID, response, RLAST and a chain mark) in a
+separate one. The chain mark is set when an R beat is written directly after an
+R beat of the same ID without RLAST. Run detection follows the chain marks of
+the nine entries after the commit pointer. The offer is the B at the commit
+pointer as a one-beat packet, or the run starting there.
+
+A run whose end is not yet known (all of its beats held, the last one without
+RLAST, and no later entry) is offered one beat short. Because the arbiter grants
+a segment of eight beats only when eight are offered, a burst at full rate is
+first offered in the cycle in which its ninth beat arrives, and it then leaves
+without a gap.
 
 Orphan handling
 ~~~~~~~~~~~~~~~
@@ -368,6 +375,136 @@ are sent with WSTRB zero and WLAST on the last. The output registers finish the
 handshakes they hold. Dispatch of new requests stops until the filler beats are
 sent and every orphaned write has returned its B. A new-session write therefore
 reaches the fabric after every orphaned write has completed.
+
+Upset protection
+~~~~~~~~~~~~~~~~
+
+The control state of the manager bridge is held in voted registers
+(``ptd_tmr_reg``). The mismatch outputs of all of them are ORed into
+``br_reg_mismatch``.
+
+.. list-table:: Voted registers of the manager bridge
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Contents
+   * - ``u_in_wr``, ``u_in_rd``
+     - 2 + 2
+     - request ingress write and read pointers
+   * - ``u_in_ready``
+     - 1
+     - ``br_vb_ready``
+   * - ``u_ar_valid``, ``u_aw_valid``
+     - 1 + 1
+     - ARVALID and AWVALID
+   * - ``u_w_port``
+     - 2
+     - WVALID and WLAST
+   * - ``u_w_open``, ``u_w_left``
+     - 1 + 9
+     - open write packet and its beats to go
+   * - ``u_filler``
+     - 1
+     - zero-strobe completion of a burst cut short
+   * - ``u_rsp_port``
+     - 3
+     - preferred response channel, RREADY and BREADY
+   * - ``u_read_total``, ``u_write_total``
+     - 6 + 6
+     - outstanding reads and writes
+   * - ``u_write_orphan_total``
+     - 6
+     - orphaned writes still to return a B
+   * - ``u_read_track``, ``u_write_track``
+     - 768 + 768
+     - outstanding and orphan count of every ID (64 x 12 bits each)
+   * - ``u_rsp.u_queue``
+     - 15
+     - response ingress write, commit and read pointers
+   * - ``u_rsp.u_packet``
+     - 7
+     - open response packet and its ID
+
+The voted registers hold 1,599 bits, or 4,797 flops with their three copies.
+The following flops stay plain. The payload flops will carry (72,64) SECDED
+codes end to end, with the side fields of an entry in a tag of their own.
+
+.. list-table:: Plain flops of the manager bridge
+   :header-rows: 1
+
+   * - Flops
+     - Bits
+     - Reason
+   * - request ingress entries
+     - 2 x 335
+     - payload and tag of receive entries
+   * - AR and AW fields other than valid
+     - 2 x 99
+     - header beat payload
+   * - WDATA and WSTRB
+     - 288
+     - payload
+   * - response data
+     - 16 x 256
+     - payload
+   * - response metadata (B or R, ID, response, RLAST, chain mark)
+     - 16 x 11
+     - tag of a response entry
+
+Manager tests
+~~~~~~~~~~~~~
+
+The testbench follows every granted R segment of the manager bridge.
+A segment must have sop set exactly when no packet of its ID is open, in every
+test of the bench. The ``e`` phase sends read data from the memory model at
+full rate in runs of 8, 16, 24, 32, 40 and 64 beats, alternating between two
+IDs, so that most runs stop without RLAST right after a whole number of
+segments. Every R packet must be exactly one run long, and the number of
+packets and of stops is checked. The phase ends with one 64-beat burst, whose
+beats must be popped in 64 consecutive cycles.
+
+The ``m`` phase runs random traffic, a cut and more random traffic while a
+second ``ptd_axi_mgr``, which is never upset, runs in lockstep on the same
+inputs. One bit of one copy of a voted register, all chosen at random, is
+inverted between the falling and the rising clock edge, with 0 to 5 idle cycles
+between upsets. Every output is compared with the lockstep copy in every cycle
+(``br_pk_beat`` in the cycles in which it is popped). ``br_reg_mismatch`` must
+be high after every upset and low in every other cycle, and every copy of every
+voted register must have been upset. The upset paths are the following.
+
+.. code-block:: text
+
+   ptd_axi_tb.u_mgr.u_in_wr
+   ptd_axi_tb.u_mgr.u_in_rd
+   ptd_axi_tb.u_mgr.u_in_ready
+   ptd_axi_tb.u_mgr.u_ar_valid
+   ptd_axi_tb.u_mgr.u_aw_valid
+   ptd_axi_tb.u_mgr.u_w_port
+   ptd_axi_tb.u_mgr.u_w_open
+   ptd_axi_tb.u_mgr.u_w_left
+   ptd_axi_tb.u_mgr.u_filler
+   ptd_axi_tb.u_mgr.u_rsp_port
+   ptd_axi_tb.u_mgr.u_read_total
+   ptd_axi_tb.u_mgr.u_write_total
+   ptd_axi_tb.u_mgr.u_write_orphan_total
+   ptd_axi_tb.u_mgr.u_read_track
+   ptd_axi_tb.u_mgr.u_write_track
+   ptd_axi_tb.u_mgr.u_rsp.u_queue
+   ptd_axi_tb.u_mgr.u_rsp.u_packet
+
+.. list-table:: Manager tests
+   :header-rows: 1
+
+   * - Test
+     - Phases
+     - Result
+   * - ``axi_mgr_runs``
+     - runs, random traffic, copying DMA, runs (seed 3)
+     - passes on both simulators, 70 run packets and 44 stops
+   * - ``axi_mgr_upset``
+     - random traffic, upsets (seed 5)
+     - passes on both simulators, 3,747 upsets
 
 Ordering
 --------
@@ -420,8 +557,8 @@ Buffers
      - receive entries
      - 2 entries
    * - Manager response ingress
-     - R data, and B or R, ID, response and RLAST
-     - 16 x 256 + 16 x 10 bits
+     - R data, and B or R, ID, response, RLAST and chain mark
+     - 16 x 256 + 16 x 11 bits
 
 Every array is built from flops because the head committed beat must come
 from flops. The write data buffer and the response ingress are above 4,096 bits
@@ -460,7 +597,8 @@ Assertions
        outstanding transaction of its ID. Response ingress within 16 entries. A
        write header never arrives while a write packet is open. W data never
        arrives without an open write packet. The packet end
-       of a W beat matches AWLEN. Offer, grant and pop rules as above.
+       of a W beat matches AWLEN. Offer, grant and pop rules as above. A granted
+       R segment has sop set exactly when no packet of its ID is open.
 
 Verification
 ------------
