@@ -277,7 +277,7 @@
   bit mgr_upset_enable = 1'b0, mgr_upset_now = 1'b0;
   int unsigned mgr_upsets = 0, mgr_upsets_seen = 0, mgr_mismatch_cycles = 0;
   int unsigned mgr_upset_hits[MGR_VOTED][3];
-  int unsigned rng_upset;
+  int unsigned rng_mgr_upset;
 
   task automatic upset_mgr(int unsigned index, int unsigned copy, int unsigned bit_index);
     case (index)
@@ -312,7 +312,7 @@
   // one upset at most per cycle, between the falling and the rising edge
   initial begin
     int unsigned gap;
-    rng_upset = 32'h5851_F42D ^ (seed * 32'h2C1B_3C6D);
+    rng_mgr_upset = 32'h5851_F42D ^ (seed * 32'h2C1B_3C6D);
     gap = 0;
     forever begin
       @(negedge clk);
@@ -321,14 +321,14 @@
           gap--;
         end else begin
           int unsigned index, copy;
-          index = pick(rng_upset, MGR_VOTED);
-          copy  = pick(rng_upset, 3);
-          #1 upset_mgr(index, copy, xorshift(rng_upset));
+          index = pick(rng_mgr_upset, MGR_VOTED);
+          copy  = pick(rng_mgr_upset, 3);
+          #1 upset_mgr(index, copy, xorshift(rng_mgr_upset));
           if (mgr_mismatch === 1'b1) mgr_upsets_seen++;
           mgr_upset_now = 1'b1;
           mgr_upset_hits[index][copy]++;
           mgr_upsets++;
-          gap = pick(rng_upset, 6);
+          gap = pick(rng_mgr_upset, 6);
         end
       end
     end
