@@ -92,6 +92,10 @@ Features and tests
      - ``top_stream_one_*``, ``top_stream_all_*``, ``top_stream_one_bp_*``, ``top_stream_all_bp_*``
    * - error-free goodput of at least 85%
      - ``top_goodput_*``
+   * - error-free goodput of at least 85% on one stream channel alone
+     - ``top_goodput_one_*``
+   * - long INCR bursts with 32 outstanding, alone and beside a full-rate stream, and their throughput
+     - ``top_axi_rate_ms``, ``top_axi_rate_256_ms``
    * - goodput at one flit in 100 corrupted of at least 70% of error free
      - ``top_bit_errors_*``
    * - two channels freeing credits in the same cycles (R1)

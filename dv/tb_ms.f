@@ -1,5 +1,6 @@
 -f rtl/ptd_ms.f
 -f rtl/ptd_chk_ms.f
++incdir+dv/tb
 dv/tb/tb_pkg.sv
 dv/tb/tb_phy.sv
 dv/tb/tb_axis_source.sv

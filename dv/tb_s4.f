@@ -1,5 +1,6 @@
 -f rtl/ptd_s4.f
 -f rtl/ptd_chk_s4.f
++incdir+dv/tb
 dv/tb/tb_pkg.sv
 dv/tb/tb_phy.sv
 dv/tb/tb_axis_source.sv

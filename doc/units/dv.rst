@@ -111,11 +111,14 @@ can lead AW. At most 36 reads and 36 writes are in flight, a little above the po
 limit is reached. A new transaction never overlaps an outstanding write, and a write never overlaps any
 outstanding transaction, because the order of such accesses is free at the far fabric. The model also counts the
 transactions outstanding at the port, from the address handshake to the last R beat or the B taken, and reports
-an error when there are more than 32 of either kind.
+an error when there are more than 32 of either kind. For rate tests the model can instead issue only writes or
+only reads, all INCR bursts of one length and size with full strobes and no AW hold-back, each on the next 4 KB
+page of the first megabyte, so the bursts never overlap and every response is OKAY.
 
 The memory model accepts AW, W and AR with random ready, writes into a 4 MB memory in the C model, and
 returns B and R after a random delay. It picks a random ID among the pending responses and takes that ID's
 oldest, so responses of different IDs come out of order and R beats of different IDs interleave beat by beat.
+A test can have it return reads as whole bursts in arrival order instead.
 Bits 21:20 of the address select the response code: 1 gives SLVERR and 2 gives DECERR for the whole burst,
 and such writes leave the memory unchanged. Every AW, AR and W beat that reaches a manager port is compared
 with the request that the far manager model issued, including lock, cache, prot, qos and region.
@@ -193,10 +196,22 @@ a random skew of up to three words.
      - every stream channel busy with packets of 64 to 4,096 bytes, no backpressure: the delivered payload over
        20,000 cycles against 32 bytes per cycle must be at least 85% in each direction, and the lower figure is
        printed as ``goodput``
+   * - ``top_goodput_one``
+     - stream 0 on MS and stream 2 on S4 (channel 2 in both builds) busy alone with packets of 64 to 4,096
+       bytes in both directions, every other channel idle and no backpressure: the delivered payload over
+       20,000 cycles must be at least 85% of 32 bytes per cycle in each direction, and both figures are printed
    * - ``top_axi_ms``
      - 600 transactions per die with every burst type and length, IDs 0 to 7, 30% partial strobes, random
        ready and valid at 80%, and responses out of order from the memory; the port must reach exactly 32
        reads and 32 writes outstanding, and W must lead AW on some writes
+   * - ``top_axi_rate_ms``, ``top_axi_rate_256_ms``
+     - both dies issue INCR bursts of 128 beats of 32 bytes, or of 256 beats of 16 bytes, with IDs 0 to 63 and
+       up to 32 outstanding; first writes, then reads that the far memory interleaves beat by beat, then reads
+       that it returns whole, each alone and then beside stream 0 at full rate in both directions. Every W beat
+       at the far port and every B and R beat is compared with the model and must be OKAY, the beats counted
+       must equal the bursts issued times their length, and nothing may stay outstanding. W beats per cycle at
+       the far manager port and R beats per cycle at the subordinate port are printed for each window of
+       10,000 cycles. No rate is required, but a window without a beat fails
    * - ``top_credit_pair``
      - streams 0 and 1 busy while both sinks of a die share one TREADY pattern, so both channels free
        credits in the same cycles; each channel must move at least 6,400 bytes in every window of 1,000
@@ -237,7 +252,11 @@ Results
 
 Every test passes on both simulators except ``top_credit_rtt_s4``, which measures a worst round trip of 65
 cycles and is listed as a known issue. The measured figures are the
-same on both.
+same on both. The burst rates count data beats, whatever their width, against one beat per cycle, and have
+no target. A 16-byte W beat carries a flag qword for its partial strobes, which explains the lower write rate
+of the 256-beat bursts. R beats that the far memory interleaves across IDs must travel in segments of one beat,
+because a segment carries one ID. Beside a full-rate stream such reads got about one seventh of the stream's
+rate.
 
 .. list-table::
    :header-rows: 1
@@ -248,6 +267,27 @@ same on both.
    * - goodput, error-free (``top_goodput``)
      - 90.1%
      - 90.1%
+   * - goodput of one stream channel alone (``top_goodput_one``)
+     - 90.1%
+     - 90.1% (from die 0), 90.2% (from die 1)
+   * - 128-beat writes of 32 bytes, W beats per cycle alone and beside a stream (``top_axi_rate_ms``)
+     - 89.2%, 44.7% to 45.0% beside 44.5% to 45.0%
+     -
+   * - 128-beat reads of 32 bytes, R beats per cycle, interleaved beat by beat at the far memory
+     - 62.6%, 10.3% beside 75.2% to 75.3%
+     -
+   * - 128-beat reads of 32 bytes, R beats per cycle, returned whole by the far memory
+     - 90.1%, 46.4% beside 43.6% to 43.7%
+     -
+   * - 256-beat writes of 16 bytes (``top_axi_rate_256_ms``)
+     - 72.6%, 40.7% beside 39.6%
+     -
+   * - 256-beat reads of 16 bytes, interleaved beat by beat
+     - 62.7% to 62.8%, 10.3% to 10.4% beside 75.1% to 75.3%
+     -
+   * - 256-beat reads of 16 bytes, returned whole
+     - 90.5%, 46.4% to 46.5% beside 43.8% to 43.9%
+     -
    * - goodput with one flit in a hundred corrupted (``top_bit_errors``)
      - 79.1% (88% of 90.1%)
      - 80.4% (89% of 90.1%)

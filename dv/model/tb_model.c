@@ -52,7 +52,7 @@ typedef struct {
   wbeat_t *far_w, *far_w_tail;
   txn_t *open_write;             /* write still taking W beats */
   int open_beat;
-  long long writes, reads, b_checked, r_checked, far_checked, errors, cut;
+  long long writes, reads, b_checked, r_checked, far_checked, far_w_beats, errors, cut;
 } mm_t;
 
 static stream_t streams[DIES][STREAMS];
@@ -549,6 +549,7 @@ int tbm_mem_w(int die, const svBitVecVal *data, int strb, int last) {
   if (!m->far_w) m->far_w_tail = NULL;
   free(w);
   m->far_checked++;
+  m->far_w_beats++;
   return bad;
 }
 
@@ -591,6 +592,9 @@ long long tbm_mm_count(int die, int what) {
     case 0: return m->writes + m->reads;
     case 1: return m->b_checked + m->r_checked;
     case 2: return m->errors;
+    case 4: return m->r_checked;
+    case 5: return m->far_w_beats;
+    case 6: return m->b_checked;
     default: return m->far_checked;
   }
 }

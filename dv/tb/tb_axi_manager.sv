@@ -81,6 +81,7 @@ module tb_axi_manager #(
   int incr_sweep;
   int fixed_sweep;
   int wrap_sweep;
+  int page_sweep;
   int holdoff_count;
   logic aw_offer, w_offer, ar_offer;
   logic [31:0] issued = '0;
@@ -108,6 +109,7 @@ module tb_axi_manager #(
     incr_sweep = 0;
     fixed_sweep = 0;
     wrap_sweep = 0;
+    page_sweep = 0;
     holdoff_count = 0;
     aw_offer = 1'b0;
     w_offer = 1'b0;
@@ -129,6 +131,18 @@ module tb_axi_manager #(
     request.id = IdWidth'(rng.draw() % (int'(cfg.id_range) + 1));
     request.attr = 16'(rng.draw());
     request.holdoff = rng.chance(30) ? 6'(rng.draw()) : 6'd0;
+
+    // bursts of one shape, one 4 KB page each, walking through the OKAY region
+    if (cfg.incr_only) begin
+      request.burst = BurstIncr;
+      request.len = cfg.incr_len;
+      request.size = cfg.incr_size;
+      request.holdoff = '0;
+      request.addr = AddrWidth'(page_sweep % 256) << 12;
+      page_sweep++;
+      return request;
+    end
+
     if (kind < 3) begin
       request.burst = BurstFixed;
       request.len   = 8'(fixed_sweep % 16);
@@ -179,7 +193,7 @@ module tb_axi_manager #(
   always @(posedge clk) begin
     if (issued < cfg.transactions) begin
       bit is_write;
-      is_write = cfg.write_only || rng.chance(50);
+      is_write = !cfg.read_only && (cfg.write_only || rng.chance(50));
       if (is_write ? writes_open < Outstanding + 4 : reads_open < Outstanding + 4) begin
         request_t request;
         bit free;

@@ -216,7 +216,7 @@ module tb_axi_memory #(
     end
   end
 
-  // read data, interleaved across IDs beat by beat
+  // read data, interleaved across IDs beat by beat, or whole bursts in arrival order
   always @(posedge clk) begin
     if (rst_n !== 1'b1) begin
       rvalid <= 1'b0;
@@ -230,7 +230,8 @@ module tb_axi_memory #(
     if (rst_n === 1'b1 && r_index < 0 && reads.size() > 0 && rng_r.chance(
             int'(cfg.valid_percent)
         )) begin
-      r_index = oldest_of_random(reads, cycle, rng_r);
+      if (cfg.whole_bursts) r_index = int'(reads[0].due) <= cycle ? 0 : -1;
+      else r_index = oldest_of_random(reads, cycle, rng_r);
       if (r_index >= 0) begin
         bit [BeatWidth-1:0] data;
         burst_t request;

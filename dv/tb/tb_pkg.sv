@@ -79,6 +79,10 @@ package tb_pkg;
     logic [6:0]  partial_percent;
     logic [4:0]  max_length_log;
     logic        write_only;
+    logic        read_only;
+    logic        incr_only;
+    logic [7:0]  incr_len;
+    logic [2:0]  incr_size;
   } axi_manager_cfg_t;
 
   typedef struct packed {
@@ -95,6 +99,7 @@ package tb_pkg;
     logic [6:0] ready_percent;
     logic [6:0] valid_percent;
     logic [7:0] max_delay;
+    logic       whole_bursts;
   } axi_memory_cfg_t;
 
   // reference model

@@ -390,6 +390,8 @@ module tb_test #(
     wait_drained(100000);
   endtask
 
+  `include "tb_test_rate.svh"
+
   task automatic test_bit_errors();
     real clean, noisy;
     int window, ppm;
@@ -829,8 +831,10 @@ module tb_test #(
       "repair2": test_train(2);
       "stream": test_stream();
       "goodput": test_goodput();
+      "goodput_one": test_goodput_one();
       "bit_errors": test_bit_errors();
       "axi": test_axi();
+      "axi_rate": test_axi_rate();
       "credit_pair": test_credit_pair();
       "pause": test_pause();
       "short": test_short();
