@@ -8,35 +8,73 @@ module ptd_credit_report
     output logic [CREDIT_W-1:0]               cr_rt_count,
     input  logic                              rt_cr_sent,
     input  logic                              fsm_cut,
-    input  logic                              fsm_link_up
+    input  logic                              fsm_link_up,
+    output logic                              cr_reg_mismatch
 );
 
   localparam int unsigned PERIOD_W = $clog2(CREDIT_FORCE_PERIOD);
   localparam logic [PERIOD_W-1:0] FORCED_HEADER = PERIOD_W'(CREDIT_FORCE_PERIOD - 1);
 
-  logic [  NUM_VC-1:0][CREDIT_W-1:0] reported_q;
-  logic [  NUM_VC-1:0][CREDIT_W-1:0] reported_d;
-  logic [  NUM_VC-1:0]               force_q;
-  logic [  NUM_VC-1:0]               force_d;
-  logic [  NUM_VC-1:0]               dirty;
-  logic [PERIOD_W-1:0]               header_count_q;
-  logic [PERIOD_W-1:0]               header_count_d;
-  logic [    VC_W-1:0]               rotation_q;
-  logic [    VC_W-1:0]               rotation_d;
-  logic [    VC_W-1:0]               last_vc_q;
-  logic [    VC_W-1:0]               last_vc_d;
-  logic [    VC_W-1:0]               turn_vc_q;
-  logic [    VC_W-1:0]               turn_vc_d;
-  logic                              any_dirty;
-  logic [    VC_W-1:0]               next_dirty_vc;
-  logic [    VC_W-1:0]               select_vc;
-  logic                              select_forced;
-  logic [    VC_W-1:0]               present_vc_q;
-  logic                              present_forced_q;
-  logic                              link_up_q;
-  logic                              training_done;
+  typedef struct packed {
+    logic [NUM_VC-1:0][CREDIT_W-1:0] reported;
+    logic [NUM_VC-1:0]               force_report;
+    logic [PERIOD_W-1:0]             header_count;
+    logic [VC_W-1:0]                 rotation;
+    logic [VC_W-1:0]                 last_vc;
+    logic [VC_W-1:0]                 turn_vc;
+    logic [VC_W-1:0]                 present_vc;
+    logic                            present_forced;
+    logic                            link_up;
+  } report_state_t;
 
-  assign training_done = fsm_link_up && !link_up_q;
+  localparam report_state_t RESET_STATE = '{
+      reported: '0,
+      force_report: '1,
+      header_count: '0,
+      rotation: '0,
+      last_vc: '0,
+      turn_vc: '0,
+      present_vc: '0,
+      present_forced: 1'b0,
+      link_up: 1'b0
+  };
+
+  report_state_t                              state_q;
+  report_state_t                              state_d;
+  logic          [  NUM_VC-1:0][CREDIT_W-1:0] reported_q;
+  logic          [  NUM_VC-1:0][CREDIT_W-1:0] reported_d;
+  logic          [  NUM_VC-1:0]               force_q;
+  logic          [  NUM_VC-1:0]               force_d;
+  logic          [  NUM_VC-1:0]               dirty;
+  logic          [PERIOD_W-1:0]               header_count_q;
+  logic          [PERIOD_W-1:0]               header_count_d;
+  logic          [    VC_W-1:0]               rotation_q;
+  logic          [    VC_W-1:0]               rotation_d;
+  logic          [    VC_W-1:0]               last_vc_q;
+  logic          [    VC_W-1:0]               last_vc_d;
+  logic          [    VC_W-1:0]               turn_vc_q;
+  logic          [    VC_W-1:0]               turn_vc_d;
+  logic                                       any_dirty;
+  logic          [    VC_W-1:0]               next_dirty_vc;
+  logic          [    VC_W-1:0]               select_vc;
+  logic                                       select_forced;
+  logic          [    VC_W-1:0]               present_vc_q;
+  logic                                       present_forced_q;
+  logic                                       link_up_q;
+  logic                                       training_done;
+  logic          [         2:0]               state_mismatch;
+
+  assign reported_q       = state_q.reported;
+  assign force_q          = state_q.force_report;
+  assign header_count_q   = state_q.header_count;
+  assign rotation_q       = state_q.rotation;
+  assign last_vc_q        = state_q.last_vc;
+  assign turn_vc_q        = state_q.turn_vc;
+  assign present_vc_q     = state_q.present_vc;
+  assign present_forced_q = state_q.present_forced;
+  assign link_up_q        = state_q.link_up;
+
+  assign training_done    = fsm_link_up && !link_up_q;
 
   // state once this cycle's header has gone
   always_comb begin
@@ -92,31 +130,33 @@ module ptd_credit_report
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reported_q       <= '0;
-      force_q          <= '1;
-      header_count_q   <= '0;
-      rotation_q       <= '0;
-      last_vc_q        <= '0;
-      turn_vc_q        <= '0;
-      present_vc_q     <= '0;
-      present_forced_q <= 1'b0;
-      link_up_q        <= 1'b0;
-    end else begin
-      reported_q       <= reported_d;
-      force_q          <= force_d;
-      header_count_q   <= header_count_d;
-      rotation_q       <= rotation_d;
-      last_vc_q        <= last_vc_d;
-      turn_vc_q        <= turn_vc_d;
-      present_vc_q     <= select_vc;
-      present_forced_q <= select_forced;
-      link_up_q        <= fsm_link_up;
-    end
+  always_comb begin
+    state_d.reported       = reported_d;
+    state_d.force_report   = force_d;
+    state_d.header_count   = header_count_d;
+    state_d.rotation       = rotation_d;
+    state_d.last_vc        = last_vc_d;
+    state_d.turn_vc        = turn_vc_d;
+    state_d.present_vc     = select_vc;
+    state_d.present_forced = select_forced;
+    state_d.link_up        = fsm_link_up;
   end
+
+  ptd_tmr_reg #(
+      .WIDTH($bits(report_state_t)),
+      .RESET(RESET_STATE)
+  ) u_state (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (1'b1),
+      .d       (state_d),
+      .q       (state_q),
+      .mismatch(state_mismatch)
+  );
 
   assign cr_rt_vc    = present_vc_q;
   assign cr_rt_count = vb_up_freed[present_vc_q];
+
+  assign cr_reg_mismatch = |state_mismatch;
 
 endmodule

@@ -25,27 +25,42 @@ module ptd_flit_packer
   localparam int unsigned FILL_W = $clog2(RESIDUE_QWORDS + 1);
   localparam int unsigned LAST_BEAT = BEATS_PER_FLIT - 1;
 
-  logic      [RESIDUE_QWORDS-1:0][QWORD_W-1:0] residue_q;
-  logic      [RESIDUE_QWORDS-1:0][QWORD_W-1:0] residue_d;
-  logic      [        FILL_W-1:0]              count_q;
-  logic      [        FILL_W-1:0]              count_d;
-  logic      [     SEG_LEN_W-1:0]              beats_left_q;
-  logic      [          VC_W-1:0]              seg_vc_q;
-  logic                                        seg_flags_q;
-  logic                                        pad_q;
-  logic      [        FILL_W-1:0]              take_qwords;
-  logic      [        FILL_W-1:0]              consumed;
-  logic      [        FILL_W-1:0]              kept;
-  logic                                        space_ok;
-  logic                                        seg_start;
-  logic                                        seg_continue;
-  logic                                        produce;
-  logic      [          VC_W-1:0]              beat_vc;
-  logic                                        beat_flags;
-  txc_beat_t                                   beat;
-  seg_hdr_t                                    header;
-  logic      [  CHUNK_QWORDS-1:0][QWORD_W-1:0] chunk;
-  logic      [        FILL_W-1:0]              chunk_len;
+  typedef struct packed {
+    logic [FILL_W-1:0]    count;
+    logic [SEG_LEN_W-1:0] beats_left;
+    logic [VC_W-1:0]      seg_vc;
+    logic                 seg_flags;
+    logic                 pad;
+  } pack_state_t;
+
+  pack_state_t                                   state_q;
+  pack_state_t                                   state_d;
+  logic        [               2:0]              state_mismatch;
+  logic        [RESIDUE_QWORDS-1:0][QWORD_W-1:0] residue_q;
+  logic        [RESIDUE_QWORDS-1:0][QWORD_W-1:0] residue_d;
+  logic        [        FILL_W-1:0]              count_q;
+  logic        [        FILL_W-1:0]              count_d;
+  logic        [     SEG_LEN_W-1:0]              beats_left_q;
+  logic        [     SEG_LEN_W-1:0]              beats_left_d;
+  logic        [          VC_W-1:0]              seg_vc_q;
+  logic        [          VC_W-1:0]              seg_vc_d;
+  logic                                          seg_flags_q;
+  logic                                          seg_flags_d;
+  logic                                          pad_q;
+  logic                                          pad_d;
+  logic        [        FILL_W-1:0]              take_qwords;
+  logic        [        FILL_W-1:0]              consumed;
+  logic        [        FILL_W-1:0]              kept;
+  logic                                          space_ok;
+  logic                                          seg_start;
+  logic                                          seg_continue;
+  logic                                          produce;
+  logic        [          VC_W-1:0]              beat_vc;
+  logic                                          beat_flags;
+  txc_beat_t                                     beat;
+  seg_hdr_t                                      header;
+  logic        [  CHUNK_QWORDS-1:0][QWORD_W-1:0] chunk;
+  logic        [        FILL_W-1:0]              chunk_len;
 
   // qwords leaving towards the flit
   assign take_qwords = (rt_pk_beat_idx == FLIT_BEAT_W'(LAST_BEAT)) ? FILL_W'(QWORDS_PER_BEAT - 1)
@@ -138,35 +153,58 @@ module ptd_flit_packer
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      count_q      <= '0;
-      beats_left_q <= '0;
-      seg_vc_q     <= '0;
-      seg_flags_q  <= 1'b0;
-      pad_q        <= 1'b0;
-    end else if (fsm_cut) begin
-      count_q      <= '0;
-      beats_left_q <= '0;
-      pad_q        <= 1'b0;
-    end else begin
-      count_q <= count_d;
-      if (seg_start) begin
-        beats_left_q <= ta_pk_desc.len - SEG_LEN_W'(1);
-        seg_vc_q     <= ta_pk_desc.vc;
-        seg_flags_q  <= ta_pk_desc.flags;
-      end else if (seg_continue) begin
-        beats_left_q <= beats_left_q - SEG_LEN_W'(1);
-      end
-      if (rt_pk_take) begin
-        if (rt_pk_beat_idx == FLIT_BEAT_W'(LAST_BEAT)) begin
-          pad_q <= 1'b0;
-        end else if (count_q < take_qwords) begin
-          pad_q <= 1'b1;
-        end
+  always_comb begin
+    beats_left_d = beats_left_q;
+    seg_vc_d     = seg_vc_q;
+    seg_flags_d  = seg_flags_q;
+    pad_d        = pad_q;
+    if (seg_start) begin
+      beats_left_d = ta_pk_desc.len - SEG_LEN_W'(1);
+      seg_vc_d     = ta_pk_desc.vc;
+      seg_flags_d  = ta_pk_desc.flags;
+    end else if (seg_continue) begin
+      beats_left_d = beats_left_q - SEG_LEN_W'(1);
+    end
+    if (rt_pk_take) begin
+      if (rt_pk_beat_idx == FLIT_BEAT_W'(LAST_BEAT)) begin
+        pad_d = 1'b0;
+      end else if (count_q < take_qwords) begin
+        pad_d = 1'b1;
       end
     end
   end
+
+  always_comb begin
+    state_d.count      = count_d;
+    state_d.beats_left = beats_left_d;
+    state_d.seg_vc     = seg_vc_d;
+    state_d.seg_flags  = seg_flags_d;
+    state_d.pad        = pad_d;
+    if (fsm_cut) begin
+      state_d.count      = '0;
+      state_d.beats_left = '0;
+      state_d.seg_vc     = seg_vc_q;
+      state_d.seg_flags  = seg_flags_q;
+      state_d.pad        = 1'b0;
+    end
+  end
+
+  ptd_tmr_reg #(
+      .WIDTH($bits(pack_state_t))
+  ) u_state (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (1'b1),
+      .d       (state_d),
+      .q       (state_q),
+      .mismatch(state_mismatch)
+  );
+
+  assign count_q      = state_q.count;
+  assign beats_left_q = state_q.beats_left;
+  assign seg_vc_q     = state_q.seg_vc;
+  assign seg_flags_q  = state_q.seg_flags;
+  assign pad_q        = state_q.pad;
 
   // payload from flops, zero past the residue
   always_comb begin
@@ -181,6 +219,6 @@ module ptd_flit_packer
   assign pk_rt_avail = count_q >= FILL_W'(QWORDS_PER_BEAT)
       || (count_q != '0 && beats_left_q == '0 && !ta_pk_valid);
 
-  assign pk_reg_mismatch = 1'b0;
+  assign pk_reg_mismatch = |state_mismatch;
 
 endmodule

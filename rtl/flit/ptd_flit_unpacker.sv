@@ -30,46 +30,125 @@ module ptd_flit_unpacker
     PARSE_FLAG
   } parse_e;
 
-  logic      [         BEAT_W-1:0]              in_payload_q;
-  logic                                         in_valid_q;
-  logic      [    FLIT_BEAT_W-1:0]              in_beat_idx_q;
-  logic      [QWORDS_PER_BEAT-1:0]              lane_valid;
+  // fields of the open segment, the header qword without its valid and reserved bits
+  typedef struct packed {
+    logic [AXI_ID_W-1:0]   id;
+    logic                  kind;
+    logic                  flags;
+    logic [BYTE_CNT_W-1:0] last_bytes;
+    logic [SEG_LEN_W-1:0]  len;
+    logic                  eop;
+    logic                  sop;
+    logic [VC_W-1:0]       vc;
+  } open_seg_t;
 
-  parse_e                                       phase_q;
-  parse_e                                       phase_d;
-  logic      [    BEAT_SLOT_W-1:0]              slot_q;
-  logic      [    BEAT_SLOT_W-1:0]              slot_d;
-  logic      [      SEG_LEN_W-1:0]              beats_left_q;
-  logic      [      SEG_LEN_W-1:0]              beats_left_d;
-  seg_hdr_t                                     seg_q;
-  seg_hdr_t                                     seg_d;
-  logic      [QWORDS_PER_BEAT-1:0][QWORD_W-1:0] assembly_q;
-  logic      [QWORDS_PER_BEAT-1:0][QWORD_W-1:0] assembly_d;
-  logic                                         complete;
-  // verilator lint_off UNUSEDSIGNAL // read by the bound checker
-  logic      [                1:0]              complete_count;
-  logic                                         header_bad;
+  typedef struct packed {
+    parse_e                 phase;
+    logic [BEAT_SLOT_W-1:0] slot;
+    logic [SEG_LEN_W-1:0]   beats_left;
+    open_seg_t              seg;
+  } parse_state_t;
+
+  typedef struct packed {
+    logic                   valid;
+    logic [FLIT_BEAT_W-1:0] beat_idx;
+  } input_state_t;
+
+  // entry fields outside the payload qwords
+  typedef struct packed {
+    logic                  sop;
+    logic                  eop;
+    logic [BYTE_CNT_W-1:0] last_bytes;
+    logic                  kind;
+    logic [AXI_ID_W-1:0]   id;
+    logic                  abort_mark;
+  } entry_tag_t;
+
+  // verilator lint_off UNUSEDSIGNAL // the valid and reserved bits are not kept
+  function automatic open_seg_t open_fields(seg_hdr_t header);
+    open_seg_t fields;
+    fields.id         = header.id;
+    fields.kind       = header.kind;
+    fields.flags      = header.flags;
+    fields.last_bytes = header.last_bytes;
+    fields.len        = header.len;
+    fields.eop        = header.eop;
+    fields.sop        = header.sop;
+    fields.vc         = header.vc;
+    return fields;
+  endfunction
   // verilator lint_on UNUSEDSIGNAL
-  rx_entry_t                                    complete_entry;
-  logic      [           VC_W-1:0]              complete_vc;
-  logic      [         NUM_VC-1:0]              write_q;
+
+  localparam parse_state_t PARSE_RESET = '{
+      phase: PARSE_HEADER,
+      slot: '0,
+      beats_left: '0,
+      seg: '0
+  };
+
+  logic         [         BEAT_W-1:0]              in_payload_q;
+  input_state_t                                    in_state_q;
+  input_state_t                                    in_state_d;
+  logic                                            in_valid_q;
+  logic         [    FLIT_BEAT_W-1:0]              in_beat_idx_q;
+  logic         [QWORDS_PER_BEAT-1:0]              lane_valid;
+
+  parse_e                                          phase_q;
+  parse_e                                          phase_d;
+  logic         [    BEAT_SLOT_W-1:0]              slot_q;
+  logic         [    BEAT_SLOT_W-1:0]              slot_d;
+  logic         [      SEG_LEN_W-1:0]              beats_left_q;
+  logic         [      SEG_LEN_W-1:0]              beats_left_d;
+  open_seg_t                                       seg_q;
+  open_seg_t                                       seg_d;
+  parse_state_t                                    parse_q;
+  parse_state_t                                    parse_d;
+  logic         [QWORDS_PER_BEAT-1:0][QWORD_W-1:0] assembly_q;
+  logic         [QWORDS_PER_BEAT-1:0][QWORD_W-1:0] assembly_d;
+  logic                                            complete;
+  // verilator lint_off UNUSEDSIGNAL // read by the bound checker
+  logic         [                1:0]              complete_count;
+  logic                                            header_bad;
+  // verilator lint_on UNUSEDSIGNAL
+  rx_entry_t                                       complete_entry;
+  logic         [           VC_W-1:0]              complete_vc;
+  logic         [         NUM_VC-1:0]              write_q;
+  logic         [         NUM_VC-1:0]              write_d;
+  entry_tag_t                                      tag_q;
+  entry_tag_t                                      tag_d;
+  logic         [         BEAT_W-1:0]              entry_data_q;
+  logic         [        QWORD_W-1:0]              entry_flag_q;
+  logic         [                2:0]              in_mismatch;
+  logic         [                2:0]              parse_mismatch;
+  logic         [                2:0]              write_mismatch;
+  logic         [                2:0]              tag_mismatch;
+  logic                                            cr_reg_mismatch;
 
   // input register
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      in_valid_q <= 1'b0;
-    end else begin
-      in_valid_q <= rr_up_valid && !fsm_cut;
-    end
+  always_comb begin
+    in_state_d.valid    = rr_up_valid && !fsm_cut;
+    in_state_d.beat_idx = rr_up_valid ? rr_up_beat_idx : in_beat_idx_q;
   end
+
+  ptd_tmr_reg #(
+      .WIDTH($bits(input_state_t))
+  ) u_in_state (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (1'b1),
+      .d       (in_state_d),
+      .q       (in_state_q),
+      .mismatch(in_mismatch)
+  );
+
+  assign in_valid_q    = in_state_q.valid;
+  assign in_beat_idx_q = in_state_q.beat_idx;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_payload_q  <= '0;
-      in_beat_idx_q <= '0;
+      in_payload_q <= '0;
     end else if (rr_up_valid) begin
-      in_payload_q  <= rr_up_payload;
-      in_beat_idx_q <= rr_up_beat_idx;
+      in_payload_q <= rr_up_payload;
     end
   end
 
@@ -114,7 +193,7 @@ module ptd_flit_unpacker
         unique case (phase_d)
           PARSE_HEADER: begin
             if (qword != '0) begin
-              seg_d        = seg_hdr_t'(qword);
+              seg_d        = open_fields(seg_hdr_t'(qword));
               header_bad   = header_bad || seg_d.len == '0 || seg_d.len > SEG_LEN_W'(MAX_SEG_BEATS);
               beats_left_d = seg_d.len;
               slot_d       = '0;
@@ -150,23 +229,35 @@ module ptd_flit_unpacker
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      phase_q      <= PARSE_HEADER;
-      slot_q       <= '0;
-      beats_left_q <= '0;
-      seg_q        <= '0;
-    end else if (fsm_cut) begin
-      phase_q      <= PARSE_HEADER;
-      slot_q       <= '0;
-      beats_left_q <= '0;
-    end else begin
-      phase_q      <= phase_d;
-      slot_q       <= slot_d;
-      beats_left_q <= beats_left_d;
-      seg_q        <= seg_d;
+  always_comb begin
+    parse_d.phase      = phase_d;
+    parse_d.slot       = slot_d;
+    parse_d.beats_left = beats_left_d;
+    parse_d.seg        = seg_d;
+    if (fsm_cut) begin
+      parse_d.phase      = PARSE_HEADER;
+      parse_d.slot       = '0;
+      parse_d.beats_left = '0;
+      parse_d.seg        = parse_q.seg;
     end
   end
+
+  ptd_tmr_reg #(
+      .WIDTH($bits(parse_state_t)),
+      .RESET(PARSE_RESET)
+  ) u_parse (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (1'b1),
+      .d       (parse_d),
+      .q       (parse_q),
+      .mismatch(parse_mismatch)
+  );
+
+  assign seg_q        = parse_q.seg;
+  assign phase_q      = parse_q.phase;
+  assign slot_q       = parse_q.slot;
+  assign beats_left_q = parse_q.beats_left;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -177,39 +268,81 @@ module ptd_flit_unpacker
   end
 
   // entry register
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      write_q <= '0;
-    end else begin
-      write_q <= '0;
-      if (complete && !fsm_cut) begin
-        write_q[complete_vc] <= 1'b1;
-      end
+  always_comb begin
+    write_d = '0;
+    if (complete && !fsm_cut) begin
+      write_d[complete_vc] = 1'b1;
     end
   end
 
+  ptd_tmr_reg #(
+      .WIDTH(NUM_VC)
+  ) u_write (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (1'b1),
+      .d       (write_d),
+      .q       (write_q),
+      .mismatch(write_mismatch)
+  );
+
+  always_comb begin
+    tag_d.sop        = complete_entry.sop;
+    tag_d.eop        = complete_entry.eop;
+    tag_d.last_bytes = complete_entry.last_bytes;
+    tag_d.kind       = complete_entry.kind;
+    tag_d.id         = complete_entry.id;
+    tag_d.abort_mark = complete_entry.abort;
+  end
+
+  ptd_tmr_reg #(
+      .WIDTH($bits(entry_tag_t))
+  ) u_tag (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (complete),
+      .d       (tag_d),
+      .q       (tag_q),
+      .mismatch(tag_mismatch)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      up_vb_entry <= '0;
+      entry_data_q <= '0;
+      entry_flag_q <= '0;
     end else if (complete) begin
-      up_vb_entry <= complete_entry;
+      entry_data_q <= complete_entry.data;
+      entry_flag_q <= complete_entry.flag;
     end
+  end
+
+  always_comb begin
+    up_vb_entry            = '0;
+    up_vb_entry.data       = entry_data_q;
+    up_vb_entry.flag       = entry_flag_q;
+    up_vb_entry.sop        = tag_q.sop;
+    up_vb_entry.eop        = tag_q.eop;
+    up_vb_entry.last_bytes = tag_q.last_bytes;
+    up_vb_entry.kind       = tag_q.kind;
+    up_vb_entry.id         = tag_q.id;
+    up_vb_entry.abort      = tag_q.abort_mark;
   end
 
   // the entry completing at the cut goes with the partial segment, so a buffer never sees a write in the cut cycle
   assign up_vb_write = write_q & {NUM_VC{!fsm_cut}};
 
   ptd_credit_report u_credit_report (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .vb_up_freed(vb_up_freed),
-      .cr_rt_vc   (cr_rt_vc),
-      .cr_rt_count(cr_rt_count),
-      .rt_cr_sent (rt_cr_sent),
-      .fsm_cut    (fsm_cut),
-      .fsm_link_up(fsm_link_up)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .vb_up_freed    (vb_up_freed),
+      .cr_rt_vc       (cr_rt_vc),
+      .cr_rt_count    (cr_rt_count),
+      .rt_cr_sent     (rt_cr_sent),
+      .fsm_cut        (fsm_cut),
+      .fsm_link_up    (fsm_link_up),
+      .cr_reg_mismatch(cr_reg_mismatch)
   );
 
-  assign up_reg_mismatch = 1'b0;
+  assign up_reg_mismatch = |{in_mismatch, parse_mismatch, write_mismatch, tag_mismatch, cr_reg_mismatch};
 
 endmodule

@@ -31,6 +31,14 @@ module ptd_rx_vc_buffer
   localparam int unsigned HELD_W = RX_PTR_W + 2;
   localparam logic [CREDIT_W-1:0] ADVERTISED = STREAM ? CREDIT_W'(RX_DEPTH - 1) : CREDIT_W'(RX_DEPTH);
 
+  // output stage occupancy and cut state
+  typedef struct packed {
+    logic       open;
+    logic       withhold;
+    logic       inflight;
+    logic [1:0] out_count;
+  } control_t;
+
   logic      [    PTR_W-1:0] wr_ptr_q;
   logic      [    PTR_W-1:0] wr_ptr_d;
   logic      [    PTR_W-1:0] rd_ptr_q;
@@ -39,9 +47,15 @@ module ptd_rx_vc_buffer
   logic      [ CREDIT_W-1:0] freed_d;
   logic      [    PTR_W-1:0] ram_count;
   logic                      open_q;
+  logic                      open_d;
   logic                      withhold_q;
+  logic                      withhold_d;
   logic                      inflight_q;
+  logic                      inflight_d;
   logic      [          1:0] out_count_q;
+  logic      [          1:0] out_count_d;
+  control_t                  control_q;
+  control_t                  control_d;
   rx_entry_t [OUT_DEPTH-1:0] out_q;
   logic                      pop;
   logic                      issue;
@@ -61,8 +75,8 @@ module ptd_rx_vc_buffer
   logic      [          2:0] wr_ptr_mismatch;
   logic      [          2:0] rd_ptr_mismatch;
   logic      [          2:0] freed_mismatch;
+  logic      [          2:0] control_mismatch;
 
-  // pointers and the freed counter are voted
   ptd_tmr_reg #(
       .WIDTH(PTR_W)
   ) u_wr_ptr (
@@ -118,13 +132,12 @@ module ptd_rx_vc_buffer
 
   assign wr_ptr_d = wr_ptr_q + PTR_W'(ram_wr_en);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      open_q <= 1'b0;
-    end else if (fsm_cut) begin
-      open_q <= 1'b0;
+  always_comb begin
+    open_d = open_q;
+    if (fsm_cut) begin
+      open_d = 1'b0;
     end else if (up_vb_write) begin
-      open_q <= !up_vb_entry.eop;
+      open_d = !up_vb_entry.eop;
     end
   end
 
@@ -239,24 +252,12 @@ module ptd_rx_vc_buffer
   end
 
   // output stage, first word falls through
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      inflight_q <= 1'b0;
-    end else begin
-      inflight_q <= issue;
-      if (fsm_cut && !STREAM) begin
-        inflight_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_count_q <= '0;
-    end else if (fsm_cut && !STREAM) begin
-      out_count_q <= '0;
-    end else begin
-      out_count_q <= out_count_q + 2'(inflight_q) - 2'(pop);
+  always_comb begin
+    inflight_d  = issue;
+    out_count_d = out_count_q + 2'(inflight_q) - 2'(pop);
+    if (fsm_cut && !STREAM) begin
+      inflight_d  = 1'b0;
+      out_count_d = '0;
     end
   end
 
@@ -297,16 +298,38 @@ module ptd_rx_vc_buffer
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      withhold_q <= 1'b0;
-    end else if (fsm_cut) begin
-      withhold_q <= STREAM && free_after_cut == '0;
+  always_comb begin
+    withhold_d = withhold_q;
+    if (fsm_cut) begin
+      withhold_d = STREAM && free_after_cut == '0;
     end else if (pop) begin
-      withhold_q <= 1'b0;
+      withhold_d = 1'b0;
     end
   end
 
-  assign vb_reg_mismatch = |{wr_ptr_mismatch, rd_ptr_mismatch, freed_mismatch};
+  always_comb begin
+    control_d.open      = open_d;
+    control_d.withhold  = withhold_d;
+    control_d.inflight  = inflight_d;
+    control_d.out_count = out_count_d;
+  end
+
+  ptd_tmr_reg #(
+      .WIDTH($bits(control_t))
+  ) u_control (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (1'b1),
+      .d       (control_d),
+      .q       (control_q),
+      .mismatch(control_mismatch)
+  );
+
+  assign open_q          = control_q.open;
+  assign withhold_q      = control_q.withhold;
+  assign inflight_q      = control_q.inflight;
+  assign out_count_q     = control_q.out_count;
+
+  assign vb_reg_mismatch = |{wr_ptr_mismatch, rd_ptr_mismatch, freed_mismatch, control_mismatch};
 
 endmodule

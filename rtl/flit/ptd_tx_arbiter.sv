@@ -24,7 +24,9 @@ module ptd_tx_arbiter
   localparam int unsigned QUEUE_DEPTH = 2;
 
   logic      [     NUM_VC-1:0][ CREDIT_W-1:0] consumed_q;
+  logic      [     NUM_VC-1:0][ CREDIT_W-1:0] consumed_d;
   logic      [     NUM_VC-1:0][ CREDIT_W-1:0] reported_q;
+  logic      [     NUM_VC-1:0][ CREDIT_W-1:0] reported_d;
   logic      [     NUM_VC-1:0][ CREDIT_W-1:0] available;
   logic      [  SEG_LEN_W-1:0]                max_seg;
   logic      [     NUM_VC-1:0][SEG_LEN_W-1:0] seg_len;
@@ -35,9 +37,16 @@ module ptd_tx_arbiter
   logic      [       VC_W-1:0]                grant_vc;
   seg_desc_t                                  grant_desc;
   seg_desc_t [QUEUE_DEPTH-1:0]                queue_q;
+  seg_desc_t [QUEUE_DEPTH-1:0]                queue_d;
   logic      [            1:0]                queue_count_q;
+  logic      [            1:0]                queue_count_d;
   logic                                       queue_pop;
   logic                                       queue_push;
+  logic      [            2:0]                last_vc_mismatch;
+  logic      [            2:0]                consumed_mismatch;
+  logic      [            2:0]                reported_mismatch;
+  logic      [            2:0]                queue_count_mismatch;
+  logic      [            2:0]                queue_mismatch;
 
   // register value clamped to 1..8
   always_comb begin
@@ -108,31 +117,54 @@ module ptd_tx_arbiter
 
   assign ta_br_grant_len = seg_len[grant_vc];
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      last_vc_q <= '0;
-    end else if (grant_any) begin
-      last_vc_q <= grant_vc;
+  ptd_tmr_reg #(
+      .WIDTH(VC_W)
+  ) u_last_vc (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (grant_any),
+      .d       (grant_vc),
+      .q       (last_vc_q),
+      .mismatch(last_vc_mismatch)
+  );
+
+  // cumulative credit counters
+  always_comb begin
+    consumed_d = consumed_q;
+    reported_d = reported_q;
+    if (grant_any) begin
+      consumed_d[grant_vc] = consumed_q[grant_vc] + CREDIT_W'(seg_len[grant_vc]);
+    end
+    if (rr_ta_credit_valid) begin
+      reported_d[rr_ta_credit_vc] = rr_ta_credit_count;
+    end
+    if (fsm_cut) begin
+      consumed_d = '0;
+      reported_d = '0;
     end
   end
 
-  // cumulative credit counters
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      consumed_q <= '0;
-      reported_q <= '0;
-    end else if (fsm_cut) begin
-      consumed_q <= '0;
-      reported_q <= '0;
-    end else begin
-      if (grant_any) begin
-        consumed_q[grant_vc] <= consumed_q[grant_vc] + CREDIT_W'(seg_len[grant_vc]);
-      end
-      if (rr_ta_credit_valid) begin
-        reported_q[rr_ta_credit_vc] <= rr_ta_credit_count;
-      end
-    end
-  end
+  ptd_tmr_reg #(
+      .WIDTH(NUM_VC * CREDIT_W)
+  ) u_consumed (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (1'b1),
+      .d       (consumed_d),
+      .q       (consumed_q),
+      .mismatch(consumed_mismatch)
+  );
+
+  ptd_tmr_reg #(
+      .WIDTH(NUM_VC * CREDIT_W)
+  ) u_reported (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (1'b1),
+      .d       (reported_d),
+      .q       (reported_q),
+      .mismatch(reported_mismatch)
+  );
 
   // descriptor queue
   assign ta_pk_valid = queue_count_q != '0;
@@ -140,33 +172,51 @@ module ptd_tx_arbiter
   assign queue_pop   = ta_pk_valid && pk_ta_ready;
   assign queue_push  = grant_any;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      queue_count_q <= '0;
-    end else if (fsm_cut) begin
-      queue_count_q <= '0;
-    end else begin
-      queue_count_q <= queue_count_q + 2'(queue_push) - 2'(queue_pop);
+  always_comb begin
+    queue_count_d = queue_count_q + 2'(queue_push) - 2'(queue_pop);
+    if (fsm_cut) begin
+      queue_count_d = '0;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      queue_q <= '0;
-    end else begin
-      if (queue_pop) begin
-        queue_q[0] <= queue_q[1];
-      end
-      if (queue_push) begin
-        if (queue_count_q == 2'd0 || (queue_count_q == 2'd1 && queue_pop)) begin
-          queue_q[0] <= grant_desc;
-        end else begin
-          queue_q[1] <= grant_desc;
-        end
+  ptd_tmr_reg #(
+      .WIDTH(2)
+  ) u_queue_count (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (1'b1),
+      .d       (queue_count_d),
+      .q       (queue_count_q),
+      .mismatch(queue_count_mismatch)
+  );
+
+  always_comb begin
+    queue_d = queue_q;
+    if (queue_pop) begin
+      queue_d[0] = queue_q[1];
+    end
+    if (queue_push) begin
+      if (queue_count_q == 2'd0 || (queue_count_q == 2'd1 && queue_pop)) begin
+        queue_d[0] = grant_desc;
+      end else begin
+        queue_d[1] = grant_desc;
       end
     end
   end
 
-  assign ta_reg_mismatch = 1'b0;
+  ptd_tmr_reg #(
+      .WIDTH(QUEUE_DEPTH * $bits(seg_desc_t))
+  ) u_queue (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (queue_pop || queue_push),
+      .d       (queue_d),
+      .q       (queue_q),
+      .mismatch(queue_mismatch)
+  );
+
+  assign ta_reg_mismatch = |{
+    last_vc_mismatch, consumed_mismatch, reported_mismatch, queue_count_mismatch, queue_mismatch
+  };
 
 endmodule
