@@ -1,3 +1,4 @@
++incdir+dv/tb
 -f rtl/common/common.f
 -f rtl/flit/flit.f
 -f rtl/flit/chk.f

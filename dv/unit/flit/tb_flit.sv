@@ -1,3 +1,5 @@
+`include "tb_upset.svh"
+
 module tb_flit;
   import ptd_pkg::*;
 
@@ -45,6 +47,10 @@ module tb_flit;
   logic                                       fsm_cut;
   logic                                       fsm_link_up;
   logic       [  SEG_LEN_W-1:0]               reg_ta_max_seg;
+  logic                                       ta_reg_mismatch;
+  logic                                       pk_reg_mismatch;
+  logic                                       up_reg_mismatch;
+  logic       [     NUM_VC-1:0]               vb_reg_mismatch;
 
   ptd_tx_arbiter u_tx_arbiter (
       .clk               (clk),
@@ -59,38 +65,41 @@ module tb_flit;
       .ta_pk_valid       (ta_pk_valid),
       .pk_ta_ready       (pk_ta_ready),
       .fsm_cut           (fsm_cut),
-      .reg_ta_max_seg    (reg_ta_max_seg)
+      .reg_ta_max_seg    (reg_ta_max_seg),
+      .ta_reg_mismatch   (ta_reg_mismatch)
   );
 
   ptd_flit_packer u_flit_packer (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .ta_pk_desc    (ta_pk_desc),
-      .ta_pk_valid   (ta_pk_valid),
-      .pk_ta_ready   (pk_ta_ready),
-      .br_pk_beat    (br_pk_beat),
-      .pk_br_pop     (pk_br_pop),
-      .pk_rt_avail   (pk_rt_avail),
-      .rt_pk_take    (rt_pk_take),
-      .rt_pk_beat_idx(rt_pk_beat_idx),
-      .pk_rt_payload (pk_rt_payload),
-      .fsm_cut       (fsm_cut)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ta_pk_desc     (ta_pk_desc),
+      .ta_pk_valid    (ta_pk_valid),
+      .pk_ta_ready    (pk_ta_ready),
+      .br_pk_beat     (br_pk_beat),
+      .pk_br_pop      (pk_br_pop),
+      .pk_rt_avail    (pk_rt_avail),
+      .rt_pk_take     (rt_pk_take),
+      .rt_pk_beat_idx (rt_pk_beat_idx),
+      .pk_rt_payload  (pk_rt_payload),
+      .fsm_cut        (fsm_cut),
+      .pk_reg_mismatch(pk_reg_mismatch)
   );
 
   ptd_flit_unpacker u_flit_unpacker (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .rr_up_payload (rr_up_payload),
-      .rr_up_valid   (rr_up_valid),
-      .rr_up_beat_idx(rr_up_beat_idx),
-      .up_vb_write   (up_vb_write),
-      .up_vb_entry   (up_vb_entry),
-      .vb_up_freed   (vb_up_freed),
-      .cr_rt_vc      (cr_rt_vc),
-      .cr_rt_count   (cr_rt_count),
-      .rt_cr_sent    (rt_cr_sent),
-      .fsm_cut       (fsm_cut),
-      .fsm_link_up   (fsm_link_up)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rr_up_payload  (rr_up_payload),
+      .rr_up_valid    (rr_up_valid),
+      .rr_up_beat_idx (rr_up_beat_idx),
+      .up_vb_write    (up_vb_write),
+      .up_vb_entry    (up_vb_entry),
+      .vb_up_freed    (vb_up_freed),
+      .cr_rt_vc       (cr_rt_vc),
+      .cr_rt_count    (cr_rt_count),
+      .rt_cr_sent     (rt_cr_sent),
+      .fsm_cut        (fsm_cut),
+      .fsm_link_up    (fsm_link_up),
+      .up_reg_mismatch(up_reg_mismatch)
   );
 
   // channels 0 and 1 are memory-mapped, 2 and 3 are streams
@@ -112,23 +121,242 @@ module tb_flit;
         .br_vb_ready         (br_vb_ready[vc]),
         .fsm_cut             (fsm_cut),
         .vb_reg_corrected    (vb_reg_corrected[vc]),
-        .vb_reg_uncorrectable(vb_reg_uncorrectable[vc])
+        .vb_reg_uncorrectable(vb_reg_uncorrectable[vc]),
+        .vb_reg_mismatch     (vb_reg_mismatch[vc])
+    );
+  end
+
+  // lockstep copy on the same inputs, never upset
+  logic      [   NUM_VC-1:0]               shadow_ta_br_grant;
+  logic      [SEG_LEN_W-1:0]               shadow_ta_br_grant_len;
+  seg_desc_t                               shadow_ta_pk_desc;
+  logic                                    shadow_ta_pk_valid;
+  logic                                    shadow_pk_ta_ready;
+  logic      [   NUM_VC-1:0]               shadow_pk_br_pop;
+  logic                                    shadow_pk_rt_avail;
+  logic      [   BEAT_W-1:0]               shadow_pk_rt_payload;
+  logic      [   NUM_VC-1:0]               shadow_up_vb_write;
+  rx_entry_t                               shadow_up_vb_entry;
+  logic      [   NUM_VC-1:0][CREDIT_W-1:0] shadow_vb_up_freed;
+  logic      [     VC_W-1:0]               shadow_cr_rt_vc;
+  logic      [ CREDIT_W-1:0]               shadow_cr_rt_count;
+  rx_entry_t [   NUM_VC-1:0]               shadow_vb_br_entry;
+  logic      [   NUM_VC-1:0]               shadow_vb_br_valid;
+  logic      [   NUM_VC-1:0]               shadow_vb_reg_corrected;
+  logic      [   NUM_VC-1:0]               shadow_vb_reg_uncorrectable;
+  logic                                    shadow_ta_reg_mismatch;
+  logic                                    shadow_pk_reg_mismatch;
+  logic                                    shadow_up_reg_mismatch;
+  logic      [   NUM_VC-1:0]               shadow_vb_reg_mismatch;
+
+  ptd_tx_arbiter u_shadow_tx_arbiter (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .br_ta_offer       (br_ta_offer),
+      .ta_br_grant       (shadow_ta_br_grant),
+      .ta_br_grant_len   (shadow_ta_br_grant_len),
+      .rr_ta_credit_valid(rr_ta_credit_valid),
+      .rr_ta_credit_vc   (rr_ta_credit_vc),
+      .rr_ta_credit_count(rr_ta_credit_count),
+      .ta_pk_desc        (shadow_ta_pk_desc),
+      .ta_pk_valid       (shadow_ta_pk_valid),
+      .pk_ta_ready       (shadow_pk_ta_ready),
+      .fsm_cut           (fsm_cut),
+      .reg_ta_max_seg    (reg_ta_max_seg),
+      .ta_reg_mismatch   (shadow_ta_reg_mismatch)
+  );
+
+  ptd_flit_packer u_shadow_flit_packer (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ta_pk_desc     (shadow_ta_pk_desc),
+      .ta_pk_valid    (shadow_ta_pk_valid),
+      .pk_ta_ready    (shadow_pk_ta_ready),
+      .br_pk_beat     (br_pk_beat),
+      .pk_br_pop      (shadow_pk_br_pop),
+      .pk_rt_avail    (shadow_pk_rt_avail),
+      .rt_pk_take     (rt_pk_take),
+      .rt_pk_beat_idx (rt_pk_beat_idx),
+      .pk_rt_payload  (shadow_pk_rt_payload),
+      .fsm_cut        (fsm_cut),
+      .pk_reg_mismatch(shadow_pk_reg_mismatch)
+  );
+
+  ptd_flit_unpacker u_shadow_flit_unpacker (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rr_up_payload  (rr_up_payload),
+      .rr_up_valid    (rr_up_valid),
+      .rr_up_beat_idx (rr_up_beat_idx),
+      .up_vb_write    (shadow_up_vb_write),
+      .up_vb_entry    (shadow_up_vb_entry),
+      .vb_up_freed    (shadow_vb_up_freed),
+      .cr_rt_vc       (shadow_cr_rt_vc),
+      .cr_rt_count    (shadow_cr_rt_count),
+      .rt_cr_sent     (rt_cr_sent),
+      .fsm_cut        (fsm_cut),
+      .fsm_link_up    (fsm_link_up),
+      .up_reg_mismatch(shadow_up_reg_mismatch)
+  );
+
+  for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_shadow_buffer
+    ptd_rx_vc_buffer #(
+        .STREAM(vc >= 2)
+    ) u_rx_vc_buffer (
+        .clk                 (clk),
+        .rst_n               (rst_n),
+        .up_vb_write         (shadow_up_vb_write[vc]),
+        .up_vb_entry         (shadow_up_vb_entry),
+        .vb_up_freed         (shadow_vb_up_freed[vc]),
+        .vb_br_entry         (shadow_vb_br_entry[vc]),
+        .vb_br_valid         (shadow_vb_br_valid[vc]),
+        .br_vb_ready         (br_vb_ready[vc]),
+        .fsm_cut             (fsm_cut),
+        .vb_reg_corrected    (shadow_vb_reg_corrected[vc]),
+        .vb_reg_uncorrectable(shadow_vb_reg_uncorrectable[vc]),
+        .vb_reg_mismatch     (shadow_vb_reg_mismatch[vc])
     );
   end
 
   // test controls
-  int unsigned                  cycle = 0;
-  int unsigned                  arrive_pct              [NUM_VC];
-  int unsigned                  ready_pct               [NUM_VC];
-  bit                           generate_on             [NUM_VC];
-  int unsigned                  idle_pct = 0;
-  int unsigned                  gap_pct = 0;
-  int unsigned                  stall_pct = 0;
-  int unsigned                  drop_pct = 0;
-  int unsigned                  flag_pct = 15;
-  bit                           long_packets            [NUM_VC];
-  bit                           link_up = 1'b0;
-  int unsigned                  errors = 0;
+  int unsigned cycle = 0;
+  int unsigned arrive_pct     [NUM_VC];
+  int unsigned ready_pct      [NUM_VC];
+  bit          generate_on    [NUM_VC];
+  int unsigned idle_pct = 0;
+  int unsigned gap_pct = 0;
+  int unsigned stall_pct = 0;
+  int unsigned drop_pct = 0;
+  int unsigned flag_pct = 15;
+  bit          long_packets   [NUM_VC];
+  bit          link_up = 1'b0;
+  int unsigned errors = 0;
+
+  // upsets in one copy of a voted register
+  localparam int unsigned UPSET_REGISTERS = 27;
+  localparam int unsigned UNITS = 3 + NUM_VC;
+
+  logic        [`TB_UPSET_MAX_W-1:0] tb_upset_word;
+  bit                                upset_on = 1'b0;
+  int unsigned                       upset_pct = 0;
+  int unsigned                       upset_hits          [UPSET_REGISTERS] [3];
+  int unsigned                       upsets_injected     [          UNITS];
+  int unsigned                       mismatch_pulses     [          UNITS];
+  int unsigned                       lockstep_checks = 0;
+
+  // units: arbiter, packer, unpacker with its credit report, then the buffers
+  function automatic int unsigned unit_of(int unsigned register);
+    if (register < 5) return 0;
+    if (register < 6) return 1;
+    if (register < 11) return 2;
+    return 3 + (register - 11) / 4;
+  endfunction
+
+  task automatic upset(int unsigned register, int unsigned copy, int unsigned position);
+    case (register)
+      0: `TB_UPSET(u_tx_arbiter.u_last_vc, copy, position)
+      1: `TB_UPSET(u_tx_arbiter.u_consumed, copy, position)
+      2: `TB_UPSET(u_tx_arbiter.u_reported, copy, position)
+      3: `TB_UPSET(u_tx_arbiter.u_queue_count, copy, position)
+      4: `TB_UPSET(u_tx_arbiter.u_queue, copy, position)
+      5: `TB_UPSET(u_flit_packer.u_state, copy, position)
+      6: `TB_UPSET(u_flit_unpacker.u_in_state, copy, position)
+      7: `TB_UPSET(u_flit_unpacker.u_parse, copy, position)
+      8: `TB_UPSET(u_flit_unpacker.u_write, copy, position)
+      9: `TB_UPSET(u_flit_unpacker.u_tag, copy, position)
+      10: `TB_UPSET(u_flit_unpacker.u_credit_report.u_state, copy, position)
+      11: `TB_UPSET(g_buffer[0].u_rx_vc_buffer.u_wr_ptr, copy, position)
+      12: `TB_UPSET(g_buffer[0].u_rx_vc_buffer.u_rd_ptr, copy, position)
+      13: `TB_UPSET(g_buffer[0].u_rx_vc_buffer.u_freed, copy, position)
+      14: `TB_UPSET(g_buffer[0].u_rx_vc_buffer.u_control, copy, position)
+      15: `TB_UPSET(g_buffer[1].u_rx_vc_buffer.u_wr_ptr, copy, position)
+      16: `TB_UPSET(g_buffer[1].u_rx_vc_buffer.u_rd_ptr, copy, position)
+      17: `TB_UPSET(g_buffer[1].u_rx_vc_buffer.u_freed, copy, position)
+      18: `TB_UPSET(g_buffer[1].u_rx_vc_buffer.u_control, copy, position)
+      19: `TB_UPSET(g_buffer[2].u_rx_vc_buffer.u_wr_ptr, copy, position)
+      20: `TB_UPSET(g_buffer[2].u_rx_vc_buffer.u_rd_ptr, copy, position)
+      21: `TB_UPSET(g_buffer[2].u_rx_vc_buffer.u_freed, copy, position)
+      22: `TB_UPSET(g_buffer[2].u_rx_vc_buffer.u_control, copy, position)
+      23: `TB_UPSET(g_buffer[3].u_rx_vc_buffer.u_wr_ptr, copy, position)
+      24: `TB_UPSET(g_buffer[3].u_rx_vc_buffer.u_rd_ptr, copy, position)
+      25: `TB_UPSET(g_buffer[3].u_rx_vc_buffer.u_freed, copy, position)
+      default: `TB_UPSET(g_buffer[3].u_rx_vc_buffer.u_control, copy, position)
+    endcase
+  endtask
+
+  always @(posedge clk) begin
+    int unsigned register;
+    int unsigned copy;
+    #3;
+    if (upset_on && rst_n && chance(upset_pct) == 1) begin
+      register = $urandom_range(UPSET_REGISTERS - 1);
+      copy     = $urandom_range(2);
+      upset(register, copy, $urandom);
+      upset_hits[register][copy]++;
+      upsets_injected[unit_of(register)]++;
+    end
+  end
+
+  // lockstep compare of every unit output, and the mismatch pulses
+  function automatic string lockstep_difference();
+    if (ta_br_grant !== shadow_ta_br_grant || ta_br_grant_len !== shadow_ta_br_grant_len)
+      return "grant";
+    if (ta_pk_desc !== shadow_ta_pk_desc || ta_pk_valid !== shadow_ta_pk_valid) return "descriptor";
+    if (pk_ta_ready !== shadow_pk_ta_ready || pk_br_pop !== shadow_pk_br_pop)
+      return "packer handshake";
+    if (pk_rt_avail !== shadow_pk_rt_avail || pk_rt_payload !== shadow_pk_rt_payload)
+      return "payload";
+    if (up_vb_write !== shadow_up_vb_write || up_vb_entry !== shadow_up_vb_entry)
+      return "buffer write";
+    if (cr_rt_vc !== shadow_cr_rt_vc || cr_rt_count !== shadow_cr_rt_count) return "credit report";
+    if (vb_up_freed !== shadow_vb_up_freed) return "freed counter";
+    if (vb_br_entry !== shadow_vb_br_entry || vb_br_valid !== shadow_vb_br_valid)
+      return "buffer output";
+    if (vb_reg_corrected !== shadow_vb_reg_corrected
+        || vb_reg_uncorrectable !== shadow_vb_reg_uncorrectable)
+      return "decoder events";
+    if (shadow_ta_reg_mismatch || shadow_pk_reg_mismatch || shadow_up_reg_mismatch
+        || shadow_vb_reg_mismatch != '0)
+      return "mismatch of the copy never upset";
+    return "";
+  endfunction
+
+  always @(posedge clk) begin
+    string difference;
+    if (rst_n) begin
+      difference = lockstep_difference();
+      if (difference != "") fail($sformatf("lockstep: %s differs", difference));
+      lockstep_checks++;
+      mismatch_pulses[0] += int'(ta_reg_mismatch);
+      mismatch_pulses[1] += int'(pk_reg_mismatch);
+      mismatch_pulses[2] += int'(up_reg_mismatch);
+      for (int vc = 0; vc < NUM_VC; vc++) mismatch_pulses[3+vc] += int'(vb_reg_mismatch[vc]);
+    end
+  end
+
+  task automatic check_upsets();
+    int unsigned total;
+    int unsigned missed;
+    total  = 0;
+    missed = 0;
+    $display("%0d lockstep checks", lockstep_checks);
+    if (lockstep_checks == 0) fail("no lockstep compare");
+    for (int unit = 0; unit < UNITS; unit++) begin
+      $display("unit %0d: %0d upsets, %0d mismatch pulses", unit, upsets_injected[unit],
+               mismatch_pulses[unit]);
+      if (upsets_injected[unit] != mismatch_pulses[unit])
+        fail($sformatf("unit %0d: mismatch pulses differ from the upsets", unit));
+      total += upsets_injected[unit];
+    end
+    if (upset_pct != 0) begin
+      for (int register = 0; register < UPSET_REGISTERS; register++) begin
+        for (int copy = 0; copy < 3; copy++) missed += int'(upset_hits[register][copy] == 0);
+      end
+      $display("%0d upsets, %0d register copies never hit", total, missed);
+      if (total < 1000) fail("too few upsets");
+      if (missed != 0) fail("a register copy was never upset");
+    end
+  endtask
 
   // bridge models
   int unsigned                  packet_beats            [NUM_VC];
@@ -578,6 +806,10 @@ module tb_flit;
     int unsigned cuts_before;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
+    if ($test$plusargs("upset")) begin
+      upset_on  = 1'b1;
+      upset_pct = 20;
+    end
     fsm_cut            = 1'b0;
     fsm_link_up        = 1'b0;
     reg_ta_max_seg     = SEG_LEN_W'(MAX_SEG_BEATS);
@@ -694,6 +926,9 @@ module tb_flit;
     repeat (3000) @(posedge clk);
 
     wait_drained();
+    upset_on = 1'b0;
+    repeat (3) @(posedge clk);
+    check_upsets();
     for (int vc = 0; vc < NUM_VC; vc++) begin
       $display("vc %0d: %0d entries checked, %0d abort markers", vc, checked[vc], aborts_seen[vc]);
       if (checked[vc] < 2000) fail($sformatf("vc %0d: too few entries checked", vc));

@@ -1,3 +1,5 @@
+`include "tb_upset.svh"
+
 module tb_rx_vc_buffer;
   import ptd_pkg::*;
 
@@ -17,6 +19,7 @@ module tb_rx_vc_buffer;
   logic      [BUFFERS-1:0]               read_ready;
   logic      [BUFFERS-1:0]               corrected;
   logic      [BUFFERS-1:0]               uncorrectable;
+  logic      [BUFFERS-1:0]               mismatch;
   logic                                  fsm_cut = 1'b0;
 
   // buffer 0 is a stream buffer, buffer 1 a memory-mapped one
@@ -33,7 +36,8 @@ module tb_rx_vc_buffer;
       .br_vb_ready         (read_ready[0]),
       .fsm_cut             (fsm_cut),
       .vb_reg_corrected    (corrected[0]),
-      .vb_reg_uncorrectable(uncorrectable[0])
+      .vb_reg_uncorrectable(uncorrectable[0]),
+      .vb_reg_mismatch     (mismatch[0])
   );
 
   ptd_rx_vc_buffer #(
@@ -49,23 +53,28 @@ module tb_rx_vc_buffer;
       .br_vb_ready         (read_ready[1]),
       .fsm_cut             (fsm_cut),
       .vb_reg_corrected    (corrected[1]),
-      .vb_reg_uncorrectable(uncorrectable[1])
+      .vb_reg_uncorrectable(uncorrectable[1]),
+      .vb_reg_mismatch     (mismatch[1])
   );
 
-  int unsigned                cycle = 0;
-  int unsigned                errors = 0;
-  int unsigned                upsets = 0;
-  int unsigned                write_pct = 0;
-  int unsigned                ready_pct = 0;
-  rx_entry_t                  expected           [BUFFERS] [$];
-  bit                         skip_compare       [BUFFERS] [$];
-  int unsigned                written            [BUFFERS];
-  int unsigned                held               [BUFFERS];
-  int unsigned                checked            [BUFFERS];
-  int unsigned                corrected_count    [BUFFERS];
-  int unsigned                uncorrectable_count[BUFFERS];
-  int unsigned                pops               [BUFFERS];
-  logic        [CREDIT_W-1:0] freed_model        [BUFFERS];
+  int unsigned                       cycle = 0;
+  int unsigned                       errors = 0;
+  int unsigned                       upsets = 0;
+  int unsigned                       write_pct = 0;
+  int unsigned                       ready_pct = 0;
+  rx_entry_t                         expected           [    BUFFERS] [$];
+  bit                                skip_compare       [    BUFFERS] [$];
+  int unsigned                       written            [    BUFFERS];
+  int unsigned                       held               [    BUFFERS];
+  int unsigned                       checked            [    BUFFERS];
+  int unsigned                       corrected_count    [    BUFFERS];
+  int unsigned                       uncorrectable_count[    BUFFERS];
+  int unsigned                       pops               [    BUFFERS];
+  logic        [       CREDIT_W-1:0] freed_model        [    BUFFERS];
+  int unsigned                       upset_hits         [BUFFERS * 4] [3];
+  int unsigned                       upsets_injected    [    BUFFERS];
+  int unsigned                       mismatch_pulses    [    BUFFERS];
+  logic        [`TB_UPSET_MAX_W-1:0] tb_upset_word;
 
   task automatic fail(string message);
     $error("%0d: %s", cycle, message);
@@ -127,6 +136,7 @@ module tb_rx_vc_buffer;
           held[b]++;
         end
         corrected_count[b] += corrected[b];
+        mismatch_pulses[b] += int'(mismatch[b]);
         uncorrectable_count[b] += uncorrectable[b];
       end
     end
@@ -166,26 +176,18 @@ module tb_rx_vc_buffer;
 
   // flip one bit of one copy of a voted register, the vote must hide it
   task automatic upset(int unsigned register, int unsigned copy, int unsigned position);
-    case (register * 3 + copy)
-      0: u_stream.u_wr_ptr.copy0_q[position%7] = ~u_stream.u_wr_ptr.copy0_q[position%7];
-      1: u_stream.u_wr_ptr.copy1_q[position%7] = ~u_stream.u_wr_ptr.copy1_q[position%7];
-      2: u_stream.u_wr_ptr.copy2_q[position%7] = ~u_stream.u_wr_ptr.copy2_q[position%7];
-      3: u_stream.u_rd_ptr.copy0_q[position%7] = ~u_stream.u_rd_ptr.copy0_q[position%7];
-      4: u_stream.u_rd_ptr.copy1_q[position%7] = ~u_stream.u_rd_ptr.copy1_q[position%7];
-      5: u_stream.u_rd_ptr.copy2_q[position%7] = ~u_stream.u_rd_ptr.copy2_q[position%7];
-      6: u_stream.u_freed.copy0_q[position] = ~u_stream.u_freed.copy0_q[position];
-      7: u_stream.u_freed.copy1_q[position] = ~u_stream.u_freed.copy1_q[position];
-      8: u_stream.u_freed.copy2_q[position] = ~u_stream.u_freed.copy2_q[position];
-      9: u_mapped.u_wr_ptr.copy0_q[position%7] = ~u_mapped.u_wr_ptr.copy0_q[position%7];
-      10: u_mapped.u_wr_ptr.copy1_q[position%7] = ~u_mapped.u_wr_ptr.copy1_q[position%7];
-      11: u_mapped.u_wr_ptr.copy2_q[position%7] = ~u_mapped.u_wr_ptr.copy2_q[position%7];
-      12: u_mapped.u_rd_ptr.copy0_q[position%7] = ~u_mapped.u_rd_ptr.copy0_q[position%7];
-      13: u_mapped.u_rd_ptr.copy1_q[position%7] = ~u_mapped.u_rd_ptr.copy1_q[position%7];
-      14: u_mapped.u_rd_ptr.copy2_q[position%7] = ~u_mapped.u_rd_ptr.copy2_q[position%7];
-      15: u_mapped.u_freed.copy0_q[position] = ~u_mapped.u_freed.copy0_q[position];
-      16: u_mapped.u_freed.copy1_q[position] = ~u_mapped.u_freed.copy1_q[position];
-      default: u_mapped.u_freed.copy2_q[position] = ~u_mapped.u_freed.copy2_q[position];
+    case (register)
+      0: `TB_UPSET(u_stream.u_wr_ptr, copy, position)
+      1: `TB_UPSET(u_stream.u_rd_ptr, copy, position)
+      2: `TB_UPSET(u_stream.u_freed, copy, position)
+      3: `TB_UPSET(u_stream.u_control, copy, position)
+      4: `TB_UPSET(u_mapped.u_wr_ptr, copy, position)
+      5: `TB_UPSET(u_mapped.u_rd_ptr, copy, position)
+      6: `TB_UPSET(u_mapped.u_freed, copy, position)
+      default: `TB_UPSET(u_mapped.u_control, copy, position)
     endcase
+    upset_hits[register][copy]++;
+    upsets_injected[register/4]++;
     upsets++;
   endtask
 
@@ -212,12 +214,12 @@ module tb_rx_vc_buffer;
     repeat (4) @(posedge clk);
     #2 rst_n = 1'b1;
 
-    // random traffic, with upsets in one copy of the voted pointers
+    // random traffic, with upsets in one copy of the voted registers
     write_pct = 60;
     ready_pct = 50;
-    repeat (40) begin
-      repeat (100) @(posedge clk);
-      #3 upset($urandom_range(5), $urandom_range(2), $urandom_range(7));
+    repeat (800) begin
+      repeat (5) @(posedge clk);
+      #3 upset($urandom_range(BUFFERS * 4 - 1), $urandom_range(2), $urandom);
     end
     write_pct = 90;
     ready_pct = 20;
@@ -232,7 +234,7 @@ module tb_rx_vc_buffer;
     // full buffer read back to back
     ready_pct = 0;
     write_pct = 100;
-    repeat (80) @(posedge clk);
+    repeat (RX_DEPTH + 16) @(posedge clk);
     write_pct = 0;
     if (held[0] != RX_DEPTH - 1 || held[1] != RX_DEPTH)
       fail("buffers not filled to the advertised depth");
@@ -278,8 +280,18 @@ module tb_rx_vc_buffer;
         fail("error counts differ from the injected errors");
     end
 
-    $display("%0d pointer and counter upsets", upsets);
-    if (upsets == 0) fail("no upset injected");
+    $display("%0d upsets of voted registers", upsets);
+    if (upsets < 500) fail("too few upsets injected");
+    for (int b = 0; b < BUFFERS; b++) begin
+      $display("buffer %0d: %0d upsets, %0d mismatch pulses", b, upsets_injected[b],
+               mismatch_pulses[b]);
+      if (upsets_injected[b] != mismatch_pulses[b]) fail("mismatch pulses differ from the upsets");
+    end
+    for (int register = 0; register < BUFFERS * 4; register++) begin
+      for (int copy = 0; copy < 3; copy++) begin
+        if (upset_hits[register][copy] == 0) fail("a register copy was never upset");
+      end
+    end
     for (int b = 0; b < BUFFERS; b++) begin
       $display("buffer %0d: %0d entries checked", b, checked[b]);
       if (checked[b] < 1000) fail("too few entries checked");
