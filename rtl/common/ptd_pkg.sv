@@ -35,7 +35,7 @@ package ptd_pkg;
   localparam int unsigned NUM_VC = 4;
   localparam int unsigned VC_W = $clog2(NUM_VC);
   localparam int unsigned CREDIT_W = 8;
-  localparam int unsigned RX_DEPTH = 64;
+  localparam int unsigned RX_DEPTH = 128;
   localparam int unsigned RX_PTR_W = $clog2(RX_DEPTH);
   localparam int unsigned MAX_SEG_BEATS = 8;
   localparam int unsigned SEG_LEN_W = 4;

@@ -3,18 +3,21 @@ module ptd_rx_vc_buffer_chk
 #(
     parameter bit STREAM = 1'b1
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   up_vb_write,
-    input rx_entry_t              vb_br_entry,
-    input logic                   vb_br_valid,
-    input logic                   br_vb_ready,
-    input logic                   fsm_cut,
-    input logic      [RX_PTR_W:0] ram_count,
-    input logic                   inflight_q,
-    input logic      [       1:0] out_count_q,
-    input logic                   issue,
-    input logic                   marker
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     up_vb_write,
+    input rx_entry_t                vb_br_entry,
+    input logic                     vb_br_valid,
+    input logic                     br_vb_ready,
+    input logic                     fsm_cut,
+    input logic      [  RX_PTR_W:0] ram_count,
+    input logic                     inflight_q,
+    input logic      [         1:0] out_count_q,
+    input logic                     issue,
+    input logic                     marker,
+    input logic                     ram_wr_en,
+    input logic      [RX_PTR_W-1:0] wr_addr,
+    input logic      [RX_PTR_W-1:0] rd_addr
 );
 
   // verilator lint_off SYNCASYNCNET // disable iff samples the asynchronous reset
@@ -39,6 +42,11 @@ module ptd_rx_vc_buffer_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     held <= (RX_PTR_W + 2)'(RX_DEPTH) && out_count_q <= 2'd2)
   else $error("rx buffer: occupancy out of range");
+
+  // the macros return undefined data for a word read and written in one cycle
+  no_read_of_written_word :
+  assert property (@(posedge clk) disable iff (!rst_n) issue && ram_wr_en |-> rd_addr != wr_addr)
+  else $error("rx buffer: read of the word written in the same cycle");
 
   no_write_at_cut :
   assert property (@(posedge clk) disable iff (!rst_n) !(up_vb_write && fsm_cut))
@@ -67,5 +75,8 @@ bind ptd_rx_vc_buffer ptd_rx_vc_buffer_chk #(
     .inflight_q (inflight_q),
     .out_count_q(out_count_q),
     .issue      (issue),
-    .marker     (marker)
+    .marker     (marker),
+    .ram_wr_en  (ram_wr_en),
+    .wr_addr    (wr_ptr_q[RX_PTR_W-1:0]),
+    .rd_addr    (rd_ptr_q[RX_PTR_W-1:0])
 );
