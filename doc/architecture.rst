@@ -200,10 +200,12 @@ Budgets
      - target at least 85% of the raw rate
      - ``make test`` (top-level goodput test), see the README
    * - credit round trip, PHY at 2 cycles plus 3 words of skew
-     - plan about 47 cycles, so that it plus one 8-beat segment fits 64 entries
+     - at most 119 cycles, so that it plus one 8-beat segment fits the 127 entries a 128-entry stream buffer
+       advertises
      - measured 56 cycles on average and 65 at worst, from the grant of an entry to the report that returns
-       its credit, one stream channel at full rate (``make test``, test ``top_credit_rtt_s4``). The budget is
-       missed, see the README's known issues.
+       its credit, one stream channel at full rate (``make test``, test ``top_credit_rtt_s4``). Each receive
+       buffer is 128 x 304 bits (stream) or 128 x 346 bits (MS) in 10 or 11 dual-port macros of 256 words
+       (``RM_IHPSG13_2P_256x32`` and, for a stream buffer, one ``RM_IHPSG13_2P_256x16``), upper half unused.
    * - acknowledge round trip
      - plan about 36 cycles, within 32 flits
      - see the retry unit section

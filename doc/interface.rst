@@ -376,8 +376,8 @@ Credits
 
 Credits are counted per channel, cumulatively and modulo 256. The transmitter counts the entries it has
 consumed, one per beat including header beats. The receiver counts the entries freed plus its advertised depth.
-A receive buffer holds ``RX_DEPTH`` (64) entries. A stream buffer keeps one entry for the abort marker and
-advertises 63. The request and response buffers of MS advertise 64. The credits available to the transmitter
+A receive buffer holds ``RX_DEPTH`` (128) entries. A stream buffer keeps one entry for the abort marker and
+advertises 127. The request and response buffers of MS advertise 128. The credits available to the transmitter
 are the last count received for the channel minus the entries consumed, modulo 256. Both are zero at the start
 of a session, so nothing is sent on a channel before its first report.
 

@@ -24,7 +24,7 @@ count ``R`` is loaded from ``rr_ta_credit_count`` whenever
 ``(R - C) mod 256``. Both counters are zero after reset and after
 ``fsm_cut``, so no segment is granted in a new session before the first
 report for its channel arrives. Because the peer never advertises more than
-64 entries, a correct stream keeps the available count between 0 and 64.
+128 entries, a correct stream keeps the available count between 0 and 128.
 
 Segment sizing
 ~~~~~~~~~~~~~~
@@ -207,11 +207,18 @@ Receive buffer
 Organisation
 ~~~~~~~~~~~~
 
-Each buffer holds ``RX_DEPTH`` (64) entries in one ``ptd_ram_2p``, with one
-write port and one read port, and is written and read in the same cycle at
-different entries. The write and read pointers are 7 bits (6 address bits
-and a wrap bit) and, like the freed counter, are held in ``ptd_tmr_reg``. An
-upset in a pointer would otherwise lose or repeat entries without any sign.
+Each buffer holds ``RX_DEPTH`` (128) entries in one ``ptd_ram_2p``, with one
+write port and one read port. The write and read pointers are 8 bits (7
+address bits and a wrap bit).
+
+The dual-port macros return undefined data when one address is read and
+written in the same cycle, and the buffer never does so. A read is issued
+only while the RAM holds at least one entry, and a write is accepted only
+while it holds fewer than ``RX_DEPTH`` entries (the advertised space and the
+marker reserve guarantee this). With 0 < count < ``RX_DEPTH`` the address
+bits of the two pointers differ, so a read and a write in the same cycle
+always go to different words. An entry written in cycle ``t`` is read in
+cycle ``t + 1`` at the earliest. The checker asserts the rule.
 
 Every entry is SECDED protected in 64-bit words with the common code. The
 data beat is four code words. The remaining fields form one side word whose
@@ -229,11 +236,11 @@ can only come from a multiple error, and it is reported as uncorrectable.
      - RAM width
    * - stream
      - ``sop``, ``eop``, ``abort``, ``last_bytes``
-     - 64 x 304
+     - 128 x 304
    * - request and response (MS)
      - the above, ``kind``, ``id`` and flag bits [34:0] (``strb``, ``resp``,
        ``last``)
-     - 64 x 346
+     - 128 x 346
 
 A stream buffer outputs ``flag``, ``kind`` and ``id`` as zero. An MS buffer
 outputs the reserved flag bits [63:35] as zero.
@@ -258,8 +265,8 @@ word. Such an entry is passed on as read.
 Freed counter
 ~~~~~~~~~~~~~
 
-``vb_up_freed`` starts at 63 for a stream buffer (one entry is kept for the
-abort marker) and at 64 for an MS buffer, and grows by one, modulo 256, for
+``vb_up_freed`` starts at 127 for a stream buffer (one entry is kept for the
+abort marker) and at 128 for an MS buffer, and grows by one, modulo 256, for
 every entry that leaves on ``vb_br_valid`` and ``br_vb_ready``.
 
 Session cut
@@ -292,12 +299,176 @@ Session cut
      - The RAM, the read in flight and the output stage are emptied.
 
 Every buffer then rebases its freed counter to the space it advertises to
-the new session. An MS buffer restarts at 64. A stream buffer that holds
-``n`` entries after the marker restarts at ``63 - n``. When ``n`` is 64 it
+the new session. An MS buffer restarts at 128. A stream buffer that holds
+``n`` entries after the marker restarts at ``127 - n``. When ``n`` is 128 it
 restarts at 0 and does not count the next entry released, which restores the
 reserved entry. An entry popped in the cut cycle counts as released before
 the rebase. Every channel is marked dirty again at the end of the training
 that follows, so the rebased counts reach the peer.
+
+Credit loop
+-----------
+
+The receive buffer must hold every entry that can be in flight during one
+credit round trip plus one maximum segment, because the arbiter grants a
+whole segment against the credits it holds. The round trip is counted from
+the grant of an entry to the arrival at the arbiter of the report that
+returns its credit. With one stream channel at full rate, the PHY model at 2
+cycles of latency and 3 words of skew (test ``top_credit_rtt_s4``), the
+cycles of one entry divide as follows.
+
+.. list-table:: Credit round trip of one entry
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Step
+     - Cycles
+   * - grant to pop by the packer, behind the segments granted before it
+     - 7 to 10
+   * - pop to write into the peer's buffer (packer residue, retry
+       transmitter, lanes, PHY, deskew, CRC check of the whole flit,
+       unpacker)
+     - 22
+   * - write to read by the bridge
+     - 3
+   * - read to the header that reports the freed count
+     - 1 to 8, 2.8 on average
+   * - header to the credit at the arbiter
+     - 17
+
+Only the wait behind earlier segments, the three buffer cycles and the
+report choice lie in this unit, and none of them can be shortened by the
+12 or more cycles that a 64-entry buffer would need. ``RX_DEPTH`` is
+therefore 128. The depth must be a power of two for the wrap bit of the
+pointers, and an MS buffer advertises the whole depth in the 8-bit count,
+so it must stay below 256. A stream buffer advertises 127 entries, which
+covers a round trip of up to 119 cycles with one 8-beat segment.
+
+.. list-table:: Credit round trip results
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Test
+     - Mean
+     - Worst
+   * - ``top_credit_rtt_s4``, both directions
+     - 56.0 and 56.1 cycles
+     - 65 cycles (test bound 120)
+
+The buffers map onto the dual-port macros of the kit as below. The kit has
+no 128-word dual-port macro, so ``ptd_ram_2p`` uses 256-word macros with the
+upper half unused.
+
+.. list-table:: Receive buffer macros
+   :header-rows: 1
+   :widths: 25 25 50
+
+   * - Buffer
+     - Array (bits)
+     - Macros per buffer
+   * - stream
+     - 128 x 304 (38,912)
+     - 9 x ``RM_IHPSG13_2P_256x32`` and 1 x ``RM_IHPSG13_2P_256x16``
+   * - request and response (MS)
+     - 128 x 346 (44,288)
+     - 11 x ``RM_IHPSG13_2P_256x32``
+
+An S4 die therefore uses 40 macros for its receive buffers and an MS die 42.
+
+Upset protection
+----------------
+
+Control state of every block is held in ``ptd_tmr_reg`` voted registers.
+The mismatch outputs of all voted registers of a block are ORed into its
+``*_reg_mismatch`` output (the credit report's into ``up_reg_mismatch``),
+which pulses for one cycle for every upset copy.
+
+.. list-table:: Voted registers
+   :header-rows: 1
+   :widths: 35 10 55
+
+   * - Register
+     - Bits
+     - Contents
+   * - ``u_tx_arbiter.u_consumed``
+     - 32
+     - consumed credit count of each channel
+   * - ``u_tx_arbiter.u_reported``
+     - 32
+     - reported credit count of each channel
+   * - ``u_tx_arbiter.u_last_vc``
+     - 2
+     - round-robin pointer (channel granted last)
+   * - ``u_tx_arbiter.u_queue_count``
+     - 2
+     - descriptor queue occupancy
+   * - ``u_tx_arbiter.u_queue``
+     - 42
+     - two queued segment descriptors
+   * - ``u_flit_packer.u_state``
+     - 12
+     - residue qword count, beats left, channel and ``flags`` of the segment
+       in progress, padding state
+   * - ``u_flit_unpacker.u_in_state``
+     - 3
+     - input valid and beat index
+   * - ``u_flit_unpacker.u_parse``
+     - 29
+     - parse phase, assembly slot (flag-qword position), beats left, and
+       ``vc``, ``sop``, ``eop``, ``len``, ``last_bytes``, ``flags``,
+       ``kind`` and ``id`` of the open segment
+   * - ``u_flit_unpacker.u_write``
+     - 4
+     - write strobe per channel
+   * - ``u_flit_unpacker.u_tag``
+     - 15
+     - ``sop``, ``eop``, ``last_bytes``, ``kind``, ``id`` and ``abort`` of
+       the completed entry
+   * - ``u_flit_unpacker.u_credit_report.u_state``
+     - 49
+     - last reported counts, force bits, header count, rotation, last
+       channel, round-robin turn, presented channel and its forced bit, and
+       the previous ``fsm_link_up``
+   * - ``u_rx_vc_buffer.u_wr_ptr``, ``u_rd_ptr``
+     - 8 each
+     - RAM write and read pointers
+   * - ``u_rx_vc_buffer.u_freed``
+     - 8
+     - freed counter
+   * - ``u_rx_vc_buffer.u_control``
+     - 5
+     - open packet, withheld release, read in flight, output stage count
+
+The unit holds 338 voted bits (1,014 flops), of which 116 are in the four
+receive buffers. The flops below stay plain. The payload registers will
+carry the (72,64) code end to end, and the decoder events only feed
+counters.
+
+.. list-table:: Plain flops
+   :header-rows: 1
+   :widths: 35 15 50
+
+   * - Register
+     - Bits
+     - Contents
+   * - packer ``residue_q``
+     - 896
+     - payload qwords waiting for the flit (headers, beats, flag qwords)
+   * - unpacker ``in_payload_q``
+     - 256
+     - received payload beat
+   * - unpacker ``assembly_q``
+     - 256
+     - partial beat being assembled
+   * - unpacker ``entry_data_q``, ``entry_flag_q``
+     - 320
+     - data and flag qword of the completed entry
+   * - buffer ``out_q``
+     - 2 x 335
+     - decoded output stage entries
+   * - buffer ``vb_reg_corrected``, ``vb_reg_uncorrectable``
+     - 2
+     - decoder event pulses for the counters
 
 Assertions
 ----------
@@ -314,7 +485,7 @@ Each block has a bound checker (``ptd_<module>_chk``).
      - One grant at most per cycle. The grant length is 1..max and at most
        ``held``, and the segment is whole. The length never exceeds the
        available credits, and the available count of every channel stays
-       at or below 64, so consumed never passes reported. No grant in the
+       at or below 128, so consumed never passes reported. No grant in the
        cut cycle. A ready channel with room in the queue is always granted.
        A waiting descriptor holds steady until taken and has a length of
        1..8.
@@ -329,16 +500,16 @@ Each block has a bound checker (``ptd_<module>_chk``).
        or zero (design review case R7). No write in the cut cycle. Every
        segment header has a length of 1..8. Payload beats arrive in order.
    * - receive buffer
-     - A write finds fewer than 64 entries held (63 for a stream buffer, so
-       the reserve is kept). The abort marker finds room. A RAM read finds
-       an entry. The held count stays within 64 and the output stage within
-       two. No write in the cut cycle. A presented entry holds steady until
-       taken.
+     - A write finds fewer than 128 entries held (127 for a stream buffer,
+       so the reserve is kept). The abort marker finds room. A RAM read finds
+       an entry and never goes to the word written in the same cycle. The
+       held count stays within 128 and the output stage within two. No write
+       in the cut cycle. A presented entry holds steady until taken.
 
 Verification
 ------------
 
-Two tests drive the unit, and both pass on both simulators.
+Four tests drive the unit, and all pass on both simulators.
 
 ``flit`` (and ``flit_seed11`` with another seed) connects the arbiter and the
 packer through a retry transmitter model to the unpacker and four buffers
@@ -361,9 +532,37 @@ requires each dirty channel to be reported within five headers.
 ``flit_buffer`` drives a stream and an MS buffer directly with random traffic,
 fills both to their advertised depth and reads them back one entry per cycle,
 and flips stored RAM bits to check correction and detection in the data words,
-the side word and the check bits. During its random traffic it also flips one
-bit of one copy of a pointer or freed counter every 100 cycles (40 upsets),
-which the vote must hide.
+the side word and the check bits. During its random traffic it flips one bit
+of one copy of a random voted register of either buffer every five cycles
+(800 upsets). The scoreboard and the freed-counter model must stay exact,
+and every upset must give exactly one mismatch pulse.
+
+``flit_upset`` runs the ``flit`` bench with ``+upset``. A second chain of
+arbiter, packer, unpacker and buffers, which is never upset, runs in
+lockstep on the same inputs, and every output of every block is compared
+with it in every cycle. In each cycle, with a probability of 20 %, one bit
+of one copy of a random voted register is flipped with ``TB_UPSET``. The
+test counts the mismatch pulses of each block and requires them to equal
+the upsets injected into it, and it requires every copy of every register
+below to be hit. The scoreboard of the ``flit`` test runs unchanged.
+
+.. list-table:: Upset paths in ``tb_flit``
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Path
+     - Block
+   * - ``u_tx_arbiter.u_last_vc``, ``u_consumed``, ``u_reported``,
+       ``u_queue_count``, ``u_queue``
+     - arbiter
+   * - ``u_flit_packer.u_state``
+     - packer
+   * - ``u_flit_unpacker.u_in_state``, ``u_parse``, ``u_write``, ``u_tag``,
+       ``u_credit_report.u_state``
+     - unpacker
+   * - ``g_buffer[0..3].u_rx_vc_buffer.u_wr_ptr``, ``u_rd_ptr``,
+       ``u_freed``, ``u_control``
+     - receive buffers
 
 .. list-table:: Results
    :header-rows: 1
@@ -382,5 +581,9 @@ which the vote must hide.
      - 40 entries in 40 cycles
    * - injected errors (3 single, 1 double per buffer)
      - 3 corrected and 1 uncorrectable reported
-   * - single-copy upsets of pointers and freed counters
-     - no entry lost or repeated, freed counters exact
+   * - ``flit_buffer``, single-copy upsets
+     - 800 upsets and 800 mismatch pulses, no entry lost or repeated,
+       freed counters exact
+   * - ``flit_upset``, single-copy upsets
+     - 6,490 upsets in 32,361 cycles, as many mismatch pulses per block,
+       every copy of all 27 registers hit, no lockstep difference
