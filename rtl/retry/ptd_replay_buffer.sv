@@ -69,7 +69,7 @@ module ptd_replay_buffer
   logic         [REPLAY_BANKS-1:0]                   scrub_use;
   logic         [REPLAY_BANKS-1:0]                   scrub_we;
   logic         [REPLAY_BANKS-1:0][REPLAY_ROW_W-1:0] scrub_row;
-  logic         [REPLAY_BANKS-1:0][     QWORD_W-1:0] scrub_data;
+  logic         [REPLAY_BANKS-1:0][      CODE_W-1:0] scrub_code;
 
   read_state_t                                       read_q;
   read_state_t                                       read_d;
@@ -95,7 +95,7 @@ module ptd_replay_buffer
     logic                    ram_en;
     logic                    ram_we;
     logic [REPLAY_ROW_W-1:0] ram_addr;
-    logic [     QWORD_W-1:0] enc_in;
+    logic [      CODE_W-1:0] wr_code;
     logic [      CODE_W-1:0] ram_wdata;
     logic [      CODE_W-1:0] ram_rdata;
 
@@ -111,12 +111,13 @@ module ptd_replay_buffer
     assign ram_en = wr_use[b] || rd_use[b] || scrub_use[b];
     assign ram_we = wr_use[b] || (!rd_use[b] && scrub_we[b]);
     assign ram_addr = wr_use[b] ? wr_row : rd_use[b] ? rd_row : scrub_row[b];
-    assign enc_in = wr_use[b] ? wr_data[wr_qword*QWORD_W+:QWORD_W] : scrub_data[b];
 
     ptd_secded_enc u_enc (
-        .data(enc_in),
-        .code(ram_wdata)
+        .data(wr_data[wr_qword*QWORD_W+:QWORD_W]),
+        .code(wr_code)
     );
+
+    assign ram_wdata = wr_use[b] ? wr_code : scrub_code[b];
 
     ptd_ram_1p #(
         .WORDS(REPLAY_ROWS),
@@ -154,7 +155,7 @@ module ptd_replay_buffer
       .scrub_use    (scrub_use),
       .scrub_we     (scrub_we),
       .scrub_row    (scrub_row),
-      .scrub_data   (scrub_data),
+      .scrub_code   (scrub_code),
       .poison       (poison),
       .idle_request (scrub_idle_request),
       .fill_done    (fill_done),

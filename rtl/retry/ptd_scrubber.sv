@@ -23,7 +23,7 @@ module ptd_scrubber
     output logic [REPLAY_BANKS-1:0]                   scrub_use,
     output logic [REPLAY_BANKS-1:0]                   scrub_we,
     output logic [REPLAY_BANKS-1:0][REPLAY_ROW_W-1:0] scrub_row,
-    output logic [REPLAY_BANKS-1:0][     QWORD_W-1:0] scrub_data,
+    output logic [REPLAY_BANKS-1:0][      CODE_W-1:0] scrub_code,
     // status
     output logic [REPLAY_SLOTS-1:0]                   poison,
     output logic                                      idle_request,
@@ -95,19 +95,20 @@ module ptd_scrubber
 
   // per-bank walk
   for (genvar b = 0; b < REPLAY_BANKS; b++) begin : g_bank
-    walk_t               walk_q;
-    walk_t               walk_d;
-    logic  [        2:0] walk_mismatch;
-    logic  [QWORD_W-1:0] pending_data_q;
-    logic                do_read;
-    logic                do_write;
-    logic                written_now;
-    logic                capture;
-    logic  [ SLOT_W-1:0] slot;
-    logic  [ SLOT_W-1:0] slot_offset;
-    logic                word_used;
-    logic                slot_live;
-    logic  [  PTR_W+1:0] work_left;
+    walk_t              walk_q;
+    walk_t              walk_d;
+    logic  [       2:0] walk_mismatch;
+    logic  [CODE_W-1:0] pending_code_q;
+    logic  [CODE_W-1:0] corrected_code;
+    logic               do_read;
+    logic               do_write;
+    logic               written_now;
+    logic               capture;
+    logic  [SLOT_W-1:0] slot;
+    logic  [SLOT_W-1:0] slot_offset;
+    logic               word_used;
+    logic               slot_live;
+    logic  [ PTR_W+1:0] work_left;
 
     assign do_write = bank_free[b] && walk_q.pending && fill_done;
     assign do_read = walk_on && bank_free[b] && !walk_q.pending && !walk_q.inflight &&
@@ -158,12 +159,19 @@ module ptd_scrubber
 
     assign bank_mismatch[b] = |walk_mismatch;
 
+    // The corrected word waits as a code word, so an upset while it waits for a free cycle is
+    // one more single error in the ram and never rewritten with fresh check bits.
+    ptd_secded_enc u_enc (
+        .data(read_data[b]),
+        .code(corrected_code)
+    );
+
     // corrected word, or zero for a double error outside the window
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        pending_data_q <= '0;
+        pending_code_q <= '0;
       end else if (capture) begin
-        pending_data_q <= read_single[b] ? read_data[b] : '0;
+        pending_code_q <= read_single[b] ? corrected_code : '0;
       end
     end
 
@@ -182,7 +190,7 @@ module ptd_scrubber
     assign scrub_we[b] = !fill_done || do_write;
     assign scrub_row[b]  = !fill_done ? fill_ptr_q[REPLAY_ROW_W-1:0] :
         do_write ? walk_q.pending_row : walk_q.ptr[REPLAY_ROW_W-1:0];
-    assign scrub_data[b] = fill_done ? pending_data_q : '0;
+    assign scrub_code[b] = fill_done ? pending_code_q : '0;
 
     // rows left, three cycles each at worst: read, decode, write-back
     assign work_left = (PTR_W + 2)'(REPLAY_ROWS) - (PTR_W + 2)'(walk_q.ptr);
