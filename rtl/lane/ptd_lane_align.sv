@@ -9,11 +9,18 @@ module ptd_lane_align
     input  logic              phy_valid,
     input  logic              window_valid,
     output logic [LANE_W-1:0] al_word,
-    output logic              al_locked
+    output logic              al_locked,
+    output logic              mismatch
 );
 
   localparam int unsigned OFFSET_W = $clog2(LANE_W);
   localparam int unsigned RUN_W = $clog2(ALIGN_LOCK_WORDS + 1);
+
+  typedef struct packed {
+    logic [OFFSET_W-1:0] offset;
+    logic [RUN_W-1:0]    run;
+    logic                locked;
+  } align_state_t;
 
   logic [LANE_W-1:0] word_s1_q;
   logic [LANE_W-1:0] word_prev_q;
@@ -21,9 +28,10 @@ module ptd_lane_align
   logic [LANE_W-1:0] match;
   logic match_any;
   logic [OFFSET_W-1:0] match_offset;
-  logic [OFFSET_W-1:0] offset_q;
-  logic [RUN_W-1:0] run_q;
-  logic locked_q;
+  align_state_t st_q;
+  align_state_t st_d;
+  logic st_en;
+  logic [2:0] st_mismatch;
   logic [LANE_W-1:0] al_word_q;
 
   // input register and window
@@ -48,34 +56,44 @@ module ptd_lane_align
   end
 
   // lock on repeated matches at one offset
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      offset_q <= '0;
-      run_q <= '0;
-      locked_q <= 1'b0;
-    end else if (clear) begin
-      run_q <= '0;
-      locked_q <= 1'b0;
-    end else if (window_valid && search && !locked_q) begin
-      if (!match_any) begin
-        run_q <= '0;
-      end else if (match_offset != offset_q || run_q == '0) begin
-        offset_q <= match_offset;
-        run_q <= RUN_W'(1);
-      end else if (run_q == RUN_W'(ALIGN_LOCK_WORDS - 1)) begin
-        locked_q <= 1'b1;
-      end else begin
-        run_q <= run_q + 1'b1;
-      end
+  assign st_en = clear || (window_valid && search && !st_q.locked);
+
+  always_comb begin
+    st_d = st_q;
+    if (clear) begin
+      st_d.run = '0;
+      st_d.locked = 1'b0;
+    end else if (!match_any) begin
+      st_d.run = '0;
+    end else if (match_offset != st_q.offset || st_q.run == '0) begin
+      st_d.offset = match_offset;
+      st_d.run = RUN_W'(1);
+    end else if (st_q.run == RUN_W'(ALIGN_LOCK_WORDS - 1)) begin
+      st_d.locked = 1'b1;
+    end else begin
+      st_d.run = st_q.run + 1'b1;
     end
   end
 
+  ptd_tmr_reg #(
+      .WIDTH($bits(align_state_t))
+  ) u_state (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (st_en),
+      .d       (st_d),
+      .q       (st_q),
+      .mismatch(st_mismatch)
+  );
+
+  assign mismatch = |st_mismatch;
+
   // aligned word
   always_ff @(posedge clk) begin
-    if (window_valid) al_word_q <= window[{1'b0, offset_q}+:LANE_W];
+    if (window_valid) al_word_q <= window[{1'b0, st_q.offset}+:LANE_W];
   end
 
   assign al_word   = al_word_q;
-  assign al_locked = locked_q;
+  assign al_locked = st_q.locked;
 
 endmodule

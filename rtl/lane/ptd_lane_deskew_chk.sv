@@ -31,9 +31,9 @@ bind ptd_lane_deskew ptd_lane_deskew_chk u_lane_deskew_chk (
     .clk       (clk),
     .rst_n     (rst_n),
     .lg_valid  (lg_valid),
-    .marker_q  (marker_q),
+    .marker_q  (st_q.marker),
     .full      (full),
     .pop       (pop),
     .head_valid(head_valid),
-    .count_q   (count_q)
+    .count_q   (st_q.count)
 );

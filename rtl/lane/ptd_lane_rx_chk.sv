@@ -91,6 +91,6 @@ bind ptd_lane_rx ptd_lane_rx_chk u_lane_rx_chk (
     .lr_rr_beat_idx    (lr_rr_beat_idx),
     .pop               (pop),
     .head_valid        (head_valid),
-    .started_q         (started_q),
-    .valid_s3_q        (valid_s3_q)
+    .started_q         (st_q.started),
+    .valid_s3_q        (st_q.valid_s3)
 );

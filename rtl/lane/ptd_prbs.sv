@@ -7,11 +7,14 @@ module ptd_prbs
     input  logic              rst_n,
     input  logic              load,
     input  logic              advance,
-    output logic [LANE_W-1:0] word
+    output logic [LANE_W-1:0] word,
+    output logic              mismatch
 );
 
   logic [PRBS_W-1:0] state_q;
   logic [PRBS_W-1:0] state_next;
+  logic [PRBS_W-1:0] state_d;
+  logic [2:0] state_mismatch;
 
   // sixteen serial steps per word, bit 0 first
   always_comb begin
@@ -23,14 +26,20 @@ module ptd_prbs
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      state_q <= SEED;
-    end else if (load) begin
-      state_q <= SEED;
-    end else if (advance) begin
-      state_q <= state_next;
-    end
-  end
+  assign state_d = load ? SEED : state_next;
+
+  ptd_tmr_reg #(
+      .WIDTH(PRBS_W),
+      .RESET(SEED)
+  ) u_state (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (load || advance),
+      .d       (state_d),
+      .q       (state_q),
+      .mismatch(state_mismatch)
+  );
+
+  assign mismatch = |state_mismatch;
 
 endmodule
