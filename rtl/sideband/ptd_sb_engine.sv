@@ -18,7 +18,7 @@ module ptd_sb_engine
     output logic    sb_lf_rx_valid,
     output sb_msg_t sb_lf_rx_msg,
     output logic    sb_lf_crc_error,
-    output logic sb_reg_mismatch
+    output logic    sb_reg_mismatch
 );
 
   localparam int unsigned FIELD_W = SB_MSG_W - SB_CRC_W;
@@ -28,78 +28,98 @@ module ptd_sb_engine
   logic eng_phy_valid;
   sb_msg_t eng_phy_msg;
   logic phy_eng_ready;
+  logic phy_eng_mismatch;
 
-  // answer queue
-  logic [ANS_DEPTH-1:0] ans_valid_q;
-  sb_msg_t [ANS_DEPTH-1:0] ans_msg_q;
-  logic [ANS_DEPTH-1:0] ans_valid_next;
-  sb_msg_t [ANS_DEPTH-1:0] ans_msg_next;
+  // answer queue, voted because the phy computes the crc from it
+  typedef struct packed {
+    logic [ANS_DEPTH-1:0]    valid;
+    sb_msg_t [ANS_DEPTH-1:0] msg;
+  } ans_queue_t;
+
+  ans_queue_t ans_q;
+  ans_queue_t ans_d;
+  logic [2:0] ans_mismatch;
   logic ans_pop;
   // verilator lint_off UNUSEDSIGNAL
   logic ans_overflow;  // watched by the bound checker
   // verilator lint_on UNUSEDSIGNAL
 
   // request repeat
-  logic [REPEAT_W-1:0] repeat_q;
-  logic [FIELD_W-1:0] last_req_q;
+  typedef struct packed {
+    logic [REPEAT_W-1:0] repeat_count;
+    logic [FIELD_W-1:0]  last_req;
+  } req_state_t;
+
+  req_state_t req_q;
+  req_state_t req_d;
+  logic [2:0] req_mismatch;
   logic req_changed;
   logic req_due;
   logic req_send;
 
-  assign ans_pop = phy_eng_ready && ans_valid_q[0];
-  assign req_changed = lf_sb_req_msg[FIELD_W-1:0] != last_req_q;
-  assign req_due = lf_sb_req_valid && (repeat_q == '0 || req_changed);
-  assign req_send = phy_eng_ready && !ans_valid_q[0] && req_due;
+  assign ans_pop = phy_eng_ready && ans_q.valid[0];
+  assign req_changed = lf_sb_req_msg[FIELD_W-1:0] != req_q.last_req;
+  assign req_due = lf_sb_req_valid && (req_q.repeat_count == '0 || req_changed);
+  assign req_send = phy_eng_ready && !ans_q.valid[0] && req_due;
 
   always_comb begin
-    ans_valid_next = ans_valid_q;
-    ans_msg_next   = ans_msg_q;
-    ans_overflow   = 1'b0;
+    ans_d = ans_q;
+    ans_overflow = 1'b0;
     if (ans_pop) begin
-      ans_valid_next  = {1'b0, ans_valid_q[1]};
-      ans_msg_next[0] = ans_msg_q[1];
+      ans_d.valid  = {1'b0, ans_q.valid[1]};
+      ans_d.msg[0] = ans_q.msg[1];
     end
     if (lf_sb_ans_valid) begin
-      if (!ans_valid_next[0]) begin
-        ans_valid_next[0] = 1'b1;
-        ans_msg_next[0]   = lf_sb_ans_msg;
-      end else if (!ans_valid_next[1]) begin
-        ans_valid_next[1] = 1'b1;
-        ans_msg_next[1]   = lf_sb_ans_msg;
+      if (!ans_d.valid[0]) begin
+        ans_d.valid[0] = 1'b1;
+        ans_d.msg[0]   = lf_sb_ans_msg;
+      end else if (!ans_d.valid[1]) begin
+        ans_d.valid[1] = 1'b1;
+        ans_d.msg[1]   = lf_sb_ans_msg;
       end else begin
         ans_overflow = 1'b1;
       end
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ans_valid_q <= '0;
-      ans_msg_q   <= '0;
-    end else begin
-      ans_valid_q <= ans_valid_next;
-      ans_msg_q   <= ans_msg_next;
-    end
-  end
+  ptd_tmr_reg #(
+      .WIDTH($bits(ans_queue_t))
+  ) u_answers (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (1'b1),
+      .d       (ans_d),
+      .q       (ans_q),
+      .mismatch(ans_mismatch)
+  );
 
   // the repeat period runs from the start of each send
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      repeat_q   <= '0;
-      last_req_q <= '0;
-    end else if (!lf_sb_req_valid) begin
-      repeat_q <= '0;
+  always_comb begin
+    req_d = req_q;
+    if (!lf_sb_req_valid) begin
+      req_d.repeat_count = '0;
     end else if (req_send) begin
-      repeat_q   <= REPEAT_W'(REPEAT_CYCLES - 1);
-      last_req_q <= lf_sb_req_msg[FIELD_W-1:0];
-    end else if (repeat_q != '0) begin
-      repeat_q <= repeat_q - 1'b1;
+      req_d.repeat_count = REPEAT_W'(REPEAT_CYCLES - 1);
+      req_d.last_req = lf_sb_req_msg[FIELD_W-1:0];
+    end else if (req_q.repeat_count != '0) begin
+      req_d.repeat_count = req_q.repeat_count - 1'b1;
     end
   end
 
+  ptd_tmr_reg #(
+      .WIDTH($bits(req_state_t))
+  ) u_request (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (1'b1),
+      .d       (req_d),
+      .q       (req_q),
+      .mismatch(req_mismatch)
+  );
+
   // answers before requests
-  assign eng_phy_valid = ans_valid_q[0] || req_due;
-  assign eng_phy_msg   = ans_valid_q[0] ? ans_msg_q[0] : lf_sb_req_msg;
+  assign eng_phy_valid = ans_q.valid[0] || req_due;
+  assign eng_phy_msg   = ans_q.valid[0] ? ans_q.msg[0] : lf_sb_req_msg;
 
   ptd_sb_phy u_phy (
       .clk              (clk),
@@ -113,9 +133,10 @@ module ptd_sb_engine
       .sb_tx_clk        (sb_tx_clk),
       .sb_tx_data       (sb_tx_data),
       .sb_rx_clk        (sb_rx_clk),
-      .sb_rx_data       (sb_rx_data)
+      .sb_rx_data       (sb_rx_data),
+      .phy_eng_mismatch (phy_eng_mismatch)
   );
 
-  assign sb_reg_mismatch = 1'b0;
+  assign sb_reg_mismatch = (|ans_mismatch) || (|req_mismatch) || phy_eng_mismatch;
 
 endmodule
