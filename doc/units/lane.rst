@@ -67,6 +67,9 @@ Ports
    * - ``phy_tx_data``, ``phy_tx_valid``
      - out
      - lane words, registered
+   * - ``lt_reg_mismatch``
+     - out
+     - one copy of a voted register differs from the vote
 
 .. list-table:: ``ptd_lane_rx`` ports
    :header-rows: 1
@@ -98,6 +101,9 @@ Ports
    * - ``lr_rr_beat_idx``
      - out
      - position of the beat in its flit, 0 for the first beat after the marker
+   * - ``lr_reg_mismatch``
+     - out
+     - one copy of a voted register differs from the vote
 
 ``ptd_lane_rx`` has one parameter, ``TEST_LIMIT_WORDS`` (default 1024), which
 bounds the lane test as described below.
@@ -285,7 +291,146 @@ for as many words as their skew. Each cycle without a valid word delays the
 stages ahead of the FIFO by one cycle.
 
 Every stage holds at most a 16:1 word select, a 3:1 select or one XOR level
-between registers.
+between registers, behind the voter where the register is voted.
+
+Upset protection
+----------------
+
+All control state of the lane adapter is held in ``ptd_tmr_reg`` instances.
+Each has three copies and a voter, and every copy loads the voted value in
+every cycle, so an upset in one copy is outvoted at once and repaired at the
+next clock edge. The voted registers sit in the lane-level modules, one set per
+lane. The mismatch flags of all voted registers of a side are ORed into
+``lt_reg_mismatch`` or ``lr_reg_mismatch``, which is high in the cycle between
+an upset and the repair and is counted by the register file.
+
+.. list-table:: Voted registers of ``ptd_lane_tx``
+   :header-rows: 1
+
+   * - Instance
+     - Bits
+     - Contents
+   * - ``u_state``
+     - 9
+     - mode in force (2), lead count (6), ``phy_tx_valid``
+   * - ``u_map``
+     - 72
+     - one-hot source select (54) and used flag (18) of every physical lane
+   * - ``g_prbs[p].u_prbs.u_state``
+     - 15, 18 times
+     - PRBS-15 generator state
+   * - ``g_scramble[i].u_scrambler.u_state``
+     - 23, 16 times
+     - scrambler state
+
+.. list-table:: Voted registers of ``ptd_lane_rx``
+   :header-rows: 1
+
+   * - Instance
+     - Bits
+     - Contents
+   * - ``u_state``
+     - 12
+     - previous mode (2), valid bits of s1 to s3, read started, deskew done,
+       ``lr_rr_valid``, ``lr_rr_beat_idx`` (2), next beat index (2)
+   * - ``u_test``
+     - 30
+     - lane test word count (11), test done, good mask (18)
+   * - ``u_map``
+     - 48
+     - one-hot source select of every logical lane
+   * - ``g_align[p].u_align.u_state``
+     - 9, 18 times
+     - offset (4), match run (4), locked
+   * - ``g_test[p].u_test.u_state``
+     - 12, 18 times
+     - test step (2), window word count (9), checker lock seen
+   * - ``g_test[p].u_test.u_check.u_history``
+     - 15, 18 times
+     - last 15 received bits of the PRBS checker
+   * - ``g_test[p].u_test.u_check.u_count``
+     - 14, 18 times
+     - lock run (4), error count (10)
+   * - ``g_deskew[i].u_deskew.u_state``
+     - 12, 16 times
+     - previous word was ``ALIGN_WORD``, marker seen, write and read pointers
+       (3 each), fill count (4)
+   * - ``g_descramble[i].u_scrambler.u_state``
+     - 23, 16 times
+     - descrambler state
+
+The deskew block keeps one bit that says whether the previous valid word was
+``ALIGN_WORD`` in place of the whole previous word, which the marker detection
+needs and nothing else.
+
+The lane words stay in plain flops, because they are covered by the flit CRC.
+An upset in one of them fails the CRC of its flit, which is then replayed.
+During training the same upset looks like a bit error on one lane, which the
+aligner and the lane test already tolerate.
+
+.. list-table:: Plain flops
+   :header-rows: 1
+
+   * - Module
+     - Flops
+     - Bits
+   * - ``ptd_lane_tx``
+     - ``phy_data_q``, the lane words on ``phy_tx_data``
+     - 288
+   * - ``ptd_lane_align``
+     - ``word_s1_q``, ``word_prev_q`` and ``al_word_q``
+     - 48, 18 times
+   * - ``ptd_lane_rx``
+     - ``lg_word_s3_q``, logical lane words
+     - 256
+   * - ``ptd_lane_deskew``
+     - ``mem_q``, eight FIFO words
+     - 128, 16 times
+   * - ``ptd_lane_rx``
+     - ``beat_q``, the beat on ``lr_rr_beat``
+     - 256
+
+.. list-table:: Flop count
+   :header-rows: 1
+
+   * - Module
+     - Voted bits
+     - Plain flops
+     - Flops
+     - Flops before voting
+   * - ``ptd_lane_tx``
+     - 719
+     - 288
+     - 2,445
+     - 1,007
+   * - ``ptd_lane_rx``
+     - 1,550
+     - 3,424
+     - 8,074
+     - 5,214
+
+The counts are taken from the RTL after elaboration, with each voted bit
+counted three times.
+
+Upset paths
+~~~~~~~~~~~
+
+The upset test flips one bit of one copy (``copy0_q`` to ``copy2_q``) of these
+registers, given below the testbench instances ``u_tx`` and ``u_rx``::
+
+   u_tx.u_state
+   u_tx.u_map
+   u_tx.g_prbs[0..17].u_prbs.u_state
+   u_tx.g_scramble[0..15].u_scrambler.u_state
+   u_rx.u_state
+   u_rx.u_test
+   u_rx.u_map
+   u_rx.g_align[0..17].u_align.u_state
+   u_rx.g_test[0..17].u_test.u_state
+   u_rx.g_test[0..17].u_test.u_check.u_history
+   u_rx.g_test[0..17].u_test.u_check.u_count
+   u_rx.g_deskew[0..15].u_deskew.u_state
+   u_rx.g_descramble[0..15].u_scrambler.u_state
 
 Checkers
 --------
@@ -358,6 +503,19 @@ the beats sent. The good mask must hold exactly the lanes without a fault. For
 a lane held at 0 while the beats are zero, the received bits of that lane must
 equal the testbench keystream and must not all be zero.
 
+A second transmitter and receiver (``u_tx_shadow`` and ``u_rx_shadow``) run in
+lockstep on the same inputs and are never upset. With ``+upsets=1`` the
+testbench upsets one copy of a voted register every 2 to 13 cycles from reset to
+the end of the run. It takes all 143 voted registers in a new random order on
+every pass, with a random copy and bit. In every cycle each output of the upset
+side must equal the output of its lockstep copy (``lr_rr_beat`` while
+``lr_rr_valid`` is high), and the model checks above still apply. At the end the
+number of cycles with ``lt_reg_mismatch`` high must equal the number of upsets
+of the transmitter, and the same holds for ``lr_reg_mismatch`` and the receiver.
+Every register and every copy index must have been upset, and the lockstep
+copies must never report a mismatch. Without ``+upsets`` neither side may
+report a mismatch.
+
 .. list-table:: Tests
    :header-rows: 1
 
@@ -400,3 +558,29 @@ equal the testbench keystream and must not all be zero.
    * - ``lane_rx_random_tx_state``
      - lane 2 held at 0, transmitter flops start from random values
      - 5 %
+   * - ``lane_rx_upset``
+     - bit errors in training, upsets in voted registers
+     - 5 %
+   * - ``lane_rx_upset_spare``
+     - lane 4 held at 0, lane 17 with bit errors, upsets in voted registers,
+       three rounds
+     - 10 %
+
+.. list-table:: Upset test results
+   :header-rows: 1
+
+   * - Test
+     - Transmit upsets
+     - Receive upsets
+     - Mismatch pulses
+     - Result
+   * - ``lane_rx_upset``
+     - 180
+     - 535
+     - 180 and 535
+     - passes
+   * - ``lane_rx_upset_spare``
+     - 309
+     - 930
+     - 309 and 930
+     - passes

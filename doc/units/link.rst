@@ -17,8 +17,9 @@ Sideband
 loading, so the ``crc`` field offered by the state machine is ignored. Each bit
 occupies four cycles: two with ``sb_tx_clk`` low, in which ``sb_tx_data``
 changes, and two with the clock high. Bit 0 is sent first and a message takes
-256 cycles. Both pins come straight from flops, are low while idle, and at
-least ``SB_GAP_CYCLES`` (32) idle cycles separate two messages.
+256 cycles. Both pins come from flops, the clock pin through the voter of its
+three copies. They are low while idle, and at least ``SB_GAP_CYCLES`` (32) idle
+cycles separate two messages.
 
 The receiver passes ``sb_rx_clk`` and ``sb_rx_data`` through one two-stage
 ``ptd_sync`` and samples the synchronised data on the rising edge of the
@@ -41,6 +42,72 @@ received completely.
   schedule.
 
 The engine parameter ``REPEAT_CYCLES`` defaults to ``SB_REPEAT_CYCLES``.
+
+Sideband upset protection
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The control state of the engine and the phy is held in ``ptd_tmr_reg``
+instances, three copies and a voter each, and every copy loads the voted value
+in every cycle. ``sb_reg_mismatch`` is the OR of their mismatch flags and is
+high in the cycle between an upset and its repair at the next clock edge.
+
+.. list-table:: Voted registers of ``ptd_sb_engine``
+   :header-rows: 1
+
+   * - Instance
+     - Bits
+     - Contents
+   * - ``u_answers``
+     - 130
+     - valid flags (2) and messages (128) of the answer queue
+   * - ``u_request``
+     - 65
+     - repeat count (9) and fields of the last request sent (56)
+   * - ``u_phy.u_tx_state``
+     - 16
+     - bit-time counter (8), busy, gap count (6), ``sb_tx_clk``
+   * - ``u_phy.u_rx_state``
+     - 15
+     - last synchronised clock, bit count (6), idle count (5), check strobe,
+       ``phy_eng_rx_valid``, ``phy_eng_crc_error``
+
+The queued answers are voted because the phy computes the CRC-8 from them when
+it loads a message, so an upset there would leave with a good CRC. The voter on
+``sb_tx_clk`` cannot glitch, because a majority gate holds its output while one
+input changes and the three copies change together only at a clock edge.
+
+The message bits stay in plain flops, because the CRC-8 covers them. An upset
+in ``tx_shift_q``, the ``sb_tx_data`` flop, ``rx_shift_q`` or
+``phy_eng_rx_msg`` before its check gives a CRC error, and the message is
+dropped and repeated. The state machine reads ``sb_lf_rx_msg`` only with
+``sb_lf_rx_valid``. The two flops of each pin in ``ptd_sync`` also stay plain.
+A two-flop synchronizer is a standard cell pattern whose flops must sit next to
+each other without logic between them, so that metastability has the whole
+cycle to settle, and a voter would take part of that time. An upset in one of
+them is a one-cycle glitch on the pin, the same as noise on the wire, which the
+CRC-8 covers.
+
+.. list-table:: Flop count of ``ptd_sb_engine``
+   :header-rows: 1
+
+   * - Voted bits
+     - Plain flops
+     - Flops
+     - Flops before voting
+   * - 226
+     - 196
+     - 874
+     - 422
+
+The upset test ``link_sb_upset`` flips one bit of one copy (``copy0_q`` to
+``copy2_q``) of these registers of die A's engine ``u_sb_a``.
+
+::
+
+   u_sb_a.u_answers
+   u_sb_a.u_request
+   u_sb_a.u_phy.u_tx_state
+   u_sb_a.u_phy.u_rx_state
 
 Engine ports toward the state machine
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -429,7 +496,10 @@ mode on a four-cycle flit boundary, ends the lane test 530 cycles after the
 peer starts PRBS, deskews 40 cycles after receiver and peer transmitter are
 both in LINK and then delivers a good flit every fourth cycle. A second,
 untouched state machine follows die A's inputs, and every cycle its voted
-state and outputs must equal die A's.
+state and outputs must equal die A's. In the same way a second sideband engine
+``u_sb_shadow`` follows the inputs of die A's engine, and every cycle its pins,
+received message and strobes must equal die A's and its
+``sb_reg_mismatch`` must be low.
 
 .. list-table::
    :header-rows: 1
@@ -467,6 +537,13 @@ state and outputs must equal die A's.
        state and outputs never differ from the shadow, one mismatch pulse per
        upset
      - passes
+   * - ``link_sb_upset``
+     - 240 single-bit upsets into the voted registers of die A's sideband
+       engine every 2 to 41 cycles during training and a retrain, each register
+       and copy hit, the engine never differs from its shadow, both dies
+       ACTIVE without a CRC error, one ``sb_reg_mismatch`` cycle per upset on
+       die A and none on die B
+     - 240 upsets, 240 mismatch cycles
 
 Limitations
 -----------

@@ -1,3 +1,5 @@
+`include "tb_upset.svh"
+
 module tb_lane;
   import ptd_pkg::*;
 
@@ -36,6 +38,22 @@ module tb_lane;
   logic [BEAT_W-1:0] lr_rr_beat;
   logic lr_rr_valid;
   logic [FLIT_BEAT_W-1:0] lr_rr_beat_idx;
+  logic lt_reg_mismatch;
+  logic lr_reg_mismatch;
+
+  // lockstep copies, never upset
+  lane_tx_mode_e s_lt_fsm_mode;
+  logic s_lt_rt_ready;
+  lanes_t s_phy_tx_data;
+  logic s_phy_tx_valid;
+  logic s_lt_reg_mismatch;
+  logic s_lr_fsm_test_done;
+  logic [PHY_LANES-1:0] s_lr_fsm_good_mask;
+  logic s_lr_fsm_deskew_done;
+  logic [BEAT_W-1:0] s_lr_rr_beat;
+  logic s_lr_rr_valid;
+  logic [FLIT_BEAT_W-1:0] s_lr_rr_beat_idx;
+  logic s_lr_reg_mismatch;
 
   always #5 clk = ~clk;
 
@@ -49,7 +67,22 @@ module tb_lane;
       .rt_lt_last      (rt_lt_last),
       .lt_rt_ready     (lt_rt_ready),
       .phy_tx_data     (phy_tx_data),
-      .phy_tx_valid    (phy_tx_valid)
+      .phy_tx_valid    (phy_tx_valid),
+      .lt_reg_mismatch (lt_reg_mismatch)
+  );
+
+  ptd_lane_tx u_tx_shadow (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .fsm_lt_mode     (fsm_lt_mode),
+      .fsm_lt_lane_mask(fsm_lt_lane_mask),
+      .lt_fsm_mode     (s_lt_fsm_mode),
+      .rt_lt_beat      (rt_lt_beat),
+      .rt_lt_last      (rt_lt_last),
+      .lt_rt_ready     (s_lt_rt_ready),
+      .phy_tx_data     (s_phy_tx_data),
+      .phy_tx_valid    (s_phy_tx_valid),
+      .lt_reg_mismatch (s_lt_reg_mismatch)
   );
 
   ptd_lane_rx u_rx (
@@ -64,7 +97,24 @@ module tb_lane;
       .lr_fsm_deskew_done(lr_fsm_deskew_done),
       .lr_rr_beat        (lr_rr_beat),
       .lr_rr_valid       (lr_rr_valid),
-      .lr_rr_beat_idx    (lr_rr_beat_idx)
+      .lr_rr_beat_idx    (lr_rr_beat_idx),
+      .lr_reg_mismatch   (lr_reg_mismatch)
+  );
+
+  ptd_lane_rx u_rx_shadow (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .phy_rx_data       (phy_rx_data),
+      .phy_rx_valid      (phy_rx_valid),
+      .fsm_lr_mode       (fsm_lr_mode),
+      .fsm_lr_lane_mask  (fsm_lr_lane_mask),
+      .lr_fsm_test_done  (s_lr_fsm_test_done),
+      .lr_fsm_good_mask  (s_lr_fsm_good_mask),
+      .lr_fsm_deskew_done(s_lr_fsm_deskew_done),
+      .lr_rr_beat        (s_lr_rr_beat),
+      .lr_rr_valid       (s_lr_rr_valid),
+      .lr_rr_beat_idx    (s_lr_rr_beat_idx),
+      .lr_reg_mismatch   (s_lr_reg_mismatch)
   );
 
   // settings
@@ -81,6 +131,7 @@ module tb_lane;
   int zero_lane = -1;
   int prbs_zero_lane = -1;
   int unsigned early_leave = 0;
+  int unsigned upsets = 0;
 
   // random source
   logic [31:0] rng_state;
@@ -341,6 +392,141 @@ module tb_lane;
     end
   end
 
+  // upset targets, one per voted register
+  localparam int unsigned TX_STATE = 0;
+  localparam int unsigned TX_MAP = 1;
+  localparam int unsigned TX_PRBS = 2;
+  localparam int unsigned TX_SCRAMBLE = TX_PRBS + PHY_LANES;
+  localparam int unsigned RX_STATE = TX_SCRAMBLE + DATA_LANES;
+  localparam int unsigned RX_TEST = RX_STATE + 1;
+  localparam int unsigned RX_MAP = RX_STATE + 2;
+  localparam int unsigned RX_ALIGN = RX_STATE + 3;
+  localparam int unsigned RX_LANE_TEST = RX_ALIGN + PHY_LANES;
+  localparam int unsigned RX_HISTORY = RX_LANE_TEST + PHY_LANES;
+  localparam int unsigned RX_COUNT = RX_HISTORY + PHY_LANES;
+  localparam int unsigned RX_DESKEW = RX_COUNT + PHY_LANES;
+  localparam int unsigned RX_SCRAMBLE = RX_DESKEW + DATA_LANES;
+  localparam int unsigned TARGETS = RX_SCRAMBLE + DATA_LANES;
+
+  event upset_go;
+  int unsigned upset_target;
+  int unsigned upset_copy;
+  int unsigned upset_bit;
+  logic upset_on = 1'b0;
+  logic [31:0] upset_rng;
+  int unsigned upset_hits[TARGETS];
+  int unsigned upset_copies[3];
+  int unsigned tx_upsets = 0;
+  int unsigned rx_upsets = 0;
+  int unsigned tx_pulses = 0;
+  int unsigned rx_pulses = 0;
+  int unsigned lockstep_checks = 0;
+
+  function automatic int unsigned upset_rnd(int unsigned limit);
+    upset_rng ^= upset_rng << 13;
+    upset_rng ^= upset_rng >> 17;
+    upset_rng ^= upset_rng << 5;
+    return upset_rng % limit;
+  endfunction
+
+  // the macro needs a static word in the scope that expands it
+  logic [`TB_UPSET_MAX_W-1:0] tb_upset_word;
+
+  always @(upset_go) begin
+    unique case (upset_target)
+      TX_STATE: `TB_UPSET(u_tx.u_state, upset_copy, upset_bit)
+      TX_MAP:   `TB_UPSET(u_tx.u_map, upset_copy, upset_bit)
+      RX_STATE: `TB_UPSET(u_rx.u_state, upset_copy, upset_bit)
+      RX_TEST:  `TB_UPSET(u_rx.u_test, upset_copy, upset_bit)
+      RX_MAP:   `TB_UPSET(u_rx.u_map, upset_copy, upset_bit)
+      default:  ;
+    endcase
+  end
+
+  for (genvar p = 0; p < PHY_LANES; p++) begin : g_upset_phy
+    logic [`TB_UPSET_MAX_W-1:0] tb_upset_word;
+    always @(upset_go) begin
+      if (upset_target == TX_PRBS + p) begin
+        `TB_UPSET(u_tx.g_prbs[p].u_prbs.u_state, upset_copy, upset_bit)
+      end else if (upset_target == RX_ALIGN + p) begin
+        `TB_UPSET(u_rx.g_align[p].u_align.u_state, upset_copy, upset_bit)
+      end else if (upset_target == RX_LANE_TEST + p) begin
+        `TB_UPSET(u_rx.g_test[p].u_test.u_state, upset_copy, upset_bit)
+      end else if (upset_target == RX_HISTORY + p) begin
+        `TB_UPSET(u_rx.g_test[p].u_test.u_check.u_history, upset_copy, upset_bit)
+      end else if (upset_target == RX_COUNT + p) begin
+        `TB_UPSET(u_rx.g_test[p].u_test.u_check.u_count, upset_copy, upset_bit)
+      end
+    end
+  end
+
+  for (genvar i = 0; i < DATA_LANES; i++) begin : g_upset_logical
+    logic [`TB_UPSET_MAX_W-1:0] tb_upset_word;
+    always @(upset_go) begin
+      if (upset_target == TX_SCRAMBLE + i) begin
+        `TB_UPSET(u_tx.g_scramble[i].u_scrambler.u_state, upset_copy, upset_bit)
+      end else if (upset_target == RX_DESKEW + i) begin
+        `TB_UPSET(u_rx.g_deskew[i].u_deskew.u_state, upset_copy, upset_bit)
+      end else if (upset_target == RX_SCRAMBLE + i) begin
+        `TB_UPSET(u_rx.g_descramble[i].u_scrambler.u_state, upset_copy, upset_bit)
+      end
+    end
+  end
+
+  // every target once per pass in a fresh order, one cycle between upsets at the least
+  initial begin
+    int unsigned order[TARGETS];
+    wait (upset_on);
+    forever begin
+      for (int t = 0; t < TARGETS; t++) order[t] = t;
+      for (int t = TARGETS - 1; t > 0; t--) begin
+        int unsigned other;
+        int unsigned held;
+        other = upset_rnd(t + 1);
+        held = order[t];
+        order[t] = order[other];
+        order[other] = held;
+      end
+      for (int t = 0; t < TARGETS; t++) begin
+        repeat (2 + upset_rnd(12)) @(posedge clk);
+        if (!upset_on) break;
+        @(negedge clk);
+        upset_target = order[t];
+        upset_copy = upset_rnd(3);
+        upset_bit = upset_rnd(`TB_UPSET_MAX_W);
+        ->upset_go;
+        upset_hits[upset_target]++;
+        upset_copies[upset_copy]++;
+        if (upset_target < RX_STATE) tx_upsets++;
+        else rx_upsets++;
+      end
+      if (!upset_on) break;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      tx_pulses += lt_reg_mismatch;
+      rx_pulses += lr_reg_mismatch;
+    end
+  end
+
+  // the upset side must match its lockstep copy in every cycle
+  always @(negedge clk) begin
+    if (rst_n) begin
+      lockstep_checks++;
+      if ({lt_fsm_mode, lt_rt_ready, phy_tx_data, phy_tx_valid} !==
+          {s_lt_fsm_mode, s_lt_rt_ready, s_phy_tx_data, s_phy_tx_valid})
+        fail($sformatf("cycle %0d: transmitter differs from its lockstep copy", cycle));
+      if ({lr_fsm_test_done, lr_fsm_good_mask, lr_fsm_deskew_done, lr_rr_valid, lr_rr_beat_idx} !==
+          {s_lr_fsm_test_done, s_lr_fsm_good_mask, s_lr_fsm_deskew_done, s_lr_rr_valid,
+           s_lr_rr_beat_idx} || (lr_rr_valid && lr_rr_beat !== s_lr_rr_beat))
+        fail($sformatf("cycle %0d: receiver differs from its lockstep copy", cycle));
+      if (s_lt_reg_mismatch || s_lr_reg_mismatch)
+        fail($sformatf("cycle %0d: mismatch on a lockstep copy", cycle));
+    end
+  end
+
   // one training and link round
   task automatic wait_cycles(input int unsigned count);
     repeat (count) @(posedge clk);
@@ -482,8 +668,11 @@ module tb_lane;
     void'($value$plusargs("zero=%d", zero_lane));
     void'($value$plusargs("prbs_zero=%d", prbs_zero_lane));
     void'($value$plusargs("early_leave=%d", early_leave));
+    void'($value$plusargs("upsets=%d", upsets));
     rng_state = 32'h2545_F491 ^ (seed * 32'h9E37_79B9);
     if (rng_state == 0) rng_state = 1;
+    upset_rng = 32'h1B87_3593 ^ (seed * 32'h85EB_CA6B);
+    if (upset_rng == 0) upset_rng = 1;
 
     fsm_lt_mode = LANE_TX_OFF;
     fsm_lr_mode = LANE_RX_OFF;
@@ -496,6 +685,7 @@ module tb_lane;
     wait_cycles(5);
     rst_n <= 1'b1;
     wait_cycles(10);
+    upset_on = upsets != 0;
 
     for (int round = 0; round < rounds && errors == 0; round++) begin
       run_round(round);
@@ -503,6 +693,8 @@ module tb_lane;
       fsm_lr_mode <= LANE_RX_OFF;
       wait_cycles(20);
     end
+    upset_on = 1'b0;
+    wait_cycles(20);
 
     $display("checked %0d beats, %0d transmit words, %0d masks, %0d stuck-lane beats",
              beats_checked, tx_words_checked, masks_checked, stuck_beats_checked);
@@ -510,6 +702,23 @@ module tb_lane;
       fail("too few checks");
     if (zero_lane >= 0 && (stuck_beats_checked < beats_per_round / 4 || stuck_beats_nonzero == 0))
       fail("stuck lane not seen through the scrambler");
+    if (upsets != 0) begin
+      int unsigned missed;
+      missed = 0;
+      for (int t = 0; t < TARGETS; t++) missed += upset_hits[t] == 0;
+      $display("upsets: %0d transmit, %0d receive, copies %0d %0d %0d, %0d lockstep cycles",
+               tx_upsets, rx_upsets, upset_copies[0], upset_copies[1], upset_copies[2],
+               lockstep_checks);
+      $display("mismatch pulses: %0d transmit, %0d receive", tx_pulses, rx_pulses);
+      if (missed != 0) fail($sformatf("%0d voted registers never upset", missed));
+      if (upset_copies[0] == 0 || upset_copies[1] == 0 || upset_copies[2] == 0)
+        fail("a copy index never upset");
+      if (tx_pulses != tx_upsets) fail("transmit mismatch pulses differ from the upsets");
+      if (rx_pulses != rx_upsets) fail("receive mismatch pulses differ from the upsets");
+      if (lockstep_checks == 0) fail("no lockstep comparison ran");
+    end else if (tx_pulses != 0 || rx_pulses != 0) begin
+      fail("mismatch without an upset");
+    end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;

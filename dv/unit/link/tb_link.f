@@ -1,3 +1,4 @@
++incdir+dv/tb
 -f rtl/common/common.f
 -f rtl/sideband/sideband.f
 -f rtl/link/link.f

@@ -1,3 +1,5 @@
+`include "tb_upset.svh"
+
 module tb_link;
   import ptd_pkg::*;
   import ptd_link_fsm_pkg::*;
@@ -121,6 +123,16 @@ module tb_link;
   logic s_ev_link_up;
   logic [2:0] s_ev_mismatch;
 
+  // sideband engines' upset flags, and a lockstep engine of die a
+  logic a_sb_mismatch;
+  logic b_sb_mismatch;
+  logic s_sb_tx_clk;
+  logic s_sb_tx_data;
+  logic s_sb_rx_valid;
+  sb_msg_t s_sb_rx_msg;
+  logic s_sb_crc_error;
+  logic s_sb_mismatch;
+
   ptd_sb_engine u_sb_a (
       .clk            (clk_a),
       .rst_n          (rst_a_n),
@@ -134,7 +146,25 @@ module tb_link;
       .lf_sb_ans_msg  (a_ans_msg),
       .sb_lf_rx_valid (a_rx_valid),
       .sb_lf_rx_msg   (a_rx_msg),
-      .sb_lf_crc_error(a_crc_error)
+      .sb_lf_crc_error(a_crc_error),
+      .sb_reg_mismatch(a_sb_mismatch)
+  );
+
+  ptd_sb_engine u_sb_shadow (
+      .clk            (clk_a),
+      .rst_n          (rst_a_n),
+      .sb_tx_clk      (s_sb_tx_clk),
+      .sb_tx_data     (s_sb_tx_data),
+      .sb_rx_clk      (a_sb_rx_clk),
+      .sb_rx_data     (a_sb_rx_data),
+      .lf_sb_req_valid(a_req_valid),
+      .lf_sb_req_msg  (a_req_msg),
+      .lf_sb_ans_valid(a_ans_valid),
+      .lf_sb_ans_msg  (a_ans_msg),
+      .sb_lf_rx_valid (s_sb_rx_valid),
+      .sb_lf_rx_msg   (s_sb_rx_msg),
+      .sb_lf_crc_error(s_sb_crc_error),
+      .sb_reg_mismatch(s_sb_mismatch)
   );
 
   ptd_link_fsm u_fsm_a (
@@ -259,7 +289,8 @@ module tb_link;
       .lf_sb_ans_msg  (b_ans_msg),
       .sb_lf_rx_valid (b_rx_valid),
       .sb_lf_rx_msg   (b_rx_msg),
-      .sb_lf_crc_error(b_crc_error)
+      .sb_lf_crc_error(b_crc_error),
+      .sb_reg_mismatch(b_sb_mismatch)
   );
 
   ptd_link_fsm u_fsm_b (
@@ -366,6 +397,10 @@ module tb_link;
   int unsigned n_repair_a, n_repair_b, n_retrain_a, n_retrain_b;
   int unsigned n_link_up_request_a;
   int unsigned n_mismatch[3];
+  int unsigned n_sb_mismatch_a;
+  int unsigned n_sb_mismatch_b;
+  int unsigned n_crc_error_a;
+  int unsigned n_crc_error_b;
   int unsigned checks = 0;
   int unsigned errors = 0;
 
@@ -388,6 +423,10 @@ module tb_link;
     n_retrain_b = 0;
     n_link_up_request_a = 0;
     n_mismatch = '{0, 0, 0};
+    n_sb_mismatch_a = 0;
+    n_sb_mismatch_b = 0;
+    n_crc_error_a = 0;
+    n_crc_error_b = 0;
   endtask
 
   initial clear_counts();
@@ -405,6 +444,8 @@ module tb_link;
       n_retrain_a += a_ev_retrain;
       n_link_up_request_a += a_rx_valid && !a_rx_msg.answer && a_rx_msg.mtype == SB_LINK_UP;
       for (int k = 0; k < 3; k++) n_mismatch[k] += a_ev_mismatch[k];
+      n_sb_mismatch_a += a_sb_mismatch;
+      n_crc_error_a += a_crc_error;
     end
   end
 
@@ -418,6 +459,8 @@ module tb_link;
       n_failed_b += b_ev_failed;
       n_repair_b += b_ev_repair;
       n_retrain_b += b_ev_retrain;
+      n_sb_mismatch_b += b_sb_mismatch;
+      n_crc_error_b += b_crc_error;
     end
   end
 
@@ -444,6 +487,12 @@ module tb_link;
            s_ev_repair, s_ev_attempt, s_ev_sb_error, s_ev_loss, s_ev_failed, s_ev_link_up}) begin
         errors++;
         $error("die a differs from its shadow at cycle %0d", cycle_a);
+      end
+      checks++;
+      if ({a_sb_tx_clk, a_sb_tx_data, a_rx_valid, a_rx_msg, a_crc_error, s_sb_mismatch} !==
+          {s_sb_tx_clk, s_sb_tx_data, s_sb_rx_valid, s_sb_rx_msg, s_sb_crc_error, 1'b0}) begin
+        errors++;
+        $error("sideband engine of die a differs from its shadow at cycle %0d", cycle_a);
       end
     end
   end
@@ -570,6 +619,21 @@ module tb_link;
         @(posedge clk_a);
         #1 release u_fsm_a.copy2_next;
       end
+    endcase
+  endtask
+
+  // flip one bit of one copy of a voted register of die a's sideband engine
+  localparam int unsigned SB_TARGETS = 4;
+  logic [`TB_UPSET_MAX_W-1:0] tb_upset_word;
+
+  task automatic sb_upset(input int unsigned target, input int unsigned copy,
+                          input int unsigned bit_index);
+    @(negedge clk_a);
+    unique case (target)
+      0: `TB_UPSET(u_sb_a.u_answers, copy, bit_index)
+      1: `TB_UPSET(u_sb_a.u_request, copy, bit_index)
+      2: `TB_UPSET(u_sb_a.u_phy.u_tx_state, copy, bit_index)
+      default: `TB_UPSET(u_sb_a.u_phy.u_rx_state, copy, bit_index)
     endcase
   endtask
 
@@ -798,6 +862,40 @@ module tb_link;
     end
   endtask
 
+  task automatic run_sb_upset();
+    int unsigned cycles;
+    int unsigned injected;
+    int unsigned target_hits[SB_TARGETS];
+    int unsigned copy_hits[3];
+    int unsigned copy;
+    int unsigned target;
+    injected = 0;
+    target_hits = '{default: 0};
+    copy_hits = '{default: 0};
+    reset_both();
+    clear_counts();
+    for (int i = 0; i < 240; i++) begin
+      wait_a(2 + ($urandom % 40));
+      target = (i + $urandom % 2) % SB_TARGETS;
+      copy   = $urandom % 3;
+      sb_upset(target, copy, $urandom);
+      injected++;
+      target_hits[target]++;
+      copy_hits[copy]++;
+      if (i == 120) pulse_retrain_a();
+    end
+    wait_both_active(TRAIN_BUDGET, cycles);
+    wait_a(10);
+    check(a_link_up && b_link_up, "ACTIVE with sideband upsets");
+    check(n_crc_error_a == 0 && n_crc_error_b == 0, "no sideband message corrupted");
+    check(n_sb_mismatch_b == 0, "no mismatch on die b");
+    for (int t = 0; t < SB_TARGETS; t++) check(target_hits[t] != 0, "every register upset");
+    for (int k = 0; k < 3; k++) check(copy_hits[k] != 0, "every copy upset");
+    $display("sb_upset: %0d upsets, %0d mismatch pulses, copies %0d %0d %0d", injected,
+             n_sb_mismatch_a, copy_hits[0], copy_hits[1], copy_hits[2]);
+    check(n_sb_mismatch_a == injected, "one mismatch pulse per upset");
+  endtask
+
   initial begin
     string scenario;
     int unsigned seed;
@@ -811,6 +909,7 @@ module tb_link;
       "fail": run_fail();
       "sberr": run_sberr();
       "tmr": run_tmr();
+      "sb_upset": run_sb_upset();
       default: check(0, "unknown scenario");
     endcase
     wait_a(10);
