@@ -177,3 +177,60 @@ Second reading
      - Buffers advertise their free space minus the reserve, and the first entry released after a full cut is
        withheld as the new reserve.
      - ``flit`` (two cuts with a stalled sink)
+
+Upset protection
+----------------
+
+The upset-protection scheme was reviewed by a reviewer who had no part in it, with the requirements and the
+whole plan. The control-state part of the scheme is built. The end-to-end code on payload is specified in the
+architecture document and not yet built, so the rows that depend on it stay open and are listed in the README.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - U1
+     - An upset sets a stream TVALID flop after its beat was taken and the beat is delivered twice, flips a TDATA
+       bit while TREADY is low, or sets AWREADY with 32 writes outstanding, so a write is never recorded.
+     - serious
+     - Valid, ready and last flops at every fabric port are voted (fixed). Encoding the input data before its
+       first register and decoding registered codes to the output pins is still open.
+     - ``stream`` (upset phase), ``axi_sub_upset``, ``axi_mgr_upset``
+   * - U2
+     - An upset changes the ID or TLAST of a buffer entry, so a burst is a beat short and hangs, or one packet
+       leaves as two clean packets, or an abort mark is cleared and two sessions' packets merge.
+     - serious
+     - Still open. The unpacker's entry side fields are voted until they are written, but the tag with its own
+       check bits in the buffers is not built.
+     - ``flit_upset`` (unpacker side fields)
+   * - U3
+     - A double error found in a new flit goes out with a good CRC, because the inversion rule covers only
+       replays, and the far side delivers the packet as good.
+     - serious
+     - Still open. New flits are not decoded before their CRC step until payload carries its code from the
+       fabric pins.
+     - none yet
+   * - U4
+     - An uncorrectable tracker entry of an outstanding read leaves the cut without the RID and beat count it
+       needs, so the ID hangs or the protocol breaks.
+     - serious
+     - Fixed. Every tracker and ID-table field that loss recovery reads is voted in both AXI4 bridges.
+     - ``axi_sub_upset``, ``axi_mgr_upset``
+   * - U5
+     - A double error in a stream receive-buffer word gives TUSER without a sticky bit or interrupt, drops an
+       intact packet after a bad end mark, or lets a cut during a drop close a closed packet again.
+     - serious
+     - Still open. A double error in a stream buffer word is counted and sets the uncorrectable status bit, but
+       the beat is delivered as it is.
+     - none yet
+   * - U6
+     - One upset in the reset synchronizer's output flop resets the die and loses the peer's session.
+     - minor
+     - Fixed. The reset synchronizer is three synchronizers whose second stages load the vote of the first
+       stages, and the output is the vote of the second stages.
+     - ``reset_sync``
