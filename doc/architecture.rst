@@ -130,6 +130,13 @@ The voters are not triplicated. A transient in one copy's next-state logic is ou
 voter's output that coincides with a clock edge is loaded by all three copies. The design does not protect
 against that case, whose rate is set by the width of the voter's output window in one cycle.
 
+The synchronized reset is one net that clears all three copies of every voted register. A reset is level
+sensitive, so a transient on that net at any time in the cycle clears all three copies of the registers behind
+the hit buffer, and the vote cannot restore them. A transient on a branch of the tree can therefore put one unit
+back to its reset state while the rest of the die runs (for example the transmit arbiter's consumed-credit
+counts, which would then exceed the credits). Three reset nets, one per copy, each from its own synchronizer,
+would close this, and are not built.
+
 Plain flops
 ~~~~~~~~~~~
 

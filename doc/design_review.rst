@@ -234,3 +234,48 @@ architecture document and not yet built, so the rows that depend on it stay open
      - Fixed. The reset synchronizer is three synchronizers whose second stages load the vote of the first
        stages, and the output is the vote of the second stages.
      - ``reset_sync``
+
+Later changes
+-------------
+
+The deeper receive buffers (128 entries), the flit finished with an inverted CRC at a cut, the voted control
+state with its reset synchronizer, and the 16-beat stream ingress buffer in flops were reviewed in the same way.
+The reviewer worked cuts at buffer fills of 126 to 128 entries, cuts at every beat of new, replayed and IDLE
+flits, late reset releases in one and two synchronizers, and the refill timing of one channel at full rate, and
+found the following.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - F1
+     - The scrubber holds a corrected word as decoded data while it waits for a free cycle of its bank. An upset
+       in that word is written back with fresh check bits, so a later replay sends wrong data with a good CRC.
+     - serious
+     - The corrected word is held as a code word, so an upset there is one more single error in the RAM.
+     - ``retry_scrub``, ``retry_scrub_race``, ``retry_upset``
+   * - F2
+     - The sideband answer queue holds a HELLO answer for up to about 290 cycles in plain flops before its CRC
+       is computed. An upset of its session bit makes the peer cut the session.
+     - serious
+     - The answer queue and every other control register of the sideband and lane units are voted.
+     - ``link_sb_upset``, ``lane_rx_upset``, ``lane_rx_upset_spare``
+   * - F3
+     - The synchronized reset is one net into all three copies of every voted register. A transient on a branch
+       of its tree clears all copies of, for example, the consumed-credit counts, so the arbiter grants beyond
+       the credits and a receive buffer overruns.
+     - serious
+     - Not fixed. Three reset nets, one per copy, are needed. The limit is stated in the architecture document
+       and listed in the README.
+     - none
+   * - F4
+     - The memory table, the stream bridge section, the test descriptions and the README still described
+       64-entry receive buffers and a 16-beat ingress buffer in macros.
+     - minor
+     - Documents updated.
+     - documents

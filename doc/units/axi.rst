@@ -607,7 +607,7 @@ The unit testbench joins the two bridges through a model of the link for each
 VC. The model grants a segment only when it is whole (eight beats, the packet
 end, or exactly the remaining credits), pops the granted beats, applies the
 segment header rules including implied flag qwords, and delivers the entries
-after a random latency into a 64-entry receive FIFO with credit return. An AXI4
+after a random latency into a receive FIFO of ``RX_DEPTH`` entries with credit return. An AXI4
 manager model drives the subordinate port with random IDs, FIXED, INCR and WRAP
 bursts of 1 to 256 beats, sizes of 1 to 32 bytes, partial strobes, W before AW,
 more than 32 outstanding requests and random BREADY and RREADY. A memory model

@@ -245,20 +245,20 @@ ones, and the BIST inputs at 0. A single-port macro reads with
        ``RM_IHPSG13_1P_256x8_c3_bm_bist``, upper half unused
    * - receive buffer, memory-mapped channel
      - per channel
-     - 64 x 346 (22,144)
-     - 11 x ``RM_IHPSG13_2P_64x32_c2``
+     - 128 x 346 (44,288)
+     - 11 x ``RM_IHPSG13_2P_256x32_c2_bm_bist``, upper half unused
    * - receive buffer, stream channel
      - per channel
-     - 64 x 304 (19,456)
-     - 9 x ``RM_IHPSG13_2P_64x32_c2`` and 1 x ``RM_IHPSG13_2P_64x22_c2``
+     - 128 x 304 (38,912)
+     - 9 x ``RM_IHPSG13_2P_256x32_c2_bm_bist`` and 1 x ``RM_IHPSG13_2P_256x16_c2_bm_bist``, upper half unused
    * - receive buffer, largest entry
      - per channel
-     - 64 x 432 (27,648)
-     - 13 x ``RM_IHPSG13_2P_64x32_c2`` and 1 x ``RM_IHPSG13_2P_64x22_c2``
+     - 128 x 432 (55,296)
+     - 13 x ``RM_IHPSG13_2P_256x32_c2_bm_bist`` and 1 x ``RM_IHPSG13_2P_256x16_c2_bm_bist``, upper half unused
    * - stream ingress buffer
      - per stream bridge
-     - 16 x 288 (4,608)
-     - 9 x ``RM_IHPSG13_2P_64x32_c2``, three quarters unused
+     - 2 arrays of 16 x 144 (2,304 each)
+     - flops
    * - ingress buffer, largest entry
      - per bridge
      - 32 x 336 (10,752)

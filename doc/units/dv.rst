@@ -241,7 +241,7 @@ a random skew of up to three words.
    * - ``top_credit_rtt_s4``
      - stream 0 at full rate with a probe bound into the transmit arbiter that times every entry from its
        grant to the credit report that returns it; the worst round trip plus one 8-beat segment must fit the
-       64-entry buffer (white-box, the only top test that looks inside the design)
+       ``RX_DEPTH``-entry buffer (white-box, the only top test that looks inside the design)
    * - ``top_bit_errors``
      - goodput is measured error-free, then with one flit in a hundred corrupted in each direction; no
        packet may be lost, no session may be cut, and the goodput with errors must be at least 70% of the

@@ -158,8 +158,8 @@ pulse ``br_reg_corrected`` is raised. A double error cannot be corrected. The se
 granted before the beat was read, and the segment format has no error marker for a stream, so the beat is
 delivered with the data as read and the internal pulse ``br_reg_uncorrectable`` is raised. This pulse is meant
 to increment the uncorrectable counter and set the uncorrectable bit of ``ERR_STATUS``, which tell software that
-a stream beat may be corrupt. The bridge has no port for either pulse yet, so the link core sees neither until
-the two outputs are added.
+a stream beat may be corrupt. The link core counts both pulses (``CNT_BUFFER_CORRECT`` and
+``CNT_UNCORRECTABLE``).
 
 Voted registers
 ~~~~~~~~~~~~~~~
@@ -336,7 +336,7 @@ Verification
 ------------
 
 The unit test ``stream`` (``dv/unit/stream``) runs two channels. Each has a transmit bridge, a link model, a
-64-entry receive-buffer model and a receive bridge. The link model moves one beat per cycle over all channels.
+receive-buffer model of ``RX_DEPTH`` entries and a receive bridge. The link model moves one beat per cycle over all channels.
 When no segment is in progress it grants a channel round robin with ``L = min(held, credits, max segment)``,
 and only when ``L >= 1`` and ``L`` equals the maximum segment, or ``eop_held`` is set and ``L == held``, or
 ``L`` equals the credits. It pops the granted beats from the next cycle, optionally with random gaps, and
