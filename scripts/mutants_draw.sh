@@ -35,7 +35,8 @@ picked=$(mktemp)
 } >"$picked"
 
 [ -f "$table" ] || printf 'id\tfile\tline\tclass\told\tnew\ttest\n' >"$table"
-next=$(($(tail -n +2 "$table" | wc -l) + 1))
+# ids continue after the highest one ever drawn, retired rows included
+next=$(($(cat "$table" mutants/retired.tsv 2>/dev/null | grep -o '^M[0-9]*' | tr -d M | sort -n | tail -n 1 | sed 's/^0*//') + 1))
 
 while IFS=$'\t' read -r file line class; do
   text=$(sed -n "${line}p" "$file")
