@@ -10,3 +10,4 @@ dv/tb/tb_axi_memory.sv
 dv/tb/tb_reset_check.sv
 dv/tb/tb_test.sv
 dv/tb/tb_top_ms.sv
+dv/tb/tb_upset_ms.sv

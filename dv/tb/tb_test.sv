@@ -391,6 +391,7 @@ module tb_test #(
   endtask
 
   `include "tb_test_rate.svh"
+  `include "tb_test_upset.svh"
 
   task automatic test_bit_errors();
     real clean, noisy;
@@ -842,6 +843,7 @@ module tb_test #(
       "reset_first": test_reset_first();
       "reset_die": test_reset_die();
       "loss_traffic": test_loss_traffic();
+      "upset": test_upset();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
