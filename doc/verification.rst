@@ -108,6 +108,126 @@ Features and tests
      - ``top_reset_first_*``
    * - a reset of one die while the other is idle, and under traffic
      - ``top_reset_die_*``, ``top_loss_traffic_*``
+   * - single upsets in one copy of the voted registers of every unit of both dies under full traffic,
+       single-bit errors in stored receive, ingress and replay words, and the upset counters
+     - ``top_upset_ms``, ``top_upset_s4``
+
+Upset injection
+---------------
+
+The top-level tests ``top_upset_ms`` and ``top_upset_s4`` run every channel in both directions (40 random
+packets of 64 to 4,096 bytes per stream, every sink ready in 60% of the cycles, and on MS 300 transactions per
+die with IDs 0 to 63). During the traffic one bit of one copy of a voted register is inverted with
+``TB_UPSET`` on the falling edge of the die's clock, and released 1 ns later. Die, unit, register, copy and bit
+are drawn at random, one upset at a time, 2 to 12 cycles apart. The voted value must not change, so delivery
+must match the reference model exactly, with no TUSER, no SLVERR, no CRC error, no replay and no retrain. At
+the end ``CNT_UPSET`` of each die must equal the upsets of that die outside the link state machine,
+``CNT_TMR_MISMATCH0`` to ``CNT_TMR_MISMATCH2`` must equal the upsets of each copy of its state machine, and
+``ERR_UPSET`` and ``ERR_TMR`` must be set. Every unit must take at least three upsets on each die and every
+copy index must be used.
+
+Stored code words are flipped one at a time, and the next flip waits until the previous one has been
+counted. A receive buffer or ingress buffer word is flipped in the cycle after it is written, because such a
+word is read exactly once, so ``CNT_BUFFER_CORRECT`` must rise by exactly one. A replay RAM word may be
+overwritten by a new flit before the scrubber reads it, so replay words are flipped after the traffic, with
+the link idle, at distinct rows. ``CNT_SCRUB_CORRECT`` must then rise by one within 9,000 cycles. The
+receive and ingress flips are made in 40 words and the replay flips in 24 words, spread over both dies.
+
+The injector is ``tb_upset_ms`` or ``tb_upset_s4``, bound into the testbench top. The forced paths are given
+below, relative to ``g_die[d].u_dut`` for both dies. Each ``ptd_tmr_reg`` path takes ``copy0_q`` to
+``copy2_q``, and so does ``u_link_core.u_link_fsm``, whose copies are plain registers of the state struct.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - unit
+     - paths
+   * - reset synchronizer
+     - ``u_reset_sync``
+   * - lane transmitter
+     - ``u_link_core.u_lane_tx.`` ``u_state``, ``u_map``, ``g_prbs[0..17].u_prbs.u_state``,
+       ``g_scramble[0..15].u_scrambler.u_state``
+   * - lane receiver
+     - ``u_link_core.u_lane_rx.`` ``u_state``, ``u_test``, ``u_map``, ``g_align[0..17].u_align.u_state``,
+       ``g_test[0..17].u_test.u_state``, ``g_test[0..17].u_test.u_check.u_history``,
+       ``g_test[0..17].u_test.u_check.u_count``, ``g_deskew[0..15].u_deskew.u_state``,
+       ``g_descramble[0..15].u_scrambler.u_state``
+   * - sideband
+     - ``u_link_core.u_sb_engine.`` ``u_answers``, ``u_request``, ``u_phy.u_tx_state``, ``u_phy.u_rx_state``
+   * - link state machine
+     - ``u_link_core.u_link_fsm``
+   * - retry transmitter
+     - ``u_link_core.u_retry_tx.`` ``u_window``, ``u_flit``, ``u_prefetch``, ``u_timer``, ``u_events``,
+       ``u_buffer.u_read``, ``u_buffer.u_queue``, ``u_buffer.u_scrubber.`` ``u_fill``, ``u_timer``,
+       ``u_poison``, ``u_events``, ``g_bank[0..3].u_walk``
+   * - retry receiver
+     - ``u_link_core.u_retry_rx.`` ``u_state``, ``u_assembly``, ``u_check``, ``u_nak``, ``u_delivery``,
+       ``u_header``
+   * - arbiter
+     - ``u_link_core.u_tx_arbiter.`` ``u_last_vc``, ``u_consumed``, ``u_reported``, ``u_queue_count``,
+       ``u_queue``
+   * - packer
+     - ``u_link_core.u_flit_packer.u_state``
+   * - unpacker
+     - ``u_link_core.u_flit_unpacker.`` ``u_in_state``, ``u_parse``, ``u_write``, ``u_tag``,
+       ``u_credit_report.u_state``
+   * - receive buffers
+     - ``u_link_core.g_vc_buffer[0..3].u_rx_vc_buffer.`` ``u_wr_ptr``, ``u_rd_ptr``, ``u_freed``,
+       ``u_control``
+   * - register file
+     - ``u_link_core.u_regs.`` ``u_ready_reg``, ``u_ctrl_reg``, ``u_retrain_reg``, ``u_watchdog_reg``,
+       ``u_nak_timeout_reg``, ``u_replay_timeout_reg``, ``u_max_segment_reg``, ``u_int_enable_reg``,
+       ``u_err_status_reg``, ``u_irq_reg``
+   * - stream transmit bridges
+     - ``u_axis_tx<c>.`` ``u_input_reg``, ``u_pointer_reg``, ``u_last_reg``, ``u_fetch_reg``,
+       ``u_event_reg``, ``u_offer_reg``, for ``c`` from 0 to 1 (MS) or 3 (S4)
+   * - stream receive bridges
+     - ``u_axis_rx<c>.`` ``u_valid_reg``, ``u_out_side_reg``, ``u_skid_side_reg``
+   * - subordinate bridge (MS)
+     - ``u_axi_sub.u_req.`` ``u_aw_ptr``, ``u_ar_ptr``, ``u_aw_ctrl``, ``u_ar_id``, ``u_w_state``,
+       ``u_w_side``, ``u_burst_count``, ``u_seg_mem``, ``u_seg_state``, ``u_open_state``, and
+       ``u_axi_sub.u_rsp.`` ``u_in_state``, ``u_write_seq``, ``u_write_blocked``, ``u_r_held``, ``u_r_port``,
+       ``u_b_port``, with ``u_read_tracker`` and ``u_write_tracker``, each ``u_total``, ``u_count``,
+       ``u_doomed``, ``u_slot_busy``, ``u_slot_next``, ``u_slot_info``, ``u_head``, ``u_tail``
+   * - manager bridge (MS)
+     - ``u_axi_mgr.`` ``u_in_wr``, ``u_in_rd``, ``u_in_ready``, ``u_ar_valid``, ``u_aw_valid``, ``u_w_port``,
+       ``u_w_open``, ``u_w_left``, ``u_filler``, ``u_rsp_port``, ``u_read_total``, ``u_write_total``,
+       ``u_write_orphan_total``, ``u_read_track``, ``u_write_track``, ``u_rsp.u_queue``, ``u_rsp.u_packet``
+   * - receive buffer words
+     - ``u_link_core.g_vc_buffer[0..3].u_rx_vc_buffer.u_ram.g_model.memory_q[address]``, the address taken
+       from ``wr_addr`` of that RAM while ``wr_en`` is high
+   * - ingress buffer words
+     - ``u_axis_tx<c>.g_half[0..1].u_ram.g_model.memory_q[address]``, likewise
+   * - replay RAM words
+     - ``u_link_core.u_retry_tx.u_buffer.g_bank[0..3].u_ram.g_model.memory_q[row]``
+
+.. list-table:: Upset test results
+   :header-rows: 1
+
+   * - test
+     - cycles
+     - register upsets (die 0, die 1)
+     - link state machine copies (die 0, die 1)
+     - words flipped
+     - checks
+   * - ``top_upset_ms``
+     - 28,356
+     - 1,715 and 1,775
+     - 104 and 106
+     - 16 and 24 buffer words, 15 and 9 replay words
+     - 197
+   * - ``top_upset_s4``
+     - 14,193
+     - 792 and 725
+     - 64 and 45
+     - 26 and 14 buffer words, 13 and 11 replay words
+     - 187
+
+The cycles are those until the traffic has drained. Every unit took at least 45 upsets on each die, and every
+copy index of every unit was used. Both tests pass on the primary simulator. Their Verilator builds passed elaboration, with
+every forced path resolved, but the C++ compile did not finish within the build timeout, so they have not yet
+run on Verilator.
 
 Cover points
 ------------
@@ -130,9 +250,9 @@ Not yet covered
 ---------------
 
 - Line and branch coverage, formal proofs and the mutant run are not yet part of CI.
-- Upsets are injected into the link state machine, the retry sequence state, the replay buffer and the receive
-  buffers. The packer, the unpacker's parser, the bridges' trackers and the ingress pointers are not protected
-  and not upset in any test.
+- Upsets at the top level are single upsets of voted registers and single-bit errors in stored words. Double
+  errors and transients in the next-state cores of the link state machine are injected only in the unit
+  tests, and plain flops are not upset at the top level.
 - The synthesized netlist is not simulated.
 - A reset of one die is tested with both dies idle (``top_reset_die_*``) and a loss under traffic is tested
   through stuck lanes (``top_loss_traffic_*``), but no test resets one die in the middle of traffic.

@@ -31,6 +31,9 @@ Structure
    * - ``tb_reset_check``
      - checks that every ready and valid output, the sideband wires and ``irq`` are low in reset and at the
        first clock edge after it
+   * - ``tb_upset_ms``, ``tb_upset_s4``
+     - upset injector, bound into the testbench top, which inverts one bit of one copy of a voted register or
+       one bit of a stored RAM word of either die on request from ``tb_test``
    * - ``tb_pkg``
      - testbench constants, control structures and the DPI-C imports
    * - ``dv/model/tb_model.c``
@@ -241,17 +244,23 @@ a random skew of up to three words.
    * - ``top_credit_rtt_s4``
      - stream 0 at full rate with a probe bound into the transmit arbiter that times every entry from its
        grant to the credit report that returns it; the worst round trip plus one 8-beat segment must fit the
-       ``RX_DEPTH``-entry buffer (white-box, the only top test that looks inside the design)
+       ``RX_DEPTH``-entry buffer (white-box)
    * - ``top_bit_errors``
      - goodput is measured error-free, then with one flit in a hundred corrupted in each direction; no
        packet may be lost, no session may be cut, and the goodput with errors must be at least 70% of the
        error-free figure (both are printed)
+   * - ``top_upset``
+     - every channel busy with random backpressure while single upsets go into random copies of the voted
+       registers of every unit of both dies, and single-bit errors into stored buffer and replay words
+       (white-box, see the upset injection section of the verification plan); delivery must be exact, and
+       the upset, mismatch and correction counters must equal the injected upsets
 
 Results
 -------
 
 Every test passes on both simulators except ``top_credit_rtt_s4``, which measures a worst round trip of 65
-cycles and is listed as a known issue. The measured figures are the
+cycles and is listed as a known issue, and ``top_upset_ms`` and ``top_upset_s4``, which pass on the primary simulator and have
+not yet run on Verilator. The measured figures are the
 same on both. The burst rates count data beats, whatever their width, against one beat per cycle, and have
 no target. A 16-byte W beat carries a flag qword for its partial strobes, which explains the lower write rate
 of the 256-beat bursts. R beats that the far memory interleaves across IDs must travel in segments of one beat,
