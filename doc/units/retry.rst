@@ -76,6 +76,16 @@ during a replay abandons the flits already read ahead and restarts after one
 IDLE flit. Replay flits go out back to back up to the newest flit sent, and
 new DATA flits follow. ``rt_reg_replay`` counts each start.
 
+The window update is arranged for timing. The comparisons of the acknowledge
+with the window are made from the registered sequence numbers, once for the
+current next sequence number and once for the one after it, and the commit of
+beat 3 or the start of a replay flit only selects one result. Two flags of the
+next window, flits outstanding and window full, are registered with the window
+(``u_occupancy``). The full flag is used in the flit choice and the outstanding
+flag drives ``rt_fsm_outstanding`` and the replay timer. Both equal what the
+window registers hold in the same cycle, so the flit choice and the output keep
+their cycle timing.
+
 Replay read pipeline
 --------------------
 
@@ -424,6 +434,9 @@ registers are grouped by the state they hold.
      - 35
      - next, acknowledged, replay and current sequence numbers, replay,
        restart and loss flags
+   * - ``ptd_retry_tx.u_occupancy``
+     - 2
+     - flits outstanding and window full flags of the window
    * - ``ptd_retry_tx.u_flit``
      - 6
      - beat position and kind of the flit on the wire, cut and bad-word flags
@@ -480,7 +493,7 @@ registers are grouped by the state they hold.
      - good-flit, header-valid and CRC-error pulses, and the acknowledge, nak
        and credit fields passed on
 
-This is 332 voted bits, or 996 flops. The mismatch outputs of the registers
+This is 334 voted bits, or 1,002 flops. The mismatch outputs of the registers
 of ``ptd_retry_tx``, ``ptd_replay_buffer`` and ``ptd_scrubber`` are ORed into
 ``rt_reg_mismatch``, and those of ``ptd_retry_rx`` into ``rr_reg_mismatch``.
 
@@ -529,6 +542,7 @@ are:
 .. code-block:: text
 
    u_a_tx.u_window
+   u_a_tx.u_occupancy
    u_a_tx.u_flit
    u_a_tx.u_prefetch
    u_a_tx.u_timer

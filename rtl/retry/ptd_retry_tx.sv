@@ -95,6 +95,11 @@ module ptd_retry_tx
   } prefetch_t;
 
   typedef struct packed {
+    logic busy;
+    logic full;
+  } occupancy_t;
+
+  typedef struct packed {
     logic ack_advance;
     logic loss;
     logic replay;
@@ -121,6 +126,9 @@ module ptd_retry_tx
   logic        [     TIMER_W-1:0] timer_q;
   logic        [     TIMER_W-1:0] timer_d;
   logic        [             2:0] timer_mismatch;
+  occupancy_t                     occupancy_q;
+  occupancy_t                     occupancy_d;
+  logic        [             2:0] occupancy_mismatch;
   events_t                        ev_q;
   events_t                        ev_d;
   logic        [             2:0] ev_mismatch;
@@ -132,7 +140,9 @@ module ptd_retry_tx
   logic                           advance;
   logic        [ FLIT_BEAT_W-1:0] load_beat;
   logic                           flit_start;
-  logic        [       SEQ_W-1:0] outstanding;
+  // verilator lint_off UNUSEDSIGNAL
+  logic        [       SEQ_W-1:0] outstanding;  // upper bits read by the bound checker
+  // verilator lint_on UNUSEDSIGNAL
   logic                           window_full;
   logic                           data_allowed;
   logic                           choose_replay;
@@ -162,6 +172,18 @@ module ptd_retry_tx
   flit_hdr_t                      hdr;
   logic        [      BEAT_W-1:0] out_d;
 
+  logic        [       SEQ_W-1:0] ack_offset;
+  logic        [             1:0] ack_in_window_by_step;
+  logic        [             1:0] ack_below_next_by_step;
+  logic        [             1:0] acked_below_next_by_step;
+  logic        [             1:0] ack_full_by_step;
+  logic        [             1:0] acked_full_by_step;
+  logic        [             1:0] ack_past_replay_by_step;
+  logic                           ack_in_window;
+  logic                           ack_below_next;
+  logic                           acked_below_next;
+  logic                           ack_past_replay;
+  logic                           replay_step;
   logic                           ack_moves;
   logic                           nak_now;
   logic                           restart_now;
@@ -201,7 +223,7 @@ module ptd_retry_tx
   assign flit_start = advance && (flit_q.beat == LAST_BEAT);
   assign load_last = advance && (load_beat == LAST_BEAT);
   assign outstanding = win_q.next_seq - win_q.acked - 1'b1;
-  assign window_full = (outstanding >= SEQ_W'(REPLAY_SLOTS));
+  assign window_full = occupancy_q.full;
 
   // flit choice at beat 0
   assign data_allowed = fsm_rt_data_en && !win_q.loss && !scrub_idle_request && !fsm_cut;
@@ -381,7 +403,7 @@ module ptd_retry_tx
 
   always_comb begin
     timer_d = timer_q;
-    if (fsm_cut || ev_q.ack_advance || ev_q.replay || (outstanding == '0) || win_q.loss ||
+    if (fsm_cut || ev_q.ack_advance || ev_q.replay || !occupancy_q.busy || win_q.loss ||
         !fsm_rt_data_en) begin
       timer_d = '0;
     end else if (timer_q != '1) begin
@@ -400,13 +422,33 @@ module ptd_retry_tx
       .mismatch(timer_mismatch)
   );
 
+  // acknowledge compares, made from registered state for next_seq with and without the
+  // commit of this cycle, so the late flit boundary and commit only select a result
+  always_comb begin
+    logic [SEQ_W-1:0] next_seq;
+    logic [SEQ_W-1:0] replay_seq;
+
+    ack_offset = rr_rt_ack - win_q.acked;
+    for (int step = 0; step < 2; step++) begin
+      next_seq = win_q.next_seq + SEQ_W'(step);
+      replay_seq = win_q.replay_seq + SEQ_W'(step);
+      ack_in_window_by_step[step] = ack_offset <= SEQ_W'(next_seq - win_q.acked - 1'b1);
+      ack_below_next_by_step[step] = rr_rt_ack + 1'b1 != next_seq;
+      acked_below_next_by_step[step] = win_q.acked + 1'b1 != next_seq;
+      ack_full_by_step[step] = SEQ_W'(next_seq - rr_rt_ack - 1'b1) >= SEQ_W'(REPLAY_SLOTS);
+      acked_full_by_step[step] = SEQ_W'(next_seq - win_q.acked - 1'b1) >= SEQ_W'(REPLAY_SLOTS);
+      ack_past_replay_by_step[step] = ack_offset >= SEQ_W'(replay_seq - win_q.acked);
+    end
+  end
+
+  assign replay_step      = flit_start && !win_q.restart && choose_replay;
+  assign ack_in_window    = ack_in_window_by_step[commit];
+  assign ack_below_next   = ack_below_next_by_step[commit];
+  assign acked_below_next = acked_below_next_by_step[commit];
+  assign ack_past_replay  = ack_past_replay_by_step[replay_step];
+
   // window next state
   always_comb begin
-    logic [SEQ_W-1:0] live;
-    logic [SEQ_W-1:0] ack_offset;
-    logic [SEQ_W-1:0] replay_offset;
-    logic             ack_in_window;
-
     win_d = win_q;
 
     if (flit_start) begin
@@ -432,20 +474,15 @@ module ptd_retry_tx
       win_d.restart   = 1'b0;
     end
 
-    // acknowledge, compared within the window only
-    live = win_d.next_seq - win_q.acked - 1'b1;
-    ack_offset = rr_rt_ack - win_q.acked;
-    replay_offset = win_d.replay_seq - win_q.acked;
-    ack_in_window = (ack_offset <= live);
+    // acknowledge, within the window only
     ack_moves = rr_rt_ack_valid && ack_in_window && (ack_offset != '0);
-    nak_now       = rr_rt_ack_valid && rr_rt_nak && ack_in_window && !win_d.loss &&
-        (rr_rt_ack + 1'b1 != win_d.next_seq);
+    nak_now   = rr_rt_ack_valid && rr_rt_nak && ack_in_window && !win_d.loss && ack_below_next;
 
     if (ack_moves) begin
       win_d.acked = rr_rt_ack;
-      if ((win_d.replay_on || win_d.restart) && (ack_offset >= replay_offset)) begin
+      if ((win_d.replay_on || win_d.restart) && ack_past_replay) begin
         win_d.replay_seq = rr_rt_ack + 1'b1;
-        win_d.replay_on  = win_d.replay_on && (rr_rt_ack + 1'b1 != win_d.next_seq);
+        win_d.replay_on  = win_d.replay_on && ack_below_next;
       end
     end
 
@@ -453,7 +490,7 @@ module ptd_retry_tx
     if (nak_now) begin
       win_d.replay_seq = rr_rt_ack + 1'b1;
     end else if ((timeout || fsm_rt_resume) && !win_d.loss &&
-                 (win_d.next_seq != win_d.acked + 1'b1)) begin
+                 (ack_moves ? ack_below_next : acked_below_next)) begin
       restart_now      = 1'b1;
       win_d.replay_seq = win_d.acked + 1'b1;
     end
@@ -466,6 +503,26 @@ module ptd_retry_tx
       win_d = WINDOW_RESET;
     end
   end
+
+  // window occupancy flags of the next state, for the flit choice and the watchdog
+  always_comb begin
+    occupancy_d.busy = ack_moves ? ack_below_next : acked_below_next;
+    occupancy_d.full = ack_moves ? ack_full_by_step[commit] : acked_full_by_step[commit];
+    if (fsm_cut) begin
+      occupancy_d = '0;
+    end
+  end
+
+  ptd_tmr_reg #(
+      .WIDTH($bits(occupancy_t))
+  ) u_occupancy (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (1'b1),
+      .d       (occupancy_d),
+      .q       (occupancy_q),
+      .mismatch(occupancy_mismatch)
+  );
 
   ptd_replay_buffer u_buffer (
       .clk                (clk),
@@ -527,7 +584,7 @@ module ptd_retry_tx
     end
   end
 
-  assign rt_fsm_outstanding = (outstanding != '0);
+  assign rt_fsm_outstanding = occupancy_q.busy;
   assign rt_fsm_ack_advance = ev_q.ack_advance;
   assign rt_fsm_loss = ev_q.loss;
   assign rt_reg_replay = ev_q.replay;
@@ -538,6 +595,6 @@ module ptd_retry_tx
   assign rt_reg_flit_sent = flit_sent_q;
 
   assign rt_reg_mismatch = (|win_mismatch) || (|flit_mismatch) || (|pf_mismatch) ||
-      (|timer_mismatch) || (|ev_mismatch) || buffer_mismatch;
+      (|timer_mismatch) || (|ev_mismatch) || (|occupancy_mismatch) || buffer_mismatch;
 
 endmodule

@@ -29,6 +29,8 @@ module ptd_retry_tx_chk
     input logic                   replay_on,
     input logic                   loss,
     input logic [      SEQ_W-1:0] outstanding,
+    input logic                   window_busy,
+    input logic                   window_full,
     input logic                   wr_en,
     input logic                   rd_en,
     input logic [     SLOT_W-1:0] rd_slot,
@@ -88,6 +90,12 @@ module ptd_retry_tx_chk
   a_window_limit :
   assert property (@(posedge clk) disable iff (!rst_n) outstanding <= SEQ_W'(REPLAY_SLOTS))
   else $error("ptd_retry_tx: %0d flits outstanding", outstanding);
+
+  a_outstanding_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (window_busy == (outstanding != '0)) &&
+      (window_full == (outstanding >= SEQ_W'(REPLAY_SLOTS))))
+  else $error("ptd_retry_tx: window flags do not match %0d flits outstanding", outstanding);
 
   a_slot_free :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -212,6 +220,8 @@ bind ptd_retry_tx ptd_retry_tx_chk u_ptd_retry_tx_chk (
     .replay_on     (win_q.replay_on),
     .loss          (win_q.loss),
     .outstanding   (outstanding),
+    .window_busy   (occupancy_q.busy),
+    .window_full   (occupancy_q.full),
     .wr_en         (wr_en),
     .rd_en         (rd_en),
     .rd_slot       (rd_slot),

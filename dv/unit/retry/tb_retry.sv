@@ -11,7 +11,7 @@ module tb_retry;
   localparam logic [QWORD_W-1:0] BEAT3_FILL = 64'hDEAD_BEEF_0BAD_F00D;
   localparam int unsigned REF_TX_W = FLIT_BEAT_W + BEAT_W + 16;
   localparam int unsigned REF_RX_W = BEAT_W + 2 * FLIT_BEAT_W + 2 * SEQ_W + VC_W + CREDIT_W + 10;
-  localparam int unsigned UPSET_REGS = 21;
+  localparam int unsigned UPSET_REGS = 22;
 
   typedef struct {
     longint unsigned due;
@@ -1163,7 +1163,8 @@ module tb_retry;
       17: `TB_UPSET(u_b_rx.u_check, copy, bit_index)
       18: `TB_UPSET(u_b_rx.u_nak, copy, bit_index)
       19: `TB_UPSET(u_b_rx.u_delivery, copy, bit_index)
-      default: `TB_UPSET(u_b_rx.u_header, copy, bit_index)
+      20: `TB_UPSET(u_b_rx.u_header, copy, bit_index)
+      default: `TB_UPSET(u_a_tx.u_occupancy, copy, bit_index)
     endcase
     n_upset++;
   endtask
