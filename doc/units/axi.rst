@@ -131,14 +131,25 @@ accepted in the cut cycle. The segment order queue and every commit pointer are
 cleared, and the response ingress is flushed. While ``fsm_failed`` is high, new
 requests are tracked as doomed and never enter the address queues.
 
-Doomed reads are completed on the R channel with the lowest doomed ID first. The
-remaining beats of the head transaction are issued with RRESP SLVERR and zero
-data, with RLAST on the last. Doomed writes are completed on the B channel with
-BRESP SLVERR once all of their W beats have been accepted. The write candidate is
-the lowest doomed ID that is not blocked. An ID whose head write still lacks data
-is blocked until the next WLAST is accepted, to avoid waiting on one ID while
-another could complete. Error completion has priority over normal responses on
-both channels.
+Doomed reads are completed on the R channel, one ID at a time. The remaining
+beats of the head transaction are issued with RRESP SLVERR and zero data, with
+RLAST on the last. Doomed writes are completed on the B channel with BRESP
+SLVERR once all of their W beats have been accepted. An ID whose head write
+still lacks data is blocked until the next WLAST is accepted, to avoid waiting
+on one ID while another could complete. Error completion has priority over
+normal responses on both channels.
+
+Each tracker registers its drain candidate (``u_drain``): the lowest ID that
+was doomed and, for writes, not blocked in the previous cycle, together with
+the head slot of that ID. The search over 64 IDs and the head lookup therefore
+end at a register, and error completion reads only the slot information of the
+registered slot. The candidate is dropped for one cycle after every error
+completion that frees a slot, because it was chosen before that completion and
+can name the same ID with its old head. A drained read therefore takes one idle
+cycle after its last beat, and a drained write one cycle after its B. The first
+error completion after a cut comes one cycle later than the search alone would
+allow. The order within an ID is kept because only the head of an ID is ever
+completed, and the order between IDs is free.
 
 W beats of doomed writes are discarded at the head of the write data buffer. At
 the cut, the number of bursts to discard is set to the number of accepted writes
@@ -250,8 +261,12 @@ from its vote. Related fields share one register, and a table of the tracker
      - ``u_slot_info``
      - 288 or 224
      - beats still to come (read) or write sequence number (write)
+   * -
+     - ``u_drain``
+     - 12
+     - drain candidate (valid, ID, head slot)
 
-The voted state totals 4,651 bits, held in 13,953 flops. The flops below stay
+The voted state totals 4,675 bits, held in 14,025 flops. The flops below stay
 plain because they hold payload, which will carry (72,64) SECDED codes from pin
 to pin. The queued header beats include the AWID and AWLEN that the bridge
 also keeps voted in ``u_aw_ctrl``, because the beat travels as payload while the
@@ -307,7 +322,7 @@ The upset paths, relative to the subordinate bridge, are:
   ``u_rsp.u_r_held``, ``u_rsp.u_r_port``, ``u_rsp.u_b_port``
 * ``u_rsp.u_read_tracker`` and ``u_rsp.u_write_tracker``, each with
   ``u_total``, ``u_count``, ``u_doomed``, ``u_slot_busy``, ``u_slot_next``,
-  ``u_slot_info``, ``u_head`` and ``u_tail``
+  ``u_slot_info``, ``u_head``, ``u_tail`` and ``u_drain``
 
 .. list-table:: Upset test results
    :header-rows: 1
@@ -318,9 +333,9 @@ The upset paths, relative to the subordinate bridge, are:
      - Lockstep checks
      - Result
    * - Poppy
-     - 1,600
-     - 1,600
-     - 20,161
+     - 1,700
+     - 1,700
+     - 21,429
      - pass
    * - Verilator
      - 1,600
@@ -573,7 +588,9 @@ request can be offered in the cycle after its address or data is accepted. The
 subordinate issues an R or B one cycle after the entry reaches the head of its
 ingress. The longest paths are the tracker lookup (ID to head slot to slot
 information), the offer of the manager (nine-entry run detection) and the flag
-mask of the subordinate (eight write data entries).
+mask of the subordinate (eight write data entries). On an error completion the
+tracker reads the counts and head of the registered drain candidate and of the
+ingress head ID in parallel, and the late choice between the two only selects.
 
 Assertions
 ----------

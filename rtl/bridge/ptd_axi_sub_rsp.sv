@@ -88,7 +88,7 @@ module ptd_axi_sub_rsp
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic read_drain_valid, write_drain_valid;
-  logic [AXI_ID_W-1:0] read_drain_id, write_drain_id, read_update_id, write_update_id;
+  logic [AXI_ID_W-1:0] read_drain_id, write_drain_id;
   logic read_update, read_update_pop, write_update;
   logic [IDS-1:0] write_blocked_q, write_blocked_d;
   logic write_blocked_en;
@@ -182,7 +182,7 @@ module ptd_axi_sub_rsp
       .drain_id    (read_drain_id),
       .drain_info  (read_drain_info),
       .update_valid(read_update),
-      .update_id   (read_update_id),
+      .update_drain(r_drain_go),
       .update_pop  (read_update_pop),
       .update_info (read_update_info),
       .total_q     (read_total),
@@ -212,7 +212,7 @@ module ptd_axi_sub_rsp
       .drain_id    (write_drain_id),
       .drain_info  (write_drain_info),
       .update_valid(write_update),
-      .update_id   (write_update_id),
+      .update_drain(b_drain_go),
       .update_pop  (1'b1),
       .update_info ('0),
       .total_q     (write_total),
@@ -275,11 +275,9 @@ module ptd_axi_sub_rsp
 
   always_comb begin
     read_update = r_drain_go || r_resp_go;
-    read_update_id = r_drain_go ? read_drain_id : in_head.id;
     read_update_info = (r_drain_go ? read_drain_info : read_info) - 1'b1;
     read_update_pop = read_update_info == '0;
     write_update = b_drain_go || b_resp_go;
-    write_update_id = b_drain_go ? write_drain_id : in_head.id;
   end
 
   // a completed transaction counts as outstanding until its last response is taken

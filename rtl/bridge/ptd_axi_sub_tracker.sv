@@ -24,9 +24,9 @@ module ptd_axi_sub_tracker
     output logic                         drain_valid,
     output logic [         AXI_ID_W-1:0] drain_id,
     output logic [           INFO_W-1:0] drain_info,
-    // head update
+    // head update, of the drain candidate or of the looked-up id
     input  logic                         update_valid,
-    input  logic [         AXI_ID_W-1:0] update_id,
+    input  logic                         update_drain,
     input  logic                         update_pop,
     input  logic [           INFO_W-1:0] update_info,
     output logic [  $clog2(SLOTS+1)-1:0] total_q,
@@ -42,6 +42,12 @@ module ptd_axi_sub_tracker
     logic               room;
   } total_t;
 
+  typedef struct packed {
+    logic                  valid;
+    logic [AXI_ID_W-1:0]   id;
+    logic [SLOT_IDX_W-1:0] slot;
+  } drain_t;
+
   // slot and id tables, all voted
   logic [SLOTS-1:0] slot_busy_q, slot_busy_d;
   logic [SLOTS-1:0][SLOT_IDX_W-1:0] slot_next_q, slot_next_d;
@@ -51,12 +57,17 @@ module ptd_axi_sub_tracker
   logic [IDS-1:0][TRACK_W-1:0] count_q, count_d;
   logic [IDS-1:0][TRACK_W-1:0] doomed_q, doomed_d;
   total_t total_state_q, total_state_d;
+  drain_t drain_q, drain_d;
   logic slot_busy_en, slot_next_en, slot_info_en, head_en, count_en, doomed_en;
-  logic [2:0] slot_busy_mismatch, slot_next_mismatch, slot_info_mismatch;
+  logic [2:0] slot_busy_mismatch, slot_next_mismatch, slot_info_mismatch, drain_mismatch;
   logic [2:0] head_mismatch, tail_mismatch, count_mismatch, doomed_mismatch, total_mismatch;
 
   logic [SLOT_IDX_W-1:0] alloc_slot;
+  logic [  AXI_ID_W-1:0] update_id;
+  logic [  AXI_ID_W-1:0] drain_first;
   logic [SLOT_IDX_W-1:0] update_slot;
+  logic [   TRACK_W-1:0] update_count;
+  logic [   TRACK_W-1:0] update_doomed;
   logic                  do_pop;
   logic                  same_id;
   logic [TRACK_W-1:0] alloc_count_next, pop_count_next;
@@ -72,7 +83,12 @@ module ptd_axi_sub_tracker
     end
   end
 
-  assign update_slot = head_q[update_id];
+  // the drain candidate is registered, so both sides of the update are read early and the
+  // late choice only selects
+  assign update_id = update_drain ? drain_q.id : look_id;
+  assign update_slot = update_drain ? drain_q.slot : head_q[look_id];
+  assign update_count = update_drain ? count_q[drain_q.id] : count_q[look_id];
+  assign update_doomed = update_drain ? doomed_q[drain_q.id] : doomed_q[look_id];
   assign do_pop = update_valid && update_pop;
 
   // lookups
@@ -87,26 +103,46 @@ module ptd_axi_sub_tracker
   end
 
   always_comb begin
-    drain_id = '0;
+    drain_first = '0;
     for (int i = IDS - 1; i >= 0; i--) begin
-      if (drain_ready[i]) drain_id = AXI_ID_W'(i);
+      if (drain_ready[i]) drain_first = AXI_ID_W'(i);
     end
   end
 
-  assign drain_valid = |drain_ready;
-  assign drain_info  = slot_info_q[head_q[drain_id]];
+  // drain candidate, one cycle behind the doomed counts
+  // it is dropped for a cycle after each error completion that pops, because it may name the
+  // id just popped with its old head or with no doomed transaction left
+  always_comb begin
+    drain_d.valid = (|drain_ready) && !(do_pop && update_drain);
+    drain_d.id = drain_first;
+    drain_d.slot = head_q[drain_first];
+  end
+
+  ptd_tmr_reg #(
+      .WIDTH($bits(drain_t))
+  ) u_drain (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (1'b1),
+      .d       (drain_d),
+      .q       (drain_q),
+      .mismatch(drain_mismatch)
+  );
+
+  assign drain_valid = drain_q.valid;
+  assign drain_id = drain_q.id;
+  assign drain_info = slot_info_q[drain_q.slot];
 
   // per-id counts, only the allocated and the completed id change
   always_comb begin
-    same_id = alloc_id == update_id;
+    same_id = update_drain ? alloc_id == drain_q.id : alloc_id == look_id;
     total_next = total_q + TRACK_W'(alloc_valid) - TRACK_W'(do_pop);
     alloc_count_next = count_q[alloc_id] + 1'b1 - TRACK_W'(do_pop && same_id);
-    pop_count_next = count_q[update_id] - 1'b1 + TRACK_W'(alloc_valid && same_id);
+    pop_count_next = update_count - 1'b1 + TRACK_W'(alloc_valid && same_id);
     alloc_doomed_next = doomed_q[alloc_id] + TRACK_W'(alloc_doomed);
-    if (do_pop && same_id && doomed_q[update_id] != '0)
-      alloc_doomed_next = alloc_doomed_next - 1'b1;
-    pop_doomed_next = doomed_q[update_id];
-    if (doomed_q[update_id] != '0) pop_doomed_next = pop_doomed_next - 1'b1;
+    if (do_pop && same_id && update_doomed != '0) alloc_doomed_next = alloc_doomed_next - 1'b1;
+    pop_doomed_next = update_doomed;
+    if (update_doomed != '0) pop_doomed_next = pop_doomed_next - 1'b1;
     if (alloc_valid && same_id && alloc_doomed) pop_doomed_next = pop_doomed_next + 1'b1;
     if (fsm_cut) begin
       alloc_doomed_next = alloc_count_next;
@@ -262,6 +298,7 @@ module ptd_axi_sub_tracker
       count_mismatch,
       doomed_mismatch,
       total_mismatch,
+      drain_mismatch,
       slot_busy_mismatch,
       slot_next_mismatch,
       slot_info_mismatch,

@@ -1,7 +1,7 @@
 `include "tb_upset.svh"
 
 // never-upset subordinate bridge in lockstep
-localparam int unsigned SUB_UPSET_REGS = 32;
+localparam int unsigned SUB_UPSET_REGS = 34;
 localparam int unsigned SUB_UPSET_ROUNDS = 50;
 
 logic [AXI_ID_W-1:0] sub_ref_bid, sub_ref_rid;
@@ -141,7 +141,9 @@ task sub_upset_apply(input int unsigned target, input int unsigned copy,
     28: `TB_UPSET(u_sub.u_rsp.u_write_tracker.u_slot_next, copy, bit_index)
     29: `TB_UPSET(u_sub.u_rsp.u_write_tracker.u_slot_info, copy, bit_index)
     30: `TB_UPSET(u_sub.u_rsp.u_write_tracker.u_head, copy, bit_index)
-    default: `TB_UPSET(u_sub.u_rsp.u_write_tracker.u_tail, copy, bit_index)
+    31: `TB_UPSET(u_sub.u_rsp.u_write_tracker.u_tail, copy, bit_index)
+    32: `TB_UPSET(u_sub.u_rsp.u_read_tracker.u_drain, copy, bit_index)
+    default: `TB_UPSET(u_sub.u_rsp.u_write_tracker.u_drain, copy, bit_index)
   endcase
 endtask
 
