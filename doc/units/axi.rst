@@ -338,9 +338,9 @@ The upset paths, relative to the subordinate bridge, are:
      - 21,429
      - pass
    * - Verilator
-     - 1,600
-     - 1,600
-     - 20,161
+     - 1,700
+     - 1,700
+     - 21,429
      - pass
 
 Manager bridge
