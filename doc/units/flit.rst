@@ -48,6 +48,31 @@ starting with the channel after the one granted last. A grant pulses
 commits those beats in the same cycle and offers the rest from the next
 cycle, so one channel can be granted in consecutive cycles.
 
+The offer comes from the bridge late in the cycle, and the grant length goes
+back into the bridge's grant pointer in the same cycle. The arbiter therefore
+forms the credit limit ``min(available, max)`` from its own registers alone,
+in parallel with the bridge's offer logic. The offer then meets one 4-bit
+comparison per channel (``held`` against the limit), which gives both ``L``
+and readiness:
+
+* When ``held`` is at least the limit, ``L`` is the limit. It equals the
+  maximum segment or the available credits, so the channel is ready unless
+  the limit is 0.
+* When ``held`` is below the limit, ``L`` is ``held``, which is below both
+  the maximum and the credits. The channel is ready only with ``eop_held``
+  set and ``held`` at least 1, and the segment then ends the packet.
+
+These are the three conditions above, so every grant, its length and its
+``eop`` are those of the rule, and a channel is never granted more beats than
+it holds or more than its credits allow. The round-robin order is decoded
+from the register of the channel granted last, and each channel compares the
+ready channels ahead of it in parallel, so the grant is one-hot without a
+priority chain. The grant length and the descriptor are selected with that
+one-hot vector, and the consumed count of each channel adds its own ``L``.
+Because the offer is used in the cycle it is made, a beat that becomes
+visible to the bridge's offer is granted in the same cycle as before, and
+one-beat segments can be granted in consecutive cycles.
+
 The descriptor built at the grant takes ``sop``, ``kind``, ``id`` and
 ``last_bytes`` from the offer. Its ``eop`` is ``eop_held`` and ``L == held``,
 and its ``flags`` bit is the OR of ``flag_mask[L-1:0]``.
@@ -487,8 +512,10 @@ Each block has a bound checker (``ptd_<module>_chk``).
        available credits, and the available count of every channel stays
        at or below 128, so consumed never passes reported. No grant in the
        cut cycle. A ready channel with room in the queue is always granted.
-       A waiting descriptor holds steady until taken and has a length of
-       1..8.
+       Readiness, grant length and ``eop`` are recomputed in the plain form
+       of the segment rule and must match, and the grant goes to the first
+       ready channel after the one granted last. A waiting descriptor holds
+       steady until taken and has a length of 1..8.
    * - packer
      - One pop at most per cycle. A DATA flit starts only with
        ``pk_rt_avail``. Beats are taken in order 0 to 3. The residue stays

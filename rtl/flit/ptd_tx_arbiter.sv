@@ -29,9 +29,15 @@ module ptd_tx_arbiter
   logic      [     NUM_VC-1:0][ CREDIT_W-1:0] reported_d;
   logic      [     NUM_VC-1:0][ CREDIT_W-1:0] available;
   logic      [  SEG_LEN_W-1:0]                max_seg;
+  logic      [     NUM_VC-1:0][SEG_LEN_W-1:0] seg_limit;
+  logic      [     NUM_VC-1:0]                seg_full;
   logic      [     NUM_VC-1:0][SEG_LEN_W-1:0] seg_len;
   logic      [     NUM_VC-1:0]                seg_ready;
+  seg_desc_t [     NUM_VC-1:0]                seg_desc;
   logic      [       VC_W-1:0]                last_vc_q;
+  logic      [     NUM_VC-1:0][     VC_W-1:0] rotation;
+  logic      [     NUM_VC-1:0][   NUM_VC-1:0] ahead;
+  logic      [     NUM_VC-1:0]                grant_pick;
   logic                                       grant_en;
   logic                                       grant_any;
   logic      [       VC_W-1:0]                grant_vc;
@@ -58,64 +64,73 @@ module ptd_tx_arbiter
     end
   end
 
-  // segment length and readiness per channel
+  // segment limit per channel
+  // The limit min(max, available) is formed from flops only, so the offer, which arrives late from
+  // the bridge, meets a single 4-bit compare and a mux before the round robin.
   always_comb begin
     for (int vc = 0; vc < NUM_VC; vc++) begin
       available[vc] = reported_q[vc] - consumed_q[vc];
-      seg_len[vc]   = br_ta_offer[vc].held;
-      if (seg_len[vc] > max_seg) begin
-        seg_len[vc] = max_seg;
+      seg_limit[vc] = max_seg;
+      if (available[vc] < CREDIT_W'(max_seg)) begin
+        seg_limit[vc] = SEG_LEN_W'(available[vc]);
       end
-      if (CREDIT_W'(seg_len[vc]) > available[vc]) begin
-        seg_len[vc] = SEG_LEN_W'(available[vc]);
-      end
-      seg_ready[vc] = (seg_len[vc] != '0)
-          && (seg_len[vc] == max_seg
-          || (br_ta_offer[vc].eop_held && seg_len[vc] == br_ta_offer[vc].held)
-          || CREDIT_W'(seg_len[vc]) == available[vc]);
+    end
+  end
+
+  // segment length and readiness per channel
+  always_comb begin
+    for (int vc = 0; vc < NUM_VC; vc++) begin
+      seg_full[vc] = br_ta_offer[vc].held >= seg_limit[vc];
+      seg_len[vc] = seg_full[vc] ? seg_limit[vc] : br_ta_offer[vc].held;
+      seg_ready[vc] = (br_ta_offer[vc].held != '0) && (seg_limit[vc] != '0)
+          && (seg_full[vc] || br_ta_offer[vc].eop_held);
+    end
+  end
+
+  // descriptor per channel
+  always_comb begin
+    for (int vc = 0; vc < NUM_VC; vc++) begin
+      logic [MAX_SEG_BEATS-1:0] len_mask;
+      len_mask                = (MAX_SEG_BEATS'(1) << seg_len[vc]) - MAX_SEG_BEATS'(1);
+      seg_desc[vc].vc         = VC_W'(vc);
+      seg_desc[vc].len        = seg_len[vc];
+      seg_desc[vc].sop        = br_ta_offer[vc].sop;
+      seg_desc[vc].eop        = br_ta_offer[vc].eop_held && br_ta_offer[vc].held <= seg_limit[vc];
+      seg_desc[vc].flags      = |(br_ta_offer[vc].flag_mask & len_mask);
+      seg_desc[vc].last_bytes = br_ta_offer[vc].last_bytes;
+      seg_desc[vc].kind       = br_ta_offer[vc].kind;
+      seg_desc[vc].id         = br_ta_offer[vc].id;
     end
   end
 
   // round robin after the last grant
+  // The order is decoded from the pointer flop alone, and every channel checks the ready channels
+  // ahead of it in parallel, so the pick is one-hot without a priority chain.
   assign grant_en = (queue_count_q < 2'(QUEUE_DEPTH)) && !fsm_cut;
 
   always_comb begin
-    logic [VC_W-1:0] candidate;
-    grant_any = 1'b0;
-    grant_vc  = last_vc_q;
-    for (int step = 1; step <= NUM_VC; step++) begin
-      candidate = last_vc_q + VC_W'(step);
-      if (!grant_any && seg_ready[candidate]) begin
-        grant_any = 1'b1;
-        grant_vc  = candidate;
+    for (int vc = 0; vc < NUM_VC; vc++) begin
+      rotation[vc] = VC_W'(vc) - last_vc_q - VC_W'(1);
+    end
+    for (int vc = 0; vc < NUM_VC; vc++) begin
+      for (int other = 0; other < NUM_VC; other++) begin
+        ahead[vc][other] = rotation[other] < rotation[vc];
       end
-    end
-    grant_any = grant_any && grant_en;
-  end
-
-  always_comb begin
-    txc_offer_t                     offer;
-    logic       [MAX_SEG_BEATS-1:0] len_mask;
-    offer                 = br_ta_offer[grant_vc];
-    len_mask              = (MAX_SEG_BEATS'(1) << seg_len[grant_vc]) - MAX_SEG_BEATS'(1);
-    grant_desc.vc         = grant_vc;
-    grant_desc.len        = seg_len[grant_vc];
-    grant_desc.sop        = offer.sop;
-    grant_desc.eop        = offer.eop_held && seg_len[grant_vc] == offer.held;
-    grant_desc.flags      = |(offer.flag_mask & len_mask);
-    grant_desc.last_bytes = offer.last_bytes;
-    grant_desc.kind       = offer.kind;
-    grant_desc.id         = offer.id;
-  end
-
-  always_comb begin
-    ta_br_grant = '0;
-    if (grant_any) begin
-      ta_br_grant[grant_vc] = 1'b1;
+      grant_pick[vc] = seg_ready[vc] && ((seg_ready & ahead[vc]) == '0);
     end
   end
 
-  assign ta_br_grant_len = seg_len[grant_vc];
+  always_comb begin
+    grant_desc = '0;
+    for (int vc = 0; vc < NUM_VC; vc++) begin
+      grant_desc = grant_desc | (seg_desc[vc] & {$bits(seg_desc_t) {grant_pick[vc]}});
+    end
+  end
+
+  assign grant_any       = (grant_pick != '0) && grant_en;
+  assign grant_vc        = grant_desc.vc;
+  assign ta_br_grant     = grant_en ? grant_pick : '0;
+  assign ta_br_grant_len = grant_desc.len;
 
   ptd_tmr_reg #(
       .WIDTH(VC_W)
@@ -132,8 +147,10 @@ module ptd_tx_arbiter
   always_comb begin
     consumed_d = consumed_q;
     reported_d = reported_q;
-    if (grant_any) begin
-      consumed_d[grant_vc] = consumed_q[grant_vc] + CREDIT_W'(seg_len[grant_vc]);
+    for (int vc = 0; vc < NUM_VC; vc++) begin
+      if (ta_br_grant[vc]) begin
+        consumed_d[vc] = consumed_q[vc] + CREDIT_W'(seg_len[vc]);
+      end
     end
     if (rr_ta_credit_valid) begin
       reported_d[rr_ta_credit_vc] = rr_ta_credit_count;

@@ -14,15 +14,51 @@ module ptd_tx_arbiter_chk
     input logic       [SEG_LEN_W-1:0]               max_seg,
     input logic       [   NUM_VC-1:0]               seg_ready,
     input logic       [          1:0]               queue_count_q,
-    input logic       [     VC_W-1:0]               grant_vc
+    input logic       [     VC_W-1:0]               last_vc_q,
+    input logic       [     VC_W-1:0]               grant_vc,
+    input seg_desc_t                                grant_desc
 );
 
   // verilator lint_off SYNCASYNCNET // disable iff samples the asynchronous reset
-  logic [SEG_LEN_W-1:0] granted_held;
-  logic                 granted_eop_held;
+  logic [SEG_LEN_W-1:0]                granted_held;
+  logic                                granted_eop_held;
+  logic [   NUM_VC-1:0][SEG_LEN_W-1:0] rule_len;
+  logic [   NUM_VC-1:0]                rule_ready;
+  logic                                rule_any;
+  logic [     VC_W-1:0]                rule_vc;
 
   assign granted_held     = br_ta_offer[grant_vc].held;
   assign granted_eop_held = br_ta_offer[grant_vc].eop_held;
+
+  // segment rule in its plain form
+  always_comb begin
+    for (int vc = 0; vc < NUM_VC; vc++) begin
+      rule_len[vc] = br_ta_offer[vc].held;
+      if (rule_len[vc] > max_seg) begin
+        rule_len[vc] = max_seg;
+      end
+      if (CREDIT_W'(rule_len[vc]) > available[vc]) begin
+        rule_len[vc] = SEG_LEN_W'(available[vc]);
+      end
+      rule_ready[vc] = rule_len[vc] != '0 && (rule_len[vc] == max_seg
+          || (br_ta_offer[vc].eop_held && rule_len[vc] == br_ta_offer[vc].held)
+          || CREDIT_W'(rule_len[vc]) == available[vc]);
+    end
+  end
+
+  // first ready channel after the last grant
+  always_comb begin
+    logic [VC_W-1:0] candidate;
+    rule_any = 1'b0;
+    rule_vc  = '0;
+    for (int step = 1; step <= NUM_VC; step++) begin
+      candidate = last_vc_q + VC_W'(step);
+      if (!rule_any && seg_ready[candidate]) begin
+        rule_any = 1'b1;
+        rule_vc  = candidate;
+      end
+    end
+  end
 
   grant_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ta_br_grant))
@@ -44,7 +80,26 @@ module ptd_tx_arbiter_chk
         || (granted_eop_held && ta_br_grant_len == granted_held))
   else $error("arbiter: segment granted before it is whole");
 
+  grant_rule_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    |ta_br_grant |-> ta_br_grant_len == rule_len[grant_vc] && ta_br_grant[grant_vc])
+  else $error("arbiter: grant length differs from min(held, available, max)");
+
+  grant_round_robin :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    |ta_br_grant |-> rule_any && grant_vc == rule_vc)
+  else $error("arbiter: grant to vc %0d out of round-robin order", grant_vc);
+
+  grant_rule_eop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    |ta_br_grant |-> grant_desc.eop == (granted_eop_held && ta_br_grant_len == granted_held))
+  else $error("arbiter: descriptor eop differs from the offer");
+
   for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_vc
+    ready_rule :
+    assert property (@(posedge clk) disable iff (!rst_n) seg_ready[vc] == rule_ready[vc])
+    else $error("arbiter: readiness of vc %0d differs from the segment rule", vc);
+
     credit_positive :
     assert property (@(posedge clk) disable iff (!rst_n) available[vc] <= CREDIT_W'(RX_DEPTH))
     else $error("arbiter: consumed credits passed the reported count on vc %0d", vc);
@@ -87,5 +142,7 @@ bind ptd_tx_arbiter ptd_tx_arbiter_chk u_chk (
     .max_seg        (max_seg),
     .seg_ready      (seg_ready),
     .queue_count_q  (queue_count_q),
-    .grant_vc       (grant_vc)
+    .last_vc_q      (last_vc_q),
+    .grant_vc       (grant_vc),
+    .grant_desc     (grant_desc)
 );
