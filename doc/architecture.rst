@@ -75,8 +75,10 @@ A transmit channel port connects a bridge's ingress buffer to the arbiter and th
 beats it holds of its current packet (``txc_offer_t``): the number held and not yet granted (saturating at 8),
 whether the packet's last beat is the last of them, whether the first of them starts a packet, which of them need
 a flag qword, and the packet's ID, kind and last-beat byte count. The arbiter grants a segment of ``L`` beats
-with a one-cycle ``grant`` and ``grant_len``. The bridge moves those beats from held to committed in that cycle,
-so its offer of the next cycle can already be granted again. The packer takes the committed beats one per
+with a one-cycle ``grant``. Every port has its own ``grant_len``, which shows in every cycle the ``L`` of that
+port's offer and counts only with ``grant``, so the length seen by one bridge never depends on the offers of
+the others. The bridge moves the granted beats from held to committed in that cycle, so its offer of the next
+cycle can already be granted again. The packer takes the committed beats one per
 cycle with ``pop``, and the bridge shows the head committed beat (``txc_beat_t``) from flops.
 
 A receive channel port is the first-word-fall-through output of a receive buffer (``rx_entry_t`` with valid and

@@ -44,9 +44,11 @@ and the channel is ready when ``L`` is at least 1 and one of these holds:
 A segment is therefore never granted while further held beats could still
 make it longer. Among the ready channels the grant goes round robin,
 starting with the channel after the one granted last. A grant pulses
-``ta_br_grant`` for that channel with ``ta_br_grant_len`` = ``L``. The bridge
-commits those beats in the same cycle and offers the rest from the next
-cycle, so one channel can be granted in consecutive cycles.
+``ta_br_grant`` for that channel. Each channel has its own
+``ta_br_grant_len``, which carries its ``L`` in every cycle and counts only
+with the grant. The bridge commits the granted beats in the same cycle and
+offers the rest from the next cycle, so one channel can be granted in
+consecutive cycles.
 
 The offer comes from the bridge late in the cycle, and the grant length goes
 back into the bridge's grant pointer in the same cycle. The arbiter therefore
@@ -67,11 +69,16 @@ These are the three conditions above, so every grant, its length and its
 it holds or more than its credits allow. The round-robin order is decoded
 from the register of the channel granted last, and each channel compares the
 ready channels ahead of it in parallel, so the grant is one-hot without a
-priority chain. The grant length and the descriptor are selected with that
-one-hot vector, and the consumed count of each channel adds its own ``L``.
-Because the offer is used in the cycle it is made, a beat that becomes
-visible to the bridge's offer is granted in the same cycle as before, and
-one-beat segments can be granted in consecutive cycles.
+priority chain. The descriptor is selected with that one-hot vector, and the
+consumed count of each channel adds its own ``L``. A bridge sees its own
+``L`` rather than the granted one, so the path from its offer back into it
+passes only the comparison and the length multiplexer of its own channel,
+and the round robin reaches it through the one-bit grant alone.
+
+The offer is not registered in the arbiter. A registered offer would show
+the packet behind a granted one a cycle late, so a channel of one-beat
+segments (B responses and short R runs) could be granted only every second
+cycle.
 
 The descriptor built at the grant takes ``sop``, ``kind``, ``id`` and
 ``last_bytes`` from the offer. Its ``eop`` is ``eop_held`` and ``L == held``,

@@ -76,6 +76,7 @@ module ptd_axis_tx
   ptr_t                                 write_ptr_next;
   ptr_t                                 pop_ptr_next;
   ptr_t                                 fill_next;
+  ptr_t                                 grant_ptr_next;
 
   // per-beat flags
   logic           [          DEPTH-1:0] beat_last_q;
@@ -173,6 +174,9 @@ module ptd_axis_tx
   assign pop_ptr_next = pointer_q.pop + ptr_t'(pk_br_pop);
   assign fill_next = write_ptr_next - pop_ptr_next;
 
+  // the grant selects the sum last, so the round robin of the other channels meets no adder
+  assign grant_ptr_next = pointer_q.grant + ptr_t'(ta_br_grant_len);
+
   always_comb begin
     if (fsm_cut) begin
       pointer_next       = '0;
@@ -182,7 +186,7 @@ module ptd_axis_tx
       pointer_next.visible = pointer_q.write;
       pointer_next.pop     = pop_ptr_next;
       pointer_next.ready   = fill_next < ptr_t'(DEPTH);
-      pointer_next.grant   = pointer_q.grant + (ta_br_grant ? ptr_t'(ta_br_grant_len) : '0);
+      pointer_next.grant   = ta_br_grant ? grant_ptr_next : pointer_q.grant;
     end
   end
 

@@ -1,25 +1,26 @@
 module ptd_tx_arbiter_chk
   import ptd_pkg::*;
 (
-    input logic                                     clk,
-    input logic                                     rst_n,
-    input txc_offer_t [   NUM_VC-1:0]               br_ta_offer,
-    input logic       [   NUM_VC-1:0]               ta_br_grant,
-    input logic       [SEG_LEN_W-1:0]               ta_br_grant_len,
-    input seg_desc_t                                ta_pk_desc,
-    input logic                                     ta_pk_valid,
-    input logic                                     pk_ta_ready,
-    input logic                                     fsm_cut,
-    input logic       [   NUM_VC-1:0][CREDIT_W-1:0] available,
-    input logic       [SEG_LEN_W-1:0]               max_seg,
-    input logic       [   NUM_VC-1:0]               seg_ready,
-    input logic       [          1:0]               queue_count_q,
-    input logic       [     VC_W-1:0]               last_vc_q,
-    input logic       [     VC_W-1:0]               grant_vc,
-    input seg_desc_t                                grant_desc
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input txc_offer_t [   NUM_VC-1:0]                br_ta_offer,
+    input logic       [   NUM_VC-1:0]                ta_br_grant,
+    input logic       [   NUM_VC-1:0][SEG_LEN_W-1:0] ta_br_grant_len,
+    input seg_desc_t                                 ta_pk_desc,
+    input logic                                      ta_pk_valid,
+    input logic                                      pk_ta_ready,
+    input logic                                      fsm_cut,
+    input logic       [   NUM_VC-1:0][ CREDIT_W-1:0] available,
+    input logic       [SEG_LEN_W-1:0]                max_seg,
+    input logic       [   NUM_VC-1:0]                seg_ready,
+    input logic       [          1:0]                queue_count_q,
+    input logic       [     VC_W-1:0]                last_vc_q,
+    input logic       [     VC_W-1:0]                grant_vc,
+    input seg_desc_t                                 grant_desc
 );
 
   // verilator lint_off SYNCASYNCNET // disable iff samples the asynchronous reset
+  logic [SEG_LEN_W-1:0]                granted_len;
   logic [SEG_LEN_W-1:0]                granted_held;
   logic                                granted_eop_held;
   logic [   NUM_VC-1:0][SEG_LEN_W-1:0] rule_len;
@@ -27,6 +28,7 @@ module ptd_tx_arbiter_chk
   logic                                rule_any;
   logic [     VC_W-1:0]                rule_vc;
 
+  assign granted_len      = ta_br_grant_len[grant_vc];
   assign granted_held     = br_ta_offer[grant_vc].held;
   assign granted_eop_held = br_ta_offer[grant_vc].eop_held;
 
@@ -66,36 +68,41 @@ module ptd_tx_arbiter_chk
 
   grant_length :
   assert property (@(posedge clk) disable iff (!rst_n)
-    |ta_br_grant |-> ta_br_grant_len != '0 && ta_br_grant_len <= max_seg && ta_br_grant_len <= granted_held)
+    |ta_br_grant |-> granted_len != '0 && granted_len <= max_seg && granted_len <= granted_held)
   else $error("arbiter: grant length outside 1..min(max, held)");
 
   grant_credited :
   assert property (@(posedge clk) disable iff (!rst_n)
-    |ta_br_grant |-> CREDIT_W'(ta_br_grant_len) <= available[grant_vc])
+    |ta_br_grant |-> CREDIT_W'(granted_len) <= available[grant_vc])
   else $error("arbiter: grant beyond the available credits");
 
   grant_whole :
   assert property (@(posedge clk) disable iff (!rst_n)
-    |ta_br_grant |-> ta_br_grant_len == max_seg || CREDIT_W'(ta_br_grant_len) == available[grant_vc]
-        || (granted_eop_held && ta_br_grant_len == granted_held))
+    |ta_br_grant |-> granted_len == max_seg || CREDIT_W'(granted_len) == available[grant_vc]
+        || (granted_eop_held && granted_len == granted_held))
   else $error("arbiter: segment granted before it is whole");
 
-  grant_rule_length :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    |ta_br_grant |-> ta_br_grant_len == rule_len[grant_vc] && ta_br_grant[grant_vc])
-  else $error("arbiter: grant length differs from min(held, available, max)");
+  grant_channel :
+  assert property (@(posedge clk) disable iff (!rst_n) |ta_br_grant |-> ta_br_grant[grant_vc])
+  else $error("arbiter: descriptor channel differs from the grant");
 
   grant_round_robin :
   assert property (@(posedge clk) disable iff (!rst_n)
     |ta_br_grant |-> rule_any && grant_vc == rule_vc)
   else $error("arbiter: grant to vc %0d out of round-robin order", grant_vc);
 
-  grant_rule_eop :
+  grant_descriptor :
   assert property (@(posedge clk) disable iff (!rst_n)
-    |ta_br_grant |-> grant_desc.eop == (granted_eop_held && ta_br_grant_len == granted_held))
-  else $error("arbiter: descriptor eop differs from the offer");
+    |ta_br_grant |-> grant_desc.len == granted_len
+        && grant_desc.eop == (granted_eop_held && granted_len == granted_held))
+  else $error("arbiter: descriptor length or eop differs from the grant");
 
   for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_vc
+    length_rule :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ta_br_grant[vc] |-> ta_br_grant_len[vc] == rule_len[vc])
+    else $error("arbiter: grant length of vc %0d differs from min(held, available, max)", vc);
+
     ready_rule :
     assert property (@(posedge clk) disable iff (!rst_n) seg_ready[vc] == rule_ready[vc])
     else $error("arbiter: readiness of vc %0d differs from the segment rule", vc);

@@ -71,23 +71,23 @@ module ptd_top_s4 (
   localparam int unsigned STREAMS = 4;
   localparam int unsigned BRIDGES = 2 * STREAMS;
 
-  logic                                         rst_sync_n;
-  logic                                         reset_mismatch;
-  logic                [           BRIDGES-1:0] bridge_mismatch;
-  ptd_pkg::txc_offer_t [   ptd_pkg::NUM_VC-1:0] br_ta_offer;
-  ptd_pkg::txc_beat_t  [   ptd_pkg::NUM_VC-1:0] br_pk_beat;
-  logic                [   ptd_pkg::NUM_VC-1:0] ta_br_grant;
-  logic                [ptd_pkg::SEG_LEN_W-1:0] ta_br_grant_len;
-  logic                [   ptd_pkg::NUM_VC-1:0] pk_br_pop;
-  ptd_pkg::rx_entry_t  [   ptd_pkg::NUM_VC-1:0] vb_br_entry;
-  logic                [   ptd_pkg::NUM_VC-1:0] vb_br_valid;
-  logic                [   ptd_pkg::NUM_VC-1:0] br_vb_ready;
-  logic                                         fsm_cut;
-  logic                                         fsm_link_up;
-  logic                                         fsm_failed;
-  logic                [           STREAMS-1:0] keep_error;
-  logic                [           STREAMS-1:0] buffer_corrected;
-  logic                [           STREAMS-1:0] buffer_uncorrectable;
+  logic                                                              rst_sync_n;
+  logic                                                              reset_mismatch;
+  logic                [        BRIDGES-1:0]                         bridge_mismatch;
+  ptd_pkg::txc_offer_t [ptd_pkg::NUM_VC-1:0]                         br_ta_offer;
+  ptd_pkg::txc_beat_t  [ptd_pkg::NUM_VC-1:0]                         br_pk_beat;
+  logic                [ptd_pkg::NUM_VC-1:0]                         ta_br_grant;
+  logic                [ptd_pkg::NUM_VC-1:0][ptd_pkg::SEG_LEN_W-1:0] ta_br_grant_len;
+  logic                [ptd_pkg::NUM_VC-1:0]                         pk_br_pop;
+  ptd_pkg::rx_entry_t  [ptd_pkg::NUM_VC-1:0]                         vb_br_entry;
+  logic                [ptd_pkg::NUM_VC-1:0]                         vb_br_valid;
+  logic                [ptd_pkg::NUM_VC-1:0]                         br_vb_ready;
+  logic                                                              fsm_cut;
+  logic                                                              fsm_link_up;
+  logic                                                              fsm_failed;
+  logic                [        STREAMS-1:0]                         keep_error;
+  logic                [        STREAMS-1:0]                         buffer_corrected;
+  logic                [        STREAMS-1:0]                         buffer_uncorrectable;
 
   ptd_reset_sync u_reset_sync (
       .clk            (clk),
@@ -147,7 +147,7 @@ module ptd_top_s4 (
       .br_ta_offer         (br_ta_offer[0]),
       .br_pk_beat          (br_pk_beat[0]),
       .ta_br_grant         (ta_br_grant[0]),
-      .ta_br_grant_len     (ta_br_grant_len),
+      .ta_br_grant_len     (ta_br_grant_len[0]),
       .pk_br_pop           (pk_br_pop[0]),
       .fsm_cut             (fsm_cut),
       .fsm_failed          (fsm_failed),
@@ -183,7 +183,7 @@ module ptd_top_s4 (
       .br_ta_offer         (br_ta_offer[1]),
       .br_pk_beat          (br_pk_beat[1]),
       .ta_br_grant         (ta_br_grant[1]),
-      .ta_br_grant_len     (ta_br_grant_len),
+      .ta_br_grant_len     (ta_br_grant_len[1]),
       .pk_br_pop           (pk_br_pop[1]),
       .fsm_cut             (fsm_cut),
       .fsm_failed          (fsm_failed),
@@ -219,7 +219,7 @@ module ptd_top_s4 (
       .br_ta_offer         (br_ta_offer[2]),
       .br_pk_beat          (br_pk_beat[2]),
       .ta_br_grant         (ta_br_grant[2]),
-      .ta_br_grant_len     (ta_br_grant_len),
+      .ta_br_grant_len     (ta_br_grant_len[2]),
       .pk_br_pop           (pk_br_pop[2]),
       .fsm_cut             (fsm_cut),
       .fsm_failed          (fsm_failed),
@@ -255,7 +255,7 @@ module ptd_top_s4 (
       .br_ta_offer         (br_ta_offer[3]),
       .br_pk_beat          (br_pk_beat[3]),
       .ta_br_grant         (ta_br_grant[3]),
-      .ta_br_grant_len     (ta_br_grant_len),
+      .ta_br_grant_len     (ta_br_grant_len[3]),
       .pk_br_pop           (pk_br_pop[3]),
       .fsm_cut             (fsm_cut),
       .fsm_failed          (fsm_failed),

@@ -15,42 +15,42 @@ module tb_flit;
   always #5 clk = ~clk;
 
   // design under test
-  txc_offer_t [     NUM_VC-1:0]               br_ta_offer;
-  logic       [     NUM_VC-1:0]               ta_br_grant;
-  logic       [  SEG_LEN_W-1:0]               ta_br_grant_len;
-  logic                                       rr_ta_credit_valid;
-  logic       [       VC_W-1:0]               rr_ta_credit_vc;
-  logic       [   CREDIT_W-1:0]               rr_ta_credit_count;
-  seg_desc_t                                  ta_pk_desc;
-  logic                                       ta_pk_valid;
-  logic                                       pk_ta_ready;
-  txc_beat_t  [     NUM_VC-1:0]               br_pk_beat;
-  logic       [     NUM_VC-1:0]               pk_br_pop;
-  logic                                       pk_rt_avail;
-  logic                                       rt_pk_take;
-  logic       [FLIT_BEAT_W-1:0]               rt_pk_beat_idx;
-  logic       [     BEAT_W-1:0]               pk_rt_payload;
-  logic       [     BEAT_W-1:0]               rr_up_payload;
-  logic                                       rr_up_valid;
-  logic       [FLIT_BEAT_W-1:0]               rr_up_beat_idx;
-  logic       [     NUM_VC-1:0]               up_vb_write;
-  rx_entry_t                                  up_vb_entry;
-  logic       [     NUM_VC-1:0][CREDIT_W-1:0] vb_up_freed;
-  logic       [       VC_W-1:0]               cr_rt_vc;
-  logic       [   CREDIT_W-1:0]               cr_rt_count;
-  logic                                       rt_cr_sent;
-  rx_entry_t  [     NUM_VC-1:0]               vb_br_entry;
-  logic       [     NUM_VC-1:0]               vb_br_valid;
-  logic       [     NUM_VC-1:0]               br_vb_ready;
-  logic       [     NUM_VC-1:0]               vb_reg_corrected;
-  logic       [     NUM_VC-1:0]               vb_reg_uncorrectable;
-  logic                                       fsm_cut;
-  logic                                       fsm_link_up;
-  logic       [  SEG_LEN_W-1:0]               reg_ta_max_seg;
-  logic                                       ta_reg_mismatch;
-  logic                                       pk_reg_mismatch;
-  logic                                       up_reg_mismatch;
-  logic       [     NUM_VC-1:0]               vb_reg_mismatch;
+  txc_offer_t [     NUM_VC-1:0]                br_ta_offer;
+  logic       [     NUM_VC-1:0]                ta_br_grant;
+  logic       [     NUM_VC-1:0][SEG_LEN_W-1:0] ta_br_grant_len;
+  logic                                        rr_ta_credit_valid;
+  logic       [       VC_W-1:0]                rr_ta_credit_vc;
+  logic       [   CREDIT_W-1:0]                rr_ta_credit_count;
+  seg_desc_t                                   ta_pk_desc;
+  logic                                        ta_pk_valid;
+  logic                                        pk_ta_ready;
+  txc_beat_t  [     NUM_VC-1:0]                br_pk_beat;
+  logic       [     NUM_VC-1:0]                pk_br_pop;
+  logic                                        pk_rt_avail;
+  logic                                        rt_pk_take;
+  logic       [FLIT_BEAT_W-1:0]                rt_pk_beat_idx;
+  logic       [     BEAT_W-1:0]                pk_rt_payload;
+  logic       [     BEAT_W-1:0]                rr_up_payload;
+  logic                                        rr_up_valid;
+  logic       [FLIT_BEAT_W-1:0]                rr_up_beat_idx;
+  logic       [     NUM_VC-1:0]                up_vb_write;
+  rx_entry_t                                   up_vb_entry;
+  logic       [     NUM_VC-1:0][ CREDIT_W-1:0] vb_up_freed;
+  logic       [       VC_W-1:0]                cr_rt_vc;
+  logic       [   CREDIT_W-1:0]                cr_rt_count;
+  logic                                        rt_cr_sent;
+  rx_entry_t  [     NUM_VC-1:0]                vb_br_entry;
+  logic       [     NUM_VC-1:0]                vb_br_valid;
+  logic       [     NUM_VC-1:0]                br_vb_ready;
+  logic       [     NUM_VC-1:0]                vb_reg_corrected;
+  logic       [     NUM_VC-1:0]                vb_reg_uncorrectable;
+  logic                                        fsm_cut;
+  logic                                        fsm_link_up;
+  logic       [  SEG_LEN_W-1:0]                reg_ta_max_seg;
+  logic                                        ta_reg_mismatch;
+  logic                                        pk_reg_mismatch;
+  logic                                        up_reg_mismatch;
+  logic       [     NUM_VC-1:0]                vb_reg_mismatch;
 
   ptd_tx_arbiter u_tx_arbiter (
       .clk               (clk),
@@ -127,27 +127,27 @@ module tb_flit;
   end
 
   // lockstep copy on the same inputs, never upset
-  logic      [   NUM_VC-1:0]               shadow_ta_br_grant;
-  logic      [SEG_LEN_W-1:0]               shadow_ta_br_grant_len;
+  logic      [  NUM_VC-1:0]                shadow_ta_br_grant;
+  logic      [  NUM_VC-1:0][SEG_LEN_W-1:0] shadow_ta_br_grant_len;
   seg_desc_t                               shadow_ta_pk_desc;
   logic                                    shadow_ta_pk_valid;
   logic                                    shadow_pk_ta_ready;
-  logic      [   NUM_VC-1:0]               shadow_pk_br_pop;
+  logic      [  NUM_VC-1:0]                shadow_pk_br_pop;
   logic                                    shadow_pk_rt_avail;
-  logic      [   BEAT_W-1:0]               shadow_pk_rt_payload;
-  logic      [   NUM_VC-1:0]               shadow_up_vb_write;
+  logic      [  BEAT_W-1:0]                shadow_pk_rt_payload;
+  logic      [  NUM_VC-1:0]                shadow_up_vb_write;
   rx_entry_t                               shadow_up_vb_entry;
-  logic      [   NUM_VC-1:0][CREDIT_W-1:0] shadow_vb_up_freed;
-  logic      [     VC_W-1:0]               shadow_cr_rt_vc;
-  logic      [ CREDIT_W-1:0]               shadow_cr_rt_count;
-  rx_entry_t [   NUM_VC-1:0]               shadow_vb_br_entry;
-  logic      [   NUM_VC-1:0]               shadow_vb_br_valid;
-  logic      [   NUM_VC-1:0]               shadow_vb_reg_corrected;
-  logic      [   NUM_VC-1:0]               shadow_vb_reg_uncorrectable;
+  logic      [  NUM_VC-1:0][ CREDIT_W-1:0] shadow_vb_up_freed;
+  logic      [    VC_W-1:0]                shadow_cr_rt_vc;
+  logic      [CREDIT_W-1:0]                shadow_cr_rt_count;
+  rx_entry_t [  NUM_VC-1:0]                shadow_vb_br_entry;
+  logic      [  NUM_VC-1:0]                shadow_vb_br_valid;
+  logic      [  NUM_VC-1:0]                shadow_vb_reg_corrected;
+  logic      [  NUM_VC-1:0]                shadow_vb_reg_uncorrectable;
   logic                                    shadow_ta_reg_mismatch;
   logic                                    shadow_pk_reg_mismatch;
   logic                                    shadow_up_reg_mismatch;
-  logic      [   NUM_VC-1:0]               shadow_vb_reg_mismatch;
+  logic      [  NUM_VC-1:0]                shadow_vb_reg_mismatch;
 
   ptd_tx_arbiter u_shadow_tx_arbiter (
       .clk               (clk),
@@ -628,7 +628,7 @@ module tb_flit;
           end
           if (ta_br_grant[vc]) begin
             int unsigned len;
-            len = ta_br_grant_len;
+            len = ta_br_grant_len[vc];
             if (!packet_active[vc] || len == 0 || packet_granted[vc] + len > packet_arrived[vc]) begin
               fail($sformatf("vc %0d: grant of %0d beats not held", vc, len));
             end else begin
