@@ -409,7 +409,8 @@ Receiver
 The receiver checks a flit's CRC before it uses any of it. In the LINK_UP step and in the active state, the
 ack, nak and credit fields of every flit with a good CRC are used, whether IDLE, DATA, duplicate or out of order,
 and DATA flits are taken. Outside these states a good flit only counts for training and the watchdog, because a
-flit that leaves the receive pipeline after a cut still carries the old session's counts.
+flit that leaves the receive pipeline after a cut still carries the old session's counts. A flit with a bad CRC
+raises a NAK only in these states, so a flit ended by a cut leaves no NAK pending for the next session.
 
 .. list-table::
    :header-rows: 1
@@ -442,10 +443,11 @@ sent, and then continues with new flits. A NAK that arrives during a replay rest
 retrain within a session it replays every unacknowledged flit. Both timeouts stay well below the watchdog period,
 so a lost NAK or a corrupted replay costs a replay, never a retrain.
 
-A cut in the middle of a flit ends that flit on the wire. Its beats after the
-cut carry a zero payload and an IDLE header, and its CRC is inverted, so the
-receiver drops it as a CRC error and uses none of its header. A cut at a flit
-boundary starts an ordinary IDLE flit.
+A cut in the middle of a flit ends that flit on the wire. Its beats after the cut carry a zero payload and an
+IDLE header, and its CRC is inverted, so the receiver drops it as a CRC error and uses none of its header. Every
+later flit is an IDLE flit with its CRC inverted until the lanes leave the data phase for training. The peer may
+still be in the old session until the LOSS message reaches it, and it must not take the new session's
+acknowledge and credit fields, so it counts these flits as CRC errors and drops them.
 
 The replay buffer is SECDED protected and scrubbed. A single-bit error in a replayed word is corrected. A double
 error, or a slot marked poisoned by the scrubber, is an uncorrectable loss. That flit is sent with its CRC

@@ -437,6 +437,9 @@ registers are grouped by the state they hold.
    * - ``ptd_retry_tx.u_occupancy``
      - 2
      - flits outstanding and window full flags of the window
+   * - ``ptd_retry_tx.u_down``
+     - 1
+     - a cut was seen and the lanes are still in the data phase, so every flit leaves with a bad CRC
    * - ``ptd_retry_tx.u_flit``
      - 6
      - beat position and kind of the flit on the wire, cut and bad-word flags
@@ -543,6 +546,7 @@ are:
 
    u_a_tx.u_window
    u_a_tx.u_occupancy
+   u_a_tx.u_down
    u_a_tx.u_flit
    u_a_tx.u_prefetch
    u_a_tx.u_timer

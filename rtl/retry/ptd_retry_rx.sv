@@ -272,9 +272,10 @@ module ptd_retry_rx
   assign older = ((st_q.last_seq - chk_q.hdr.seq) < WINDOW);
   assign deliver = good && is_data && in_order && fsm_rr_accept_en;
   assign clear_nak = deliver || (good && is_idle && (chk_q.hdr.seq == st_q.last_seq));
-  assign want_nak     = frame_error || (chk_q.done && !good) ||
+  // no nak while the link is down, so a flit ended by a cut leaves nothing pending for the next session
+  assign want_nak = fsm_rr_accept_en && (frame_error || (chk_q.done && !good) ||
       (good && is_data && !in_order && !older) ||
-      (good && is_idle && (newer_offset != '0) && (newer_offset <= WINDOW));
+      (good && is_idle && (newer_offset != '0) && (newer_offset <= WINDOW)));
 
   // nak request and timeout
   assign nak_timeout = st_q.pending && !nak_q.req && (reg_rr_nak_timeout != '0) &&

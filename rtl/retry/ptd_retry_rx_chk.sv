@@ -73,8 +73,12 @@ module ptd_retry_rx_chk
 
   a_nak_bad_crc :
   assert property (@(posedge clk) disable iff (!rst_n)
-    done_q && !done_crc_ok_q && !pending && !fsm_cut |=> rr_rt_tx_nak && pending)
+    done_q && !done_crc_ok_q && !pending && !fsm_cut && fsm_rr_accept_en |=> rr_rt_tx_nak && pending)
   else $error("ptd_retry_rx: flit with a bad crc dropped without a nak");
+
+  a_no_nak_when_down :
+  assert property (@(posedge clk) disable iff (!rst_n) !fsm_rr_accept_en && !pending |=> !pending)
+  else $error("ptd_retry_rx: nak raised while the link is down");
 
   a_bad_crc_dropped :
   assert property (@(posedge clk) disable iff (!rst_n) done_q && !done_crc_ok_q |-> !deliver)

@@ -127,6 +127,10 @@ module ptd_retry_tx
   logic        [     TIMER_W-1:0] timer_d;
   logic        [             2:0] timer_mismatch;
   occupancy_t                     occupancy_q;
+  logic                           down_q;
+  logic                           down_d;
+  logic                           down_last;
+  logic        [             2:0] down_mismatch;
   occupancy_t                     occupancy_d;
   logic        [             2:0] occupancy_mismatch;
   events_t                        ev_q;
@@ -309,7 +313,8 @@ module ptd_retry_tx
 
   // a cut after beat 0 ends the flit with zero beats and a bad crc, so the peer drops it
   assign cut_last = load_last && kill_now;
-  assign crc_invert = invert || cut_last;
+  assign down_last = load_last && down_q;
+  assign crc_invert = invert || cut_last || down_last;
 
   // header
   always_comb begin
@@ -524,6 +529,21 @@ module ptd_retry_tx
       .mismatch(occupancy_mismatch)
   );
 
+  // After a cut every flit leaves with a bad crc until the lanes leave the data phase, because the peer can
+  // still be in the old session and would take the new session's acknowledge and credit fields.
+  assign down_d = fsm_cut || (down_q && lt_rt_ready);
+
+  ptd_tmr_reg #(
+      .WIDTH(1)
+  ) u_down (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (1'b1),
+      .d       (down_d),
+      .q       (down_q),
+      .mismatch(down_mismatch)
+  );
+
   ptd_replay_buffer u_buffer (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -595,6 +615,6 @@ module ptd_retry_tx
   assign rt_reg_flit_sent = flit_sent_q;
 
   assign rt_reg_mismatch = (|win_mismatch) || (|flit_mismatch) || (|pf_mismatch) ||
-      (|timer_mismatch) || (|ev_mismatch) || (|occupancy_mismatch) || buffer_mismatch;
+      (|timer_mismatch) || (|ev_mismatch) || (|occupancy_mismatch) || (|down_mismatch) || buffer_mismatch;
 
 endmodule

@@ -17,6 +17,7 @@ module ptd_retry_tx_chk
     input logic                   commit,
     input logic                   invert,
     input logic                   crc_invert,
+    input logic                   down_q,
     input logic                   advance,
     input logic [     BEAT_W-1:0] beat_data,
     input logic [     BEAT_W-1:0] rt_lt_beat,
@@ -166,6 +167,10 @@ module ptd_retry_tx_chk
   assert property (@(posedge clk) disable iff (!rst_n) load_last && kill_now |-> crc_invert)
   else $error("ptd_retry_tx: flit cut after its first beat sent with a good crc");
 
+  a_down_invert :
+  assert property (@(posedge clk) disable iff (!rst_n) load_last && down_q |-> crc_invert)
+  else $error("ptd_retry_tx: good flit sent between a cut and the end of the data phase");
+
   // crc inverted only with a loss
   a_invert_loss :
   assert property (@(posedge clk) disable iff (!rst_n) invert |=> rt_fsm_loss)
@@ -208,6 +213,7 @@ bind ptd_retry_tx ptd_retry_tx_chk u_ptd_retry_tx_chk (
     .commit        (commit),
     .invert        (invert),
     .crc_invert    (crc_invert),
+    .down_q        (down_q),
     .advance       (advance),
     .beat_data     (beat_data),
     .rt_lt_beat    (rt_lt_beat),

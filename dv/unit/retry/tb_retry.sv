@@ -11,7 +11,7 @@ module tb_retry;
   localparam logic [QWORD_W-1:0] BEAT3_FILL = 64'hDEAD_BEEF_0BAD_F00D;
   localparam int unsigned REF_TX_W = FLIT_BEAT_W + BEAT_W + 16;
   localparam int unsigned REF_RX_W = BEAT_W + 2 * FLIT_BEAT_W + 2 * SEQ_W + VC_W + CREDIT_W + 10;
-  localparam int unsigned UPSET_REGS = 22;
+  localparam int unsigned UPSET_REGS = 23;
 
   typedef struct {
     longint unsigned due;
@@ -453,6 +453,8 @@ module tb_retry;
   int ab_corrupt_beat = 0;
   bit ba_drop = 0;
   bit ba_killed = 0;
+  bit ba_down = 0;
+  bit ba_down_load = 0;
   int unsigned corrupted_flits = 0;
   logic [3:0][BEAT_W-1:0] ba_flit;
   int unsigned dropped_flits = 0;
@@ -503,19 +505,22 @@ module tb_retry;
       if (!ab_drop) ab_queue.push_back(entry);
       ab_beat = (ab_beat + 1) % 4;
     end
-    // die B's flit on the wire at a cut goes out with an inverted crc
+    // die B's flit on the wire at a cut goes out with an inverted crc, and so does every later flit
+    // whose last beat is loaded before the lanes stop
     if (cut && ba_beat != 3) ba_killed = 1;
+    if (b_ready && ba_beat == 2) ba_down_load = ba_down;
     if (b_ready) begin
       ba_flit[ba_beat] = b_beat;
       if (ba_beat == 3) begin
         logic [CRC_W-1:0] expected;
-        expected = ba_killed ? ~flit_crc(ba_flit) : flit_crc(ba_flit);
+        expected = (ba_killed || ba_down_load) ? ~flit_crc(ba_flit) : flit_crc(ba_flit);
         checks++;
         if (b_beat[BEAT_W-1-:CRC_W] != expected) begin
           $error("die B flit crc %08x, expected %08x", b_beat[BEAT_W-1-:CRC_W], expected);
           errors++;
         end
         ba_killed = 0;
+        ba_down_load = 0;
       end
       entry.due  = cycle + longint'(delay_ba);
       entry.idx  = FLIT_BEAT_W'(ba_beat);
@@ -532,6 +537,7 @@ module tb_retry;
       if (!block_ba) ba_queue.push_back(entry);
       ba_beat = (ba_beat + 1) % 4;
     end
+    ba_down = cut || (ba_down && b_ready);
   end
 
   // receivers see the beats after the delay, with random gaps
@@ -567,8 +573,11 @@ module tb_retry;
   bit wire_prev_replay = 0;
   bit session_lost = 0;
   bit wire_killed = 0;
+  bit wire_down = 0;
+  bit wire_down_load = 0;
   int unsigned wire_cut_beat = 0;
   int unsigned wire_cut_flits = 0;
+  int unsigned wire_down_flits = 0;
   int unsigned wire_idle_run = 0;
   longint unsigned wire_start = 0;
   logic [SEQ_W-1:0] wire_acked = '1;
@@ -596,6 +605,7 @@ module tb_retry;
       wire_killed   = 1;
       wire_cut_beat = wire_beat;
     end
+    if (a_ready && wire_beat == 2) wire_down_load = wire_down;
     if (a_ready) begin
       if (a_last != (wire_beat == 3)) begin
         $error("rt_lt_last on beat %0d", wire_beat);
@@ -608,7 +618,9 @@ module tb_retry;
         int unsigned crc;
         logic [CRC_W-1:0] sent;
         bit inverted;
+        bit down_flit;
         hdr = a_beat[BEAT_W-CRC_W-1-:HDR_W];
+        down_flit = wire_down_load && !wire_killed;
         sent = a_beat[BEAT_W-1-:CRC_W];
         crc = flit_crc(wire_flit);
         inverted = 0;
@@ -616,12 +628,26 @@ module tb_retry;
         checks++;
         if (sent == ~crc) begin
           inverted = 1;
-          if (!wire_killed) wire_inverted++;
+          if (!wire_killed && !down_flit) wire_inverted++;
         end else if (sent != crc) begin
           $error("flit %0d: crc %08x, zlib gives %08x", wire_flits, sent, crc);
           errors++;
         end
-        if (wire_killed) begin
+        if (down_flit) begin
+          wire_down_flits++;
+          if (!inverted || a_loss || hdr.ftype != FLIT_IDLE) begin
+            $error("flit after a cut: inverted crc %0d, loss pulse %0d, type %0d", inverted, a_loss,
+                   hdr.ftype);
+            errors++;
+          end
+          for (int k = 0; k < PAYLOAD_QWORDS; k++) begin
+            if (flit_qword(wire_flit, k) != '0) begin
+              $error("flit after a cut: qword %0d is %016x", k, flit_qword(wire_flit, k));
+              errors++;
+              break;
+            end
+          end
+        end else if (wire_killed) begin
           wire_cut_flits++;
           if (!inverted || a_loss || hdr.ftype != FLIT_IDLE) begin
             $error("cut flit: inverted crc %0d, loss pulse %0d, type %0d", inverted, a_loss,
@@ -644,7 +670,7 @@ module tb_retry;
           $error("bad header %08x", hdr);
           errors++;
         end
-        if (wire_killed) begin
+        if (wire_killed || down_flit) begin
           wire_prev_idle   = 1;
           wire_prev_replay = 0;
         end else if (hdr.ftype == FLIT_IDLE) begin
@@ -709,8 +735,9 @@ module tb_retry;
           wire_prev_replay = !is_new;
           wire_prev_seq = hdr.seq;
         end
-        if (inverted && !wire_killed) session_lost = 1;
+        if (inverted && !wire_killed && !down_flit) session_lost = 1;
         wire_killed = 0;
+        wire_down_load = 0;
         wire_choice_acked = wire_acked;
       end
       wire_beat = (wire_beat + 1) % 4;
@@ -726,6 +753,7 @@ module tb_retry;
       wire_acked = '1;
       wire_choice_acked = '1;
     end
+    wire_down = cut || (wire_down && a_ready);
   end
 
   // die B unpacker side: every payload once and in order
@@ -1164,7 +1192,8 @@ module tb_retry;
       18: `TB_UPSET(u_b_rx.u_nak, copy, bit_index)
       19: `TB_UPSET(u_b_rx.u_delivery, copy, bit_index)
       20: `TB_UPSET(u_b_rx.u_header, copy, bit_index)
-      default: `TB_UPSET(u_a_tx.u_occupancy, copy, bit_index)
+      21: `TB_UPSET(u_a_tx.u_occupancy, copy, bit_index)
+      default: `TB_UPSET(u_a_tx.u_down, copy, bit_index)
     endcase
     n_upset++;
   endtask
@@ -1325,7 +1354,9 @@ module tb_retry;
   // cut now, with the lanes running, so the peer takes the flit that the cut ends
   task automatic cut_running(bit mid_flit);
     int unsigned crc_errors;
+    int unsigned bad_flits;
     crc_errors = n_crc_error;
+    bad_flits  = wire_cut_flits + wire_down_flits;
     cut = 1'b1;
     data_en = 1'b0;
     accept_en = 1'b0;
@@ -1333,10 +1364,20 @@ module tb_retry;
     #1;
     cut = 1'b0;
     check(u_a_tx.win_q.next_seq == 0 && !a_outstanding, "window empty after the cut");
+    // the lanes leave the data phase at the next flit boundary, as training does after a cut
+    while (!(a_last && b_last)) begin
+      @(posedge clk);
+      #1;
+    end
+    @(posedge clk);
+    #1;
+    a_ready = 1'b0;
+    b_ready = 1'b0;
     step(60);
-    check(n_crc_error - crc_errors == 32'(mid_flit), $sformatf(
-          "%0d crc errors at the peer after a cut, %0d expected", n_crc_error - crc_errors, mid_flit
-          ));
+    check(wire_cut_flits + wire_down_flits - bad_flits >= 32'(mid_flit), "flit ended by a cut sent");
+    check(n_crc_error - crc_errors == wire_cut_flits + wire_down_flits - bad_flits, $sformatf(
+          "%0d crc errors at the peer after a cut, %0d bad flits sent", n_crc_error - crc_errors,
+          wire_cut_flits + wire_down_flits - bad_flits));
     check(!b_tx_nak, "no nak pending at the peer after the cut flit");
     lanes_down(64);
     step(40);
