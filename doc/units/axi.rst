@@ -350,12 +350,17 @@ Request path
 ~~~~~~~~~~~~
 
 Receive entries pass through a two-entry ingress with a registered ready and are
-dispatched by kind from its head. A read header loads the AR output register. A
+dispatched by kind from its head. The control fields of each entry (sop, eop,
+kind and ID) are held in a voted register, and the payload in the ingress RAM
+described below. A read header loads the AR output register. A
 write header loads the AW output register and opens the write packet with
 AWLEN+1 beats to go. A W beat loads the W output register with WSTRB from its
 flag qword and WLAST on the last beat of the packet. A read header at the head
 is never held back by the W channel, and read and write packets have separate
-state. Each output register keeps its payload until the fabric takes it.
+state. Each output register keeps its payload until the fabric takes it. The AR
+and AW registers hold the first two qwords of the header beat as code words
+and the ID in a voted register. The W register holds the four data qwords and
+the strobes as code words. The pins are driven by decoders on these registers.
 
 A request is counted as outstanding when it is loaded into its output register.
 Per-ID counts of reads and writes, and their totals, limit the fabric to 32
@@ -366,9 +371,10 @@ Response path
 
 RREADY and BREADY are registered and never high together. The channel that was
 not served last is preferred when both have a response waiting. Accepted
-responses are written into a 16-entry response ingress. The data is in one flop
-array and the metadata (B or R, ID, response, RLAST and a chain mark) in a
-separate one. The chain mark is set when an R beat is written directly after an
+responses are written into a 16-entry response ingress. The data and the
+response code are in the response RAM described below. The control fields (B or
+R, ID, RLAST, a chain mark and a flag that the response is not OKAY) are in a
+voted register. The chain mark is set when an R beat is written directly after an
 R beat of the same ID without RLAST. Run detection follows the chain marks of
 the nine entries after the commit pointer. The offer is the B at the commit
 pointer as a one-beat packet, or the run starting there.
@@ -376,8 +382,119 @@ pointer as a one-beat packet, or the run starting there.
 A run whose end is not yet known (all of its beats held, the last one without
 RLAST, and no later entry) is offered one beat short. Because the arbiter grants
 a segment of eight beats only when eight are offered, a burst at full rate is
-first offered in the cycle in which its ninth beat arrives, and it then leaves
-without a gap.
+first offered in the cycle after the one in which its ninth beat arrives, and it
+then leaves without a gap.
+
+The offer counts an entry from the second cycle after it is written, one cycle
+later than the write pointer. Its RAM read has then been issued, and the beat
+is in the output stage by the first cycle in which it can be popped. The
+output stage holds two decoded beats. A read is issued while the stage,
+counting the read in flight and this cycle's pop, has room, so one beat per
+cycle keeps flowing. A 64-beat burst at full rate is popped in 64 consecutive
+cycles, and its first beat is popped 11 cycles after the fabric delivers it
+(10 cycles before the RAM was added).
+
+Memories and ECC
+~~~~~~~~~~~~~~~~
+
+Every payload word of the manager bridge is stored as a (72,64) SECDED code
+word. It is encoded where it enters an array or an output register and decoded
+where it leaves. Single errors are corrected. A strobe or response qword keeps
+only its used bits (32 strobes or 2 response bits) and its eight check bits,
+because the other data bits are known to be zero and are restored as zeros in
+front of the decoder. This is a shortened code with the same correction.
+
+.. list-table:: Arrays and code registers of the manager bridge
+   :header-rows: 1
+
+   * - Storage
+     - Words x bits
+     - Contents
+     - Built as
+   * - request ingress (``u_in_ram``)
+     - 2 x 328
+     - four data code words and the strobe code
+     - ``ptd_ram_2p``, flops
+   * - ingress bypass
+     - 328
+     - the entry that becomes the head in the cycle it is written
+     - flops
+   * - response ingress (``u_rsp.g_half[0..1].u_ram``)
+     - 2 arrays of 16 x 149
+     - four data code words and the response code, split in halves
+     - ``ptd_ram_2p``, flops
+   * - AR and AW registers
+     - 2 x 144
+     - header qwords 0 and 1
+     - flops
+   * - W register
+     - 328
+     - data and strobe codes
+     - flops
+
+The response entry is 298 bits, and 16 entries (4,768 bits) would exceed the
+4,096-bit limit above which the RAM wrapper maps an array to SRAM macros. The
+entry is split into two arrays of 149 bits (2,384 bits each), which stay in
+flops. A macro of this depth would use nine or ten dual-port 64-word macros
+with three quarters of every macro unused, which costs more area than the
+flops, and the stream ingress is split in the same way.
+
+The ingress RAM reads the head one cycle ahead, at the address that the head
+will have after the current cycle's pop. The RAM must not read the word it
+writes, so an entry that becomes the head in the cycle it is written is also
+loaded into the bypass register, and the head is taken from there. The
+request path therefore keeps the timing it had with a flop array. The head is
+decoded, and the corrected words are encoded again when they are loaded into
+an output register, so errors do not accumulate along the path.
+
+Uncorrectable words
+~~~~~~~~~~~~~~~~~~~
+
+A double error in a manager array word is a loss. The bridge asserts
+``br_fsm_loss`` for one cycle, and the link state machine cuts the session in
+the next cycle. The bridge holds the bad word until the cut.
+
+* A request ingress head with an uncorrectable word is not dispatched. The
+  cut empties the ingress, and the filler completes a write burst that had
+  started.
+* An uncorrectable response word is found when it is read into the output
+  stage, which is at least one cycle before it can be popped. The offer is
+  empty from the next cycle until the cut. A beat that had already been
+  granted can be popped at the earliest in the cycle in which ``br_fsm_loss``
+  is high, so it reaches the packer in the cut cycle and is dropped there.
+  ``br_fsm_loss`` must reach the loss input of the link state machine without
+  another register.
+* An uncorrectable W register goes out with all strobes low, so it writes
+  nothing. An uncorrectable AR or AW register is delivered, because AXI4 does
+  not allow ARVALID or AWVALID to fall before the handshake. It is counted and
+  signaled as a loss in the cycle of its handshake.
+
+Only the first uncorrectable word before a cut raises ``br_fsm_loss``.
+
+.. list-table:: ECC event outputs of ``ptd_axi_mgr``
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``br_reg_corrected``
+     - out
+     - 1
+     - a corrected word was read in the cycle before (ingress dispatch,
+       response stage load, or fabric handshake of an output register)
+   * - ``br_reg_uncorrectable``
+     - out
+     - 1
+     - an uncorrectable word was found in the cycle before
+   * - ``br_fsm_loss``
+     - out
+     - 1
+     - one-cycle loss event, ORed into the loss input of the link state
+       machine
+
+All three outputs are registered and are high for one cycle per event. Events
+of the request and the response side in the same cycle give one pulse.
 
 Orphan handling
 ~~~~~~~~~~~~~~~
@@ -410,6 +527,19 @@ The control state of the manager bridge is held in voted registers
    * - ``u_in_ready``
      - 1
      - ``br_vb_ready``
+   * - ``u_in_meta``
+     - 2 x 9
+     - sop, eop, kind and ID of each ingress entry
+   * - ``u_in_bypass``
+     - 1
+     - head taken from the bypass register
+   * - ``u_ar_id``, ``u_aw_id``
+     - 6 + 6
+     - ARID and AWID
+   * - ``u_ecc``, ``u_rsp.u_ecc``
+     - 4 + 4
+     - corrected, uncorrectable and loss events, and the lost flag that holds
+       the path until the cut
    * - ``u_ar_valid``, ``u_aw_valid``
      - 1 + 1
      - ARVALID and AWVALID
@@ -435,15 +565,20 @@ The control state of the manager bridge is held in voted registers
      - 768 + 768
      - outstanding and orphan count of every ID (64 x 12 bits each)
    * - ``u_rsp.u_queue``
-     - 15
-     - response ingress write, commit and read pointers
+     - 20
+     - response ingress write, visible, commit and read pointers
+   * - ``u_rsp.u_meta``
+     - 16 x 10
+     - B or R, ID, not-OKAY flag, RLAST and chain mark of each entry
+   * - ``u_rsp.u_fetch``
+     - 8
+     - prefetch read pointer, read in flight and stage count
    * - ``u_rsp.u_packet``
      - 7
      - open response packet and its ID
 
-The voted registers hold 1,599 bits, or 4,797 flops with their three copies.
-The following flops stay plain. The payload flops will carry (72,64) SECDED
-codes end to end, with the side fields of an entry in a tag of their own.
+The voted registers hold 1,811 bits, or 5,433 flops with their three copies.
+The following flops stay plain.
 
 .. list-table:: Plain flops of the manager bridge
    :header-rows: 1
@@ -451,21 +586,13 @@ codes end to end, with the side fields of an entry in a tag of their own.
    * - Flops
      - Bits
      - Reason
-   * - request ingress entries
-     - 2 x 335
-     - payload and tag of receive entries
-   * - AR and AW fields other than valid
-     - 2 x 99
-     - header beat payload
-   * - WDATA and WSTRB
-     - 288
-     - payload
-   * - response data
-     - 16 x 256
-     - payload
-   * - response metadata (B or R, ID, response, RLAST, chain mark)
-     - 16 x 11
-     - tag of a response entry
+   * - arrays and code registers listed above
+     - 2,600
+     - SECDED code words
+   * - response output stage
+     - 2 x 258
+     - decoded beats, one or two cycles before their pop (plain in this
+       release, as the output stages of the other bridges)
 
 Manager tests
 ~~~~~~~~~~~~~
@@ -507,6 +634,31 @@ voted register must have been upset. The upset paths are the following.
    ptd_axi_tb.u_mgr.u_write_track
    ptd_axi_tb.u_mgr.u_rsp.u_queue
    ptd_axi_tb.u_mgr.u_rsp.u_packet
+   ptd_axi_tb.u_mgr.u_in_meta
+   ptd_axi_tb.u_mgr.u_in_bypass
+   ptd_axi_tb.u_mgr.u_ar_id
+   ptd_axi_tb.u_mgr.u_aw_id
+   ptd_axi_tb.u_mgr.u_ecc
+   ptd_axi_tb.u_mgr.u_rsp.u_meta
+   ptd_axi_tb.u_mgr.u_rsp.u_fetch
+   ptd_axi_tb.u_mgr.u_rsp.u_ecc
+
+The ``x`` and ``y`` phases run random traffic while bits of stored words are
+inverted in the arrays (``g_model.memory_q`` of ``u_in_ram``,
+``u_rsp.g_half[0].u_ram`` and ``u_rsp.g_half[1].u_ram``), in the same place in
+both ``u_mgr`` and its lockstep copy, at random cycles. Only words that have
+not been read yet are chosen (the second entry of a full request ingress, or a
+response entry after the prefetch pointer), and an array gets its next error
+only after the previous one has been reported. The ``x`` phase inverts one
+random bit of 400 words. All traffic must be delivered exactly, and the
+corrected events of each array must equal its errors, with no uncorrectable
+event and no loss. The ``y`` phase inverts two bits of one code word of 24
+words, one at a time. Each must give exactly one ``br_fsm_loss`` within 2,000
+cycles and one uncorrectable event, and the bench then cuts the session as the
+link state machine would, in the cycle after the loss. No AR or AW address, W
+beat with strobes, or response beat popped before the loss may hold a
+corrupted qword, and every transaction must complete with its normal response
+or SLVERR.
 
 .. list-table:: Manager tests
    :header-rows: 1
@@ -519,7 +671,10 @@ voted register must have been upset. The upset paths are the following.
      - passes on both simulators, 70 run packets and 44 stops
    * - ``axi_mgr_upset``
      - random traffic, upsets (seed 5)
-     - passes on both simulators, 3,747 upsets
+     - passes on both simulators
+   * - ``axi_mgr_ecc``
+     - random traffic, single errors, random traffic, double errors (seed 9)
+     - passes on both simulators
 
 Ordering
 --------
@@ -569,15 +724,16 @@ Buffers
      - two sets of 32 slots, with per-ID head, tail, count and doomed count
      - 32 slots each
    * - Manager request ingress
-     - receive entries
-     - 2 entries
+     - code words of receive entries, and their control fields
+     - 2 x 328 bits
    * - Manager response ingress
-     - R data, and B or R, ID, response, RLAST and chain mark
-     - 16 x 256 + 16 x 11 bits
+     - code words of R data and response, and the control fields
+     - 2 arrays of 16 x 149 bits
 
-Every array is built from flops because the head committed beat must come
-from flops. The write data buffer and the response ingress are above 4,096 bits
-and are candidates for a RAM with a prefetch register.
+The subordinate arrays are built from flops because the head committed beat
+must come from flops. The subordinate write data buffer is above 4,096 bits and
+is a candidate for a RAM with a prefetch register. The manager arrays are
+described in its own section.
 
 Reset and timing
 ----------------

@@ -50,7 +50,9 @@ module ptd_axi_mgr
     input logic [SEG_LEN_W-1:0] ta_br_grant_len,
     input logic pk_br_pop,
     // incoming receive buffer (requests)
-    input rx_entry_t vb_br_entry,
+    // verilator lint_off UNUSEDSIGNAL
+    input rx_entry_t vb_br_entry,  // stream fields do not apply
+    // verilator lint_on UNUSEDSIGNAL
     input logic vb_br_valid,
     output logic br_vb_ready,
     // control
@@ -59,6 +61,9 @@ module ptd_axi_mgr
     input logic fsm_link_up,  // requests arrive only while the link is up
     input logic fsm_failed,
     // verilator lint_on UNUSEDSIGNAL
+    output logic br_reg_corrected,
+    output logic br_reg_uncorrectable,
+    output logic br_fsm_loss,
     output logic br_reg_mismatch
 );
 
@@ -69,6 +74,27 @@ module ptd_axi_mgr
   localparam int unsigned BURST_W = 9;
   localparam int unsigned RSP_DEPTH = INGRESS_DEPTH;
   localparam int unsigned RSP_USED_W = $clog2(RSP_DEPTH + 1);
+  localparam int unsigned HDR_WORDS = 2;
+  localparam int unsigned STRB_CODE_W = AXI_STRB_W + ECC_W;
+  localparam int unsigned DATA_CODE_W = QWORDS_PER_BEAT * CODE_W;
+  localparam int unsigned IN_CODE_W = DATA_CODE_W + STRB_CODE_W;
+  localparam int unsigned IN_WORDS = QWORDS_PER_BEAT + 1;
+  localparam int unsigned W_WORDS = QWORDS_PER_BEAT + 1;
+
+  // control fields of an ingress entry
+  typedef struct packed {
+    logic                sop;
+    logic                eop;
+    logic                kind;
+    logic [AXI_ID_W-1:0] id;
+  } in_meta_t;
+
+  typedef struct packed {
+    logic corrected;
+    logic uncorrectable;
+    logic loss;
+    logic lost;
+  } ecc_t;
 
   typedef struct packed {
     logic valid;
@@ -90,15 +116,42 @@ module ptd_axi_mgr
   } track_t;
 
   // request ingress
-  rx_entry_t in_mem_q[IN_DEPTH];
-  logic [IN_IDX_W:0] in_wr_q, in_rd_q, in_wr_d, in_rd_d, in_used_next;
+  in_meta_t [IN_DEPTH-1:0] in_meta_q, in_meta_d;
+  logic [IN_IDX_W:0] in_wr_q, in_rd_q, in_wr_d, in_rd_d, in_used_next, in_head_next;
   logic in_ready_d;
-  logic in_push, in_pop, in_valid;
+  logic in_push, in_pop, in_valid, in_bad;
+  logic in_bypass_q, in_bypass_d, in_bypass_en, in_rd_en;
+  logic [IN_CODE_W-1:0] in_wr_code, in_ram_code, in_bypass_code_q, in_head_code;
+  logic [IN_WORDS*CODE_W-1:0] in_head_full;
+  /* verilator lint_off UNUSEDSIGNAL */  // zero bits of the shortened strobe code
+  logic [IN_WORDS*CODE_W-1:0] in_wr_full, in_fix_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [IN_WORDS*QWORD_W-1:0] in_wr_data, in_head_data;
+  logic [IN_WORDS-1:0] in_single, in_double;
+  logic [DATA_CODE_W-1:0] in_fix_code;
+  logic [STRB_CODE_W-1:0] in_fix_strb_code;
   /* verilator lint_off UNUSEDSIGNAL */  // stream fields and reserved bits do not apply
-  rx_entry_t in_head;
+  in_meta_t in_head;
   mm_hdr_t in_hdr;
   flag_qword_t in_flag;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // address and write data in code words
+  logic [HDR_WORDS*CODE_W-1:0] ar_code_q, aw_code_q;
+  logic [IN_CODE_W-1:0] w_code_q;
+  logic [W_WORDS*CODE_W-1:0] w_full;
+  logic [HDR_WORDS*QWORD_W-1:0] ar_data, aw_data;
+  /* verilator lint_off UNUSEDSIGNAL */  // zero bits of the shortened strobe code
+  logic [W_WORDS*QWORD_W-1:0] w_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [HDR_WORDS-1:0] ar_single, ar_double, aw_single, aw_double;
+  logic [W_WORDS-1:0] w_single, w_double;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the address channel fields are driven
+  mm_hdr_t ar_hdr, aw_hdr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic ar_take, aw_take, w_take, port_single, port_double;
+  ecc_t ecc_q, ecc_d;
+  logic rsp_corrected, rsp_uncorrectable, rsp_loss;
 
   // address and write ports
   logic ar_valid_d, aw_valid_d, ar_valid_en, aw_valid_en;
@@ -127,12 +180,11 @@ module ptd_axi_mgr
   logic [2:0] w_open_mismatch, w_left_mismatch, filler_mismatch, rsp_port_mismatch;
   logic [2:0] read_track_mismatch, write_track_mismatch;
   logic [2:0] read_total_mismatch, write_total_mismatch, write_orphan_total_mismatch;
+  logic [2:0] in_meta_mismatch, in_bypass_mismatch, ar_id_mismatch, aw_id_mismatch, ecc_mismatch;
   logic rsp_reg_mismatch;
 
   assign in_valid = in_wr_q != in_rd_q;
-  assign in_head  = in_mem_q[in_rd_q[IN_IDX_W-1:0]];
-  assign in_hdr   = mm_hdr_t'(in_head.data);
-  assign in_flag  = flag_qword_t'(in_head.flag);
+  assign in_head  = in_meta_q[in_rd_q[IN_IDX_W-1:0]];
   assign in_push  = vb_br_valid && br_vb_ready && !fsm_cut;
 
   always_comb begin
@@ -177,16 +229,106 @@ module ptd_axi_mgr
       .mismatch(in_ready_mismatch)
   );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int i = 0; i < IN_DEPTH; i++) in_mem_q[i] <= '0;
-    end else if (in_push) begin
-      in_mem_q[in_wr_q[IN_IDX_W-1:0]] <= vb_br_entry;
-    end
+  always_comb begin
+    in_meta_d = in_meta_q;
+    in_meta_d[in_wr_q[IN_IDX_W-1:0]] = '{
+        sop: vb_br_entry.sop,
+        eop: vb_br_entry.eop,
+        kind: vb_br_entry.kind,
+        id: vb_br_entry.id
+    };
   end
 
+  ptd_tmr_reg #(
+      .WIDTH($bits(in_meta_q))
+  ) u_in_meta (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (in_push),
+      .d       (in_meta_d),
+      .q       (in_meta_q),
+      .mismatch(in_meta_mismatch)
+  );
+
+  // ingress code words, the strobe qword keeps its check bits and its 32 used bits
+  assign in_flag = flag_qword_t'(vb_br_entry.flag);
+  assign in_wr_data = {{(QWORD_W - AXI_STRB_W) {1'b0}}, in_flag.strb, vb_br_entry.data};
+  assign in_wr_code = {
+    in_wr_full[IN_WORDS*CODE_W-1-:ECC_W],
+    in_wr_full[DATA_CODE_W+:AXI_STRB_W],
+    in_wr_full[DATA_CODE_W-1:0]
+  };
+  assign in_head_full = {
+    in_head_code[IN_CODE_W-1-:ECC_W],
+    {(QWORD_W - AXI_STRB_W) {1'b0}},
+    in_head_code[DATA_CODE_W+:AXI_STRB_W],
+    in_head_code[DATA_CODE_W-1:0]
+  };
+
+  for (genvar q = 0; q < IN_WORDS; q++) begin : g_in_ecc
+    ptd_secded_enc u_enc (
+        .data(in_wr_data[q*QWORD_W+:QWORD_W]),
+        .code(in_wr_full[q*CODE_W+:CODE_W])
+    );
+
+    ptd_secded_dec u_dec (
+        .code  (in_head_full[q*CODE_W+:CODE_W]),
+        .data  (in_head_data[q*QWORD_W+:QWORD_W]),
+        .single(in_single[q]),
+        .double(in_double[q])
+    );
+
+    ptd_secded_enc u_fix (
+        .data(in_head_data[q*QWORD_W+:QWORD_W]),
+        .code(in_fix_full[q*CODE_W+:CODE_W])
+    );
+  end
+
+  assign in_hdr = mm_hdr_t'(in_head_data[BEAT_W-1:0]);
+  assign in_fix_code = in_fix_full[DATA_CODE_W-1:0];
+  assign in_fix_strb_code = {
+    in_fix_full[IN_WORDS*CODE_W-1-:ECC_W], in_fix_full[DATA_CODE_W+:AXI_STRB_W]
+  };
+  assign in_bad = in_valid && |in_double;
+
+  // The head is read one cycle ahead, from the address it will have after this cycle's pop. An
+  // entry that becomes the head in the cycle it is written is taken from the bypass register
+  // instead, because the ram must not read the word it writes.
+  assign in_head_next = fsm_cut ? '0 : in_rd_q + (IN_IDX_W + 1)'(in_pop);
+  assign in_rd_en = in_pop && in_head_next != in_wr_q;
+  assign in_bypass_en = fsm_cut || in_rd_en || (in_push && in_head_next == in_wr_q);
+  assign in_bypass_d = !fsm_cut && !in_rd_en;
+
+  ptd_ram_2p #(
+      .WORDS(IN_DEPTH),
+      .WIDTH(IN_CODE_W)
+  ) u_in_ram (
+      .clk    (clk),
+      .wr_en  (in_push),
+      .wr_addr(in_wr_q[IN_IDX_W-1:0]),
+      .wr_data(in_wr_code),
+      .rd_en  (in_rd_en),
+      .rd_addr(in_head_next[IN_IDX_W-1:0]),
+      .rd_data(in_ram_code)
+  );
+
+  ptd_tmr_reg u_in_bypass (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (in_bypass_en),
+      .d       (in_bypass_d),
+      .q       (in_bypass_q),
+      .mismatch(in_bypass_mismatch)
+  );
+
+  always_ff @(posedge clk) begin
+    if (in_push && in_head_next == in_wr_q) in_bypass_code_q <= in_wr_code;
+  end
+
+  assign in_head_code = in_bypass_q ? in_bypass_code_q : in_ram_code;
+
   // dispatch by kind, new requests wait for every orphaned write
-  assign hold = fsm_cut || filler_q || write_orphan_total_q != '0;
+  assign hold = fsm_cut || filler_q || write_orphan_total_q != '0 || in_bad;
   assign ar_free = !m_axi_arvalid || m_axi_arready;
   assign aw_free = !m_axi_awvalid || m_axi_awready;
   assign w_free = !m_axi_wvalid || m_axi_wready;
@@ -213,33 +355,37 @@ module ptd_axi_mgr
       .mismatch(ar_valid_mismatch)
   );
 
+  ptd_tmr_reg #(
+      .WIDTH(AXI_ID_W)
+  ) u_ar_id (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (ar_load),
+      .d       (in_head.id),
+      .q       (m_axi_arid),
+      .mismatch(ar_id_mismatch)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      m_axi_arid <= '0;
-      m_axi_araddr <= '0;
-      m_axi_arlen <= '0;
-      m_axi_arsize <= '0;
-      m_axi_arburst <= '0;
-      m_axi_arlock <= 1'b0;
-      m_axi_arcache <= '0;
-      m_axi_arprot <= '0;
-      m_axi_arqos <= '0;
-      m_axi_arregion <= '0;
+      ar_code_q <= '0;
     end else if (ar_load) begin
-      m_axi_arid <= in_head.id;
-      m_axi_araddr <= in_hdr.addr;
-      m_axi_arlen <= in_hdr.len;
-      m_axi_arsize <= in_hdr.size;
-      m_axi_arburst <= in_hdr.burst;
-      m_axi_arlock <= in_hdr.lock;
-      m_axi_arcache <= in_hdr.cache;
-      m_axi_arprot <= in_hdr.prot;
-      m_axi_arqos <= in_hdr.qos;
-      m_axi_arregion <= in_hdr.region;
+      ar_code_q <= in_fix_code[HDR_WORDS*CODE_W-1:0];
     end
   end
 
-  assign aw_valid_d  = aw_load;
+  assign ar_hdr = mm_hdr_t'({(BEAT_W - HDR_WORDS * QWORD_W)'(0), ar_data});
+  assign m_axi_araddr = ar_hdr.addr;
+  assign m_axi_arlen = ar_hdr.len;
+  assign m_axi_arsize = ar_hdr.size;
+  assign m_axi_arburst = ar_hdr.burst;
+  assign m_axi_arlock = ar_hdr.lock;
+  assign m_axi_arcache = ar_hdr.cache;
+  assign m_axi_arprot = ar_hdr.prot;
+  assign m_axi_arqos = ar_hdr.qos;
+  assign m_axi_arregion = ar_hdr.region;
+
+  assign aw_valid_d = aw_load;
   assign aw_valid_en = aw_load || m_axi_awready;
 
   ptd_tmr_reg u_aw_valid (
@@ -251,30 +397,50 @@ module ptd_axi_mgr
       .mismatch(aw_valid_mismatch)
   );
 
+  ptd_tmr_reg #(
+      .WIDTH(AXI_ID_W)
+  ) u_aw_id (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (aw_load),
+      .d       (in_head.id),
+      .q       (m_axi_awid),
+      .mismatch(aw_id_mismatch)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      m_axi_awid <= '0;
-      m_axi_awaddr <= '0;
-      m_axi_awlen <= '0;
-      m_axi_awsize <= '0;
-      m_axi_awburst <= '0;
-      m_axi_awlock <= 1'b0;
-      m_axi_awcache <= '0;
-      m_axi_awprot <= '0;
-      m_axi_awqos <= '0;
-      m_axi_awregion <= '0;
+      aw_code_q <= '0;
     end else if (aw_load) begin
-      m_axi_awid <= in_head.id;
-      m_axi_awaddr <= in_hdr.addr;
-      m_axi_awlen <= in_hdr.len;
-      m_axi_awsize <= in_hdr.size;
-      m_axi_awburst <= in_hdr.burst;
-      m_axi_awlock <= in_hdr.lock;
-      m_axi_awcache <= in_hdr.cache;
-      m_axi_awprot <= in_hdr.prot;
-      m_axi_awqos <= in_hdr.qos;
-      m_axi_awregion <= in_hdr.region;
+      aw_code_q <= in_fix_code[HDR_WORDS*CODE_W-1:0];
     end
+  end
+
+  assign aw_hdr = mm_hdr_t'({(BEAT_W - HDR_WORDS * QWORD_W)'(0), aw_data});
+  assign m_axi_awaddr = aw_hdr.addr;
+  assign m_axi_awlen = aw_hdr.len;
+  assign m_axi_awsize = aw_hdr.size;
+  assign m_axi_awburst = aw_hdr.burst;
+  assign m_axi_awlock = aw_hdr.lock;
+  assign m_axi_awcache = aw_hdr.cache;
+  assign m_axi_awprot = aw_hdr.prot;
+  assign m_axi_awqos = aw_hdr.qos;
+  assign m_axi_awregion = aw_hdr.region;
+
+  for (genvar q = 0; q < HDR_WORDS; q++) begin : g_addr_ecc
+    ptd_secded_dec u_ar_dec (
+        .code  (ar_code_q[q*CODE_W+:CODE_W]),
+        .data  (ar_data[q*QWORD_W+:QWORD_W]),
+        .single(ar_single[q]),
+        .double(ar_double[q])
+    );
+
+    ptd_secded_dec u_aw_dec (
+        .code  (aw_code_q[q*CODE_W+:CODE_W]),
+        .data  (aw_data[q*QWORD_W+:QWORD_W]),
+        .single(aw_single[q]),
+        .double(aw_double[q])
+    );
   end
 
   // write data, zero-strobe beats finish a burst cut short
@@ -299,18 +465,37 @@ module ptd_axi_mgr
       .mismatch(w_port_mismatch)
   );
 
+  // the all-zero word is a code word, so a filler beat needs no encoder
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      m_axi_wdata <= '0;
-      m_axi_wstrb <= '0;
+      w_code_q <= '0;
     end else if (fill_load) begin
-      m_axi_wdata <= '0;
-      m_axi_wstrb <= '0;
+      w_code_q <= '0;
     end else if (w_load) begin
-      m_axi_wdata <= in_head.data;
-      m_axi_wstrb <= in_flag.strb;
+      w_code_q <= {in_fix_strb_code, in_fix_code};
     end
   end
+
+  assign w_full = {
+    w_code_q[IN_CODE_W-1-:ECC_W],
+    {(QWORD_W - AXI_STRB_W) {1'b0}},
+    w_code_q[DATA_CODE_W+:AXI_STRB_W],
+    w_code_q[DATA_CODE_W-1:0]
+  };
+
+  for (genvar q = 0; q < W_WORDS; q++) begin : g_w_ecc
+    ptd_secded_dec u_dec (
+        .code  (w_full[q*CODE_W+:CODE_W]),
+        .data  (w_data[q*QWORD_W+:QWORD_W]),
+        .single(w_single[q]),
+        .double(w_double[q])
+    );
+  end
+
+  // An uncorrectable W beat goes out with null strobes, so it writes nothing. The value on the
+  // pins then changes under WVALID, which is still better than writing corrupted bytes.
+  assign m_axi_wdata = w_data[BEAT_W-1:0];
+  assign m_axi_wstrb = |w_double ? '0 : w_data[BEAT_W+:AXI_STRB_W];
 
   // write packet and filler state
   always_comb begin
@@ -407,22 +592,25 @@ module ptd_axi_mgr
   ptd_axi_mgr_rsp #(
       .DEPTH(RSP_DEPTH)
   ) u_rsp (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .push_valid     ((r_take && !r_orphan) || (b_take && !b_orphan)),
-      .push_b         (b_take),
-      .push_id        (b_take ? m_axi_bid : m_axi_rid),
-      .push_data      (m_axi_rdata),
-      .push_resp      (b_take ? m_axi_bresp : m_axi_rresp),
-      .push_last      (m_axi_rlast),
-      .used_next      (rsp_used_next),
-      .br_ta_offer    (br_ta_offer),
-      .br_pk_beat     (br_pk_beat),
-      .ta_br_grant    (ta_br_grant),
-      .ta_br_grant_len(ta_br_grant_len),
-      .pk_br_pop      (pk_br_pop),
-      .fsm_cut        (fsm_cut),
-      .reg_mismatch   (rsp_reg_mismatch)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .push_valid       ((r_take && !r_orphan) || (b_take && !b_orphan)),
+      .push_b           (b_take),
+      .push_id          (b_take ? m_axi_bid : m_axi_rid),
+      .push_data        (m_axi_rdata),
+      .push_resp        (b_take ? m_axi_bresp : m_axi_rresp),
+      .push_last        (m_axi_rlast),
+      .used_next        (rsp_used_next),
+      .br_ta_offer      (br_ta_offer),
+      .br_pk_beat       (br_pk_beat),
+      .ta_br_grant      (ta_br_grant),
+      .ta_br_grant_len  (ta_br_grant_len),
+      .pk_br_pop        (pk_br_pop),
+      .fsm_cut          (fsm_cut),
+      .reg_corrected    (rsp_corrected),
+      .reg_uncorrectable(rsp_uncorrectable),
+      .reg_loss         (rsp_loss),
+      .reg_mismatch     (rsp_reg_mismatch)
   );
 
   // outstanding counts per id, no request is loaded in the cut cycle
@@ -509,9 +697,39 @@ module ptd_axi_mgr
       .mismatch(write_track_mismatch)
   );
 
+  // ecc events of the request side, an uncorrectable word holds dispatch until the cut
+  assign ar_take = m_axi_arvalid && m_axi_arready;
+  assign aw_take = m_axi_awvalid && m_axi_awready;
+  assign w_take = m_axi_wvalid && m_axi_wready;
+  assign port_single = (ar_take && |ar_single) || (aw_take && |aw_single) || (w_take && |w_single);
+  assign port_double = (ar_take && |ar_double) || (aw_take && |aw_double) || (w_take && |w_double);
+
+  always_comb begin
+    ecc_d.corrected = (in_pop && |in_single) || port_single;
+    ecc_d.uncorrectable = (in_bad && !ecc_q.lost) || port_double;
+    ecc_d.loss = (in_bad || port_double) && !ecc_q.lost;
+    ecc_d.lost = !fsm_cut && (ecc_q.lost || in_bad || port_double);
+  end
+
+  ptd_tmr_reg #(
+      .WIDTH($bits(ecc_t))
+  ) u_ecc (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (1'b1),
+      .d       (ecc_d),
+      .q       (ecc_q),
+      .mismatch(ecc_mismatch)
+  );
+
+  assign br_reg_corrected = ecc_q.corrected || rsp_corrected;
+  assign br_reg_uncorrectable = ecc_q.uncorrectable || rsp_uncorrectable;
+  assign br_fsm_loss = ecc_q.loss || rsp_loss;
+
   assign br_reg_mismatch = |{in_wr_mismatch, in_rd_mismatch, in_ready_mismatch, ar_valid_mismatch,
       aw_valid_mismatch, w_port_mismatch, w_open_mismatch, w_left_mismatch, filler_mismatch,
       rsp_port_mismatch, read_total_mismatch, write_total_mismatch, write_orphan_total_mismatch,
-      read_track_mismatch, write_track_mismatch, rsp_reg_mismatch};
+      read_track_mismatch, write_track_mismatch, in_meta_mismatch, in_bypass_mismatch, ar_id_mismatch,
+      aw_id_mismatch, ecc_mismatch, rsp_reg_mismatch};
 
 endmodule

@@ -21,38 +21,67 @@ module ptd_axi_mgr_rsp
     input  logic                             pk_br_pop,
     // control
     input  logic                             fsm_cut,
+    output logic                             reg_corrected,
+    output logic                             reg_uncorrectable,
+    output logic                             reg_loss,
     output logic                             reg_mismatch
 );
 
   localparam int unsigned IDX_W = $clog2(DEPTH);
   localparam int unsigned LOOK = MAX_SEG_BEATS + 1;
   localparam logic [BYTE_CNT_W-1:0] FULL_BEAT = '1;
+  localparam int unsigned RESP_W = 2;
+  localparam int unsigned SIDE_W = ECC_W + RESP_W;
+  localparam int unsigned ENTRY_W = QWORDS_PER_BEAT * CODE_W + SIDE_W;
+  localparam int unsigned RAM_HALVES = 2;
+  localparam int unsigned HALF_W = ENTRY_W / RAM_HALVES;
+  localparam int unsigned WORDS = QWORDS_PER_BEAT + 1;
 
   typedef struct packed {
     logic                is_b;
     logic [AXI_ID_W-1:0] id;
-    logic [1:0]          resp;
+    logic                flagged;
     logic                last;
     logic                chained;
   } meta_t;
 
   typedef struct packed {
     logic [IDX_W:0] wr;
+    logic [IDX_W:0] visible;
     logic [IDX_W:0] commit;
     logic [IDX_W:0] rd;
   } queue_t;
+
+  typedef struct packed {
+    logic [IDX_W:0] fetch;
+    logic           read_valid;
+    logic [1:0]     stage_count;
+  } fetch_t;
+
+  typedef struct packed {
+    logic corrected;
+    logic uncorrectable;
+    logic loss;
+    logic lost;
+  } ecc_t;
+
+  typedef struct packed {
+    logic [RESP_W-1:0] resp;
+    logic [BEAT_W-1:0] data;
+  } stage_t;
 
   typedef struct packed {
     logic                open;
     logic [AXI_ID_W-1:0] id;
   } packet_t;
 
-  logic [AXI_DATA_W-1:0] data_q[DEPTH];
-  meta_t meta_q[DEPTH];
+  meta_t [DEPTH-1:0] meta_q, meta_d;
   queue_t queue_q, queue_d;
   packet_t packet_q, packet_d;
-  logic queue_en, packet_en;
-  logic [2:0] queue_mismatch, packet_mismatch;
+  fetch_t fetch_q, fetch_d;
+  ecc_t ecc_q, ecc_d;
+  logic queue_en, packet_en, meta_en;
+  logic [2:0] queue_mismatch, packet_mismatch, meta_mismatch, fetch_mismatch, ecc_mismatch;
   logic [IDX_W:0] avail;
 
   meta_t look[LOOK];
@@ -69,9 +98,22 @@ module ptd_axi_mgr_rsp
   mm_hdr_t b_hdr;
   flag_qword_t r_flag;
 
+  // protected storage and output stage
+  logic [WORDS*QWORD_W-1:0] ram_wr_data;
+  logic [WORDS*CODE_W-1:0] ram_rd_code;
+  /* verilator lint_off UNUSEDSIGNAL */  // zero bits of the shortened response code
+  logic [WORDS*QWORD_W-1:0] ram_rd_data;
+  logic [WORDS*CODE_W-1:0] ram_wr_code;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [ENTRY_W-1:0] ram_wr_entry, ram_rd_entry;
+  logic [WORDS-1:0] dec_single, dec_double;
+  logic ram_rd_en, stage_push, stage_load_head, stage_load_tail;
+  logic [1:0] stage_room;
+  stage_t stage_head_q, stage_tail_q, stage_in;
+
   assign grant_take = ta_br_grant && !fsm_cut;
   assign pop_take = pk_br_pop && !fsm_cut;
-  assign avail = queue_q.wr - queue_q.commit;
+  assign avail = queue_q.visible - queue_q.commit;
 
   // run detection over the uncommitted head
   always_comb begin
@@ -122,7 +164,9 @@ module ptd_axi_mgr_rsp
     br_ta_offer = '0;
     br_ta_offer.last_bytes = FULL_BEAT;
     br_ta_offer.id = head_meta.id;
-    if (avail != '0 && head_meta.is_b) begin
+    if (ecc_q.lost) begin
+      br_ta_offer.held = '0;
+    end else if (avail != '0 && head_meta.is_b) begin
       br_ta_offer.held = SEG_LEN_W'(1);
       br_ta_offer.eop_held = 1'b1;
       br_ta_offer.sop = 1'b1;
@@ -135,7 +179,7 @@ module ptd_axi_mgr_rsp
       for (int j = 0; j < MAX_SEG_BEATS; j++) begin
         if (SEG_LEN_W'(j) < held) begin
           // a run broken before RLAST carries last=0 in an explicit flag
-          br_ta_offer.flag_mask[j] = look[j].resp != RESP_OKAY ||
+          br_ta_offer.flag_mask[j] = look[j].flagged ||
               (SEG_LEN_W'(j + 1) == held && run_end && !look[j].last);
         end
       end
@@ -150,16 +194,16 @@ module ptd_axi_mgr_rsp
   always_comb begin
     b_hdr = '0;
     b_hdr.id = pop_meta.id;
-    b_hdr.resp = pop_meta.resp;
+    b_hdr.resp = stage_head_q.resp;
     r_flag = '0;
     r_flag.strb = '1;
-    r_flag.resp = pop_meta.resp;
+    r_flag.resp = stage_head_q.resp;
     r_flag.last = pop_meta.last;
     if (pop_meta.is_b) begin
       br_pk_beat.data = b_hdr;
       br_pk_beat.flag = '0;
     end else begin
-      br_pk_beat.data = data_q[queue_q.rd[IDX_W-1:0]];
+      br_pk_beat.data = stage_head_q.data;
       br_pk_beat.flag = r_flag;
     end
   end
@@ -180,6 +224,7 @@ module ptd_axi_mgr_rsp
       packet_d.open = 1'b0;
     end else begin
       if (push_valid) queue_d.wr = queue_q.wr + 1'b1;
+      queue_d.visible = queue_q.wr;
       if (pop_take) queue_d.rd = queue_q.rd + 1'b1;
       if (grant_take) begin
         queue_d.commit = queue_q.commit + (IDX_W + 1)'(ta_br_grant_len);
@@ -189,7 +234,8 @@ module ptd_axi_mgr_rsp
     end
   end
 
-  assign queue_en  = fsm_cut || push_valid || pop_take || grant_take;
+  assign queue_en = fsm_cut || push_valid || pop_take || grant_take ||
+      queue_q.visible != queue_q.wr;
   assign packet_en = fsm_cut || grant_take;
 
   ptd_tmr_reg #(
@@ -214,7 +260,6 @@ module ptd_axi_mgr_rsp
       .mismatch(packet_mismatch)
   );
 
-  assign reg_mismatch = |{queue_mismatch, packet_mismatch};
 
   // An R beat that continues the run of the entry before it is marked when it is written, which
   // keeps the id compares out of the offer path. The mark of the first entry after a cut is never
@@ -222,22 +267,142 @@ module ptd_axi_mgr_rsp
   assign tail_meta = meta_q[queue_q.wr[IDX_W-1:0]-1'b1];
   assign push_chained = !push_b && !tail_meta.is_b && tail_meta.id == push_id && !tail_meta.last;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int i = 0; i < DEPTH; i++) meta_q[i] <= '0;
-    end else if (push_valid && !fsm_cut) begin
-      meta_q[queue_q.wr[IDX_W-1:0]] <= '{
-          is_b: push_b,
-          id: push_id,
-          resp: push_resp,
-          last: push_last,
-          chained: push_chained
-      };
+  always_comb begin
+    meta_d = meta_q;
+    meta_d[queue_q.wr[IDX_W-1:0]] = '{
+        is_b: push_b,
+        id: push_id,
+        flagged: push_resp != RESP_OKAY,
+        last: push_last,
+        chained: push_chained
+    };
+  end
+
+  assign meta_en = push_valid && !fsm_cut;
+
+  ptd_tmr_reg #(
+      .WIDTH($bits(meta_q))
+  ) u_meta (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (meta_en),
+      .d       (meta_d),
+      .q       (meta_q),
+      .mismatch(meta_mismatch)
+  );
+
+  // code words, a B keeps only its response
+  assign ram_wr_data = {{(QWORD_W - RESP_W) {1'b0}}, push_resp, push_b ? '0 : push_data};
+
+  for (genvar q = 0; q < WORDS; q++) begin : g_ecc
+    ptd_secded_enc u_enc (
+        .data(ram_wr_data[q*QWORD_W+:QWORD_W]),
+        .code(ram_wr_code[q*CODE_W+:CODE_W])
+    );
+
+    ptd_secded_dec u_dec (
+        .code  (ram_rd_code[q*CODE_W+:CODE_W]),
+        .data  (ram_rd_data[q*QWORD_W+:QWORD_W]),
+        .single(dec_single[q]),
+        .double(dec_double[q])
+    );
+  end
+
+  // The response qword is stored shortened, as its check bits and its two used data bits. The
+  // other data bits are known zeros and are restored before the decoder.
+  assign ram_wr_entry = {
+    ram_wr_code[QWORDS_PER_BEAT*CODE_W+QWORD_W+:ECC_W],
+    ram_wr_code[QWORDS_PER_BEAT*CODE_W+:RESP_W],
+    ram_wr_code[QWORDS_PER_BEAT*CODE_W-1:0]
+  };
+  assign ram_rd_code = {
+    ram_rd_entry[ENTRY_W-1-:ECC_W],
+    {(QWORD_W - RESP_W) {1'b0}},
+    ram_rd_entry[QWORDS_PER_BEAT*CODE_W+:RESP_W],
+    ram_rd_entry[QWORDS_PER_BEAT*CODE_W-1:0]
+  };
+
+  // two half arrays, each small enough to stay in flops
+  for (genvar h = 0; h < RAM_HALVES; h++) begin : g_half
+    ptd_ram_2p #(
+        .WORDS(DEPTH),
+        .WIDTH(HALF_W)
+    ) u_ram (
+        .clk    (clk),
+        .wr_en  (meta_en),
+        .wr_addr(queue_q.wr[IDX_W-1:0]),
+        .wr_data(ram_wr_entry[h*HALF_W+:HALF_W]),
+        .rd_en  (ram_rd_en),
+        .rd_addr(fetch_q.fetch[IDX_W-1:0]),
+        .rd_data(ram_rd_entry[h*HALF_W+:HALF_W])
+    );
+  end
+
+  // prefetch into a two-entry output stage
+  // The offer trails the write pointer by one cycle, so a beat is granted only after its read has
+  // been issued and is in the stage by the first cycle in which it can be popped.
+  assign stage_room = 2'd2 - fetch_q.stage_count - 2'(fetch_q.read_valid) + 2'(pop_take);
+  assign ram_rd_en  = fetch_q.fetch != queue_q.wr && stage_room != 2'd0 && !fsm_cut;
+
+  always_comb begin
+    if (fsm_cut) begin
+      fetch_d = '0;
+    end else begin
+      fetch_d.fetch = fetch_q.fetch + (IDX_W + 1)'(ram_rd_en);
+      fetch_d.read_valid = ram_rd_en;
+      fetch_d.stage_count = fetch_q.stage_count + 2'(fetch_q.read_valid) - 2'(pop_take);
     end
   end
 
+  ptd_tmr_reg #(
+      .WIDTH($bits(fetch_t))
+  ) u_fetch (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (1'b1),
+      .d       (fetch_d),
+      .q       (fetch_q),
+      .mismatch(fetch_mismatch)
+  );
+
+  assign stage_push = fetch_q.read_valid && !fsm_cut;
+  assign stage_in = '{
+          resp: ram_rd_data[QWORDS_PER_BEAT*QWORD_W+:RESP_W],
+          data: ram_rd_data[BEAT_W-1:0]
+      };
+  assign stage_load_head = pop_take ? fetch_q.stage_count == 2'd2 || stage_push :
+      fetch_q.stage_count == 2'd0 && stage_push;
+  assign stage_load_tail = stage_push &&
+      (fetch_q.stage_count == 2'd2 || (fetch_q.stage_count == 2'd1 && !pop_take));
+
   always_ff @(posedge clk) begin
-    if (push_valid && !fsm_cut) data_q[queue_q.wr[IDX_W-1:0]] <= push_data;
+    if (stage_load_head) stage_head_q <= fetch_q.stage_count == 2'd2 ? stage_tail_q : stage_in;
+    if (stage_load_tail) stage_tail_q <= stage_in;
   end
+
+  // ecc events, an uncorrectable word stops the offer until the cut
+  always_comb begin
+    ecc_d.corrected = stage_push && |dec_single;
+    ecc_d.uncorrectable = stage_push && |dec_double;
+    ecc_d.loss = stage_push && |dec_double && !ecc_q.lost;
+    ecc_d.lost = !fsm_cut && (ecc_q.lost || (stage_push && |dec_double));
+  end
+
+  ptd_tmr_reg #(
+      .WIDTH($bits(ecc_t))
+  ) u_ecc (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (1'b1),
+      .d       (ecc_d),
+      .q       (ecc_q),
+      .mismatch(ecc_mismatch)
+  );
+
+  assign reg_corrected = ecc_q.corrected;
+  assign reg_uncorrectable = ecc_q.uncorrectable;
+  assign reg_loss = ecc_q.loss;
+  assign reg_mismatch = |{queue_mismatch, packet_mismatch, meta_mismatch, fetch_mismatch,
+      ecc_mismatch};
 
 endmodule

@@ -15,6 +15,7 @@
   txc_offer_t shadow_offer;
   txc_beat_t shadow_beat;
   logic shadow_entry_ready, shadow_mismatch, mgr_mismatch;
+  logic shadow_corrected, shadow_uncorrectable, shadow_loss;
 
   ptd_axi_mgr u_mgr_shadow (
       .clk            (clk),
@@ -68,8 +69,11 @@
       .br_vb_ready    (shadow_entry_ready),
       .fsm_cut        (fsm_cut),
       .fsm_link_up    (fsm_link_up),
-      .fsm_failed     (fsm_failed),
-      .br_reg_mismatch(shadow_mismatch)
+      .fsm_failed          (fsm_failed),
+      .br_reg_corrected    (shadow_corrected),
+      .br_reg_uncorrectable(shadow_uncorrectable),
+      .br_fsm_loss         (shadow_loss),
+      .br_reg_mismatch     (shadow_mismatch)
   );
 
   assign mgr_mismatch = u_mgr.br_reg_mismatch;
@@ -95,6 +99,9 @@
       if ({rsp_offer, req_entry_ready} !== {shadow_offer, shadow_entry_ready} ||
           (rsp_pop && rsp_beat !== shadow_beat))
         fail($sformatf("manager channel port differs from its lockstep copy at cycle %0d", cycle));
+      if ({mgr_corrected, mgr_uncorrectable, mgr_loss} !==
+          {shadow_corrected, shadow_uncorrectable, shadow_loss})
+        fail($sformatf("manager ecc events differ from its lockstep copy at cycle %0d", cycle));
       if (shadow_mismatch !== 1'b0) fail("lockstep copy reports an upset");
       lockstep_checks++;
     end
@@ -152,8 +159,11 @@
   longint unsigned run_first_pop = 0, run_last_pop = 0;
   int unsigned run_pops = 0;
 
+  longint unsigned run_first_r = 0;
+
   always @(posedge clk) begin
     if (run_beats != 0 && m_rvalid && m_rready) run_count++;
+    if (run_measure && m_rvalid && m_rready && run_first_r == 0) run_first_r = cycle;
     if (run_measure && rsp_pop) begin
       if (run_pops == 0) run_first_pop = cycle;
       run_last_pop = cycle;
@@ -251,9 +261,12 @@
     run_beats = 64;
     run_pops = 0;
     run_measure = 1'b1;
+    run_first_r = 0;
     issue(make_run_read(3, 7, 64));
     wait_quiet();
     run_measure = 1'b0;
+    $display("64-beat burst: first R beat at cycle %0d, pops from %0d to %0d", run_first_r,
+             run_first_pop, run_last_pop);
     if (run_pops != 64 || run_last_pop - run_first_pop != 63) begin
       fail($sformatf(
            "64 beats popped as %0d in %0d cycles", run_pops, run_last_pop - run_first_pop + 1));
@@ -271,7 +284,7 @@
   endtask
 
   // upsets of the manager's voted registers
-  localparam int unsigned MGR_VOTED = 17;
+  localparam int unsigned MGR_VOTED = 25;
 
   logic [`TB_UPSET_MAX_W-1:0] tb_upset_word;
   bit mgr_upset_enable = 1'b0, mgr_upset_now = 1'b0;
@@ -297,7 +310,15 @@
       13: `TB_UPSET(u_mgr.u_read_track, copy, bit_index)
       14: `TB_UPSET(u_mgr.u_write_track, copy, bit_index)
       15: `TB_UPSET(u_mgr.u_rsp.u_queue, copy, bit_index)
-      default: `TB_UPSET(u_mgr.u_rsp.u_packet, copy, bit_index)
+      16: `TB_UPSET(u_mgr.u_rsp.u_packet, copy, bit_index)
+      17: `TB_UPSET(u_mgr.u_in_meta, copy, bit_index)
+      18: `TB_UPSET(u_mgr.u_in_bypass, copy, bit_index)
+      19: `TB_UPSET(u_mgr.u_ar_id, copy, bit_index)
+      20: `TB_UPSET(u_mgr.u_aw_id, copy, bit_index)
+      21: `TB_UPSET(u_mgr.u_ecc, copy, bit_index)
+      22: `TB_UPSET(u_mgr.u_rsp.u_meta, copy, bit_index)
+      23: `TB_UPSET(u_mgr.u_rsp.u_fetch, copy, bit_index)
+      default: `TB_UPSET(u_mgr.u_rsp.u_ecc, copy, bit_index)
     endcase
   endtask
 
@@ -369,4 +390,203 @@
     end
     $display("upset case done at cycle %0d, %0d upsets, %0d lockstep checks", cycle,
              mgr_upsets - upsets_before, lockstep_checks - checks_before);
+  endtask
+
+  // bit errors in the manager's arrays, applied to both copies
+  localparam int unsigned RSP_ENTRY_W = 4 * 72 + 10;
+  localparam int unsigned RSP_HALF_W = RSP_ENTRY_W / 2;
+  localparam int unsigned IN_ENTRY_W = 4 * 72 + 40;
+  localparam int unsigned LOSS_WAIT = 2000;
+
+  bit ecc_enable = 1'b0, ecc_double = 1'b0;
+  int unsigned rng_ecc;
+  int unsigned ecc_injected[2], ecc_corrected[2], ecc_uncorrectable[2];
+  int unsigned ecc_losses = 0, ecc_cuts = 0, ecc_singles = 0, ecc_doubles = 0;
+  bit [63:0] poison[$];
+
+  // entry bit to ram bit, the strobe or response qword is stored without its zero bits
+  task automatic flip_rsp(int unsigned addr, int unsigned index);
+    if (index < RSP_HALF_W) begin
+      u_mgr.u_rsp.g_half[0].u_ram.g_model.memory_q[addr][index] ^= 1'b1;
+      u_mgr_shadow.u_rsp.g_half[0].u_ram.g_model.memory_q[addr][index] ^= 1'b1;
+    end else begin
+      u_mgr.u_rsp.g_half[1].u_ram.g_model.memory_q[addr][index-RSP_HALF_W] ^= 1'b1;
+      u_mgr_shadow.u_rsp.g_half[1].u_ram.g_model.memory_q[addr][index-RSP_HALF_W] ^= 1'b1;
+    end
+  endtask
+
+  task automatic flip_in(int unsigned addr, int unsigned index);
+    u_mgr.u_in_ram.g_model.memory_q[addr][index] ^= 1'b1;
+    u_mgr_shadow.u_in_ram.g_model.memory_q[addr][index] ^= 1'b1;
+  endtask
+
+  // stored bit range of code word q of an entry
+  function automatic int unsigned word_base(int unsigned q);
+    return 72 * q;
+  endfunction
+
+  function automatic int unsigned word_bits(bit in_array, int unsigned q);
+    if (q < 4) return 72;
+    return in_array ? 40 : 10;
+  endfunction
+
+  // raw data of a data qword after the flips, as a decoder without correction passes it on
+  function automatic bit [63:0] raw_qword(bit in_array, int unsigned addr, int unsigned q);
+    bit [RSP_ENTRY_W-1:0] rsp_entry;
+    bit [IN_ENTRY_W-1:0] in_entry;
+    if (in_array) begin
+      in_entry = u_mgr.u_in_ram.g_model.memory_q[addr];
+      return in_entry[72*q+:64];
+    end
+    rsp_entry = {
+      u_mgr.u_rsp.g_half[1].u_ram.g_model.memory_q[addr],
+      u_mgr.u_rsp.g_half[0].u_ram.g_model.memory_q[addr]
+    };
+    return rsp_entry[72*q+:64];
+  endfunction
+
+  // an unread stored word of either array, or none
+  function automatic bit pick_target(output bit in_array, output int unsigned addr);
+    int unsigned unread;
+    bit rsp_ok, in_ok;
+    unread = 32'(5'(u_mgr.u_rsp.queue_q.wr - u_mgr.u_rsp.fetch_q.fetch));
+    rsp_ok = unread > 1 && ecc_corrected[0] + ecc_uncorrectable[0] == ecc_injected[0];
+    in_ok = 2'(u_mgr.in_wr_q - u_mgr.in_rd_q) == 2'd2 &&
+        ecc_corrected[1] + ecc_uncorrectable[1] == ecc_injected[1];
+    if (!rsp_ok && !in_ok) return 1'b0;
+    in_array = in_ok && (!rsp_ok || pick(rng_ecc, 2) == 0);
+    if (in_array) addr = u_mgr.in_rd_q[0] ? 0 : 1;
+    else addr = 32'(4'(u_mgr.u_rsp.fetch_q.fetch + 5'(1 + pick(rng_ecc, unread - 1))));
+    return 1'b1;
+  endfunction
+
+  task automatic inject(bit in_array, int unsigned addr, bit two);
+    int unsigned q, first, second;
+    q = pick(rng_ecc, 5);
+    first = pick(rng_ecc, word_bits(in_array, q));
+    second = (first + 1 + pick(rng_ecc, word_bits(in_array, q) - 1)) % word_bits(in_array, q);
+    if (in_array) begin
+      flip_in(addr, word_base(q) + first);
+      if (two) flip_in(addr, word_base(q) + second);
+    end else begin
+      flip_rsp(addr, word_base(q) + first);
+      if (two) flip_rsp(addr, word_base(q) + second);
+    end
+    if (two && q < 4 && (first < 64 || second < 64)) poison.push_back(raw_qword(in_array, addr, q));
+    ecc_injected[in_array]++;
+  endtask
+
+  // internal event counts per array, and the loss reaction of the link
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_mgr.u_rsp.ecc_q.corrected) ecc_corrected[0]++;
+      if (u_mgr.u_rsp.ecc_q.uncorrectable) ecc_uncorrectable[0]++;
+      if (u_mgr.ecc_q.corrected) ecc_corrected[1]++;
+      if (u_mgr.ecc_q.uncorrectable) ecc_uncorrectable[1]++;
+      if (mgr_loss === 1'b1) ecc_losses++;
+    end
+  end
+
+  initial begin
+    forever begin
+      @(negedge clk);
+      if (mgr_loss === 1'b1) begin
+        if (!ecc_enable) fail($sformatf("br_fsm_loss without a double error at cycle %0d", cycle));
+        @(negedge clk);
+        fsm_cut = 1'b1;
+        fsm_link_up = 1'b0;
+        @(negedge clk);
+        fsm_cut = 1'b0;
+        ecc_cuts++;
+      end
+    end
+  end
+
+  // no uncorrectable word reaches a port before the loss is signaled
+  function automatic bit poisoned(bit [AXI_DATA_W-1:0] data, int unsigned words);
+    foreach (poison[k]) for (int q = 0; q < words; q++) if (data[64*q+:64] == poison[k]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && poison.size() > 0) begin
+      if (m_wvalid && m_wready && m_wstrb != '0 && poisoned(m_wdata, 4))
+        fail($sformatf("uncorrectable W beat delivered at cycle %0d", cycle));
+      if (m_arvalid && m_arready && poisoned(AXI_DATA_W'(m_araddr), 1))
+        fail($sformatf("uncorrectable AR delivered at cycle %0d", cycle));
+      if (m_awvalid && m_awready && poisoned(AXI_DATA_W'(m_awaddr), 1))
+        fail($sformatf("uncorrectable AW delivered at cycle %0d", cycle));
+      if (rsp_pop && mgr_loss !== 1'b1 && poisoned(rsp_beat.data, 4))
+        fail($sformatf("uncorrectable response beat popped before the loss at cycle %0d", cycle));
+    end
+  end
+
+  task automatic run_mgr_ecc(bit two);
+    int unsigned target, injected_before, losses_before;
+    rng_ecc = 32'h3C6E_F372 ^ (seed * 32'h1656_67B1);
+    for (int a = 0; a < 2; a++) begin
+      ecc_injected[a] = 0;
+      ecc_corrected[a] = 0;
+      ecc_uncorrectable[a] = 0;
+    end
+    ecc_enable = 1'b1;
+    losses_before = ecc_losses;
+    target = two ? 24 : 400;
+    gen_target = two ? 100000 : 600;
+    gen_count = 0;
+    gen_enable = 1'b1;
+    injected_before = 0;
+    while (ecc_injected[0] + ecc_injected[1] < target) begin
+      bit in_array;
+      int unsigned addr;
+      @(negedge clk);
+      if (!two && gen_count >= gen_target) gen_count = 0;
+      if (fsm_link_up && pick(rng_ecc, 4) == 0 && pick_target(in_array, addr)) begin
+        #1 inject(in_array, addr, two);
+        if (two) begin
+          longint unsigned start;
+          start = cycle;
+          while (ecc_losses == losses_before + ecc_doubles && cycle - start < LOSS_WAIT)
+            @(posedge clk);
+          ecc_doubles++;
+          if (ecc_losses != losses_before + ecc_doubles)
+            fail($sformatf("no loss %0d cycles after a double error", LOSS_WAIT));
+          wait_cycles(20 + pick(rng_ecc, 100));
+          fsm_link_up = 1'b1;
+          gen_enable = 1'b0;
+          wait_quiet();
+          resync();
+          gen_enable = 1'b1;
+        end else begin
+          ecc_singles++;
+        end
+      end
+    end
+    gen_enable = 1'b0;
+    wait_quiet();
+    ecc_enable = 1'b0;
+    if (two) resync();
+    for (int a = 0; a < 2; a++) begin
+      if (ecc_injected[a] == 0) fail($sformatf("array group %0d never hit", a));
+      if (two && (ecc_uncorrectable[a] != ecc_injected[a] || ecc_corrected[a] != 0))
+        fail($sformatf(
+             "array group %0d: %0d double errors, %0d uncorrectable and %0d corrected events",
+             a,
+             ecc_injected[a],
+             ecc_uncorrectable[a],
+             ecc_corrected[a]
+             ));
+      if (!two && (ecc_corrected[a] != ecc_injected[a] || ecc_uncorrectable[a] != 0))
+        fail($sformatf(
+             "array group %0d: %0d single errors, %0d corrected and %0d uncorrectable events",
+             a,
+             ecc_injected[a],
+             ecc_corrected[a],
+             ecc_uncorrectable[a]
+             ));
+    end
+    if (two && ecc_cuts == 0) fail("no cut after a loss");
+    $display("ecc case done at cycle %0d, %0d response and %0d request words, %0d losses", cycle,
+             ecc_injected[0], ecc_injected[1], ecc_losses - losses_before);
+    poison.delete();
   endtask
