@@ -32,13 +32,17 @@ module ptd_axis_rx_chk
   else $error("ptd_axis_rx: partial TKEEP before TLAST");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axis_tvalid && !m_axis_tuser |-> m_axis_tkeep[0] &&
+      m_axis_tvalid && m_axis_tkeep != '0 |-> m_axis_tkeep[0] &&
       ((m_axis_tkeep & (m_axis_tkeep + 1'b1)) == '0))
   else $error("ptd_axis_rx: TKEEP not a run from byte 0");
 
+  // an empty beat is an error beat, and an error flag is carried only by a last beat
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axis_tvalid && m_axis_tuser |-> m_axis_tlast && m_axis_tkeep == '0 && m_axis_tdata == '0)
-  else $error("ptd_axis_rx: error beat not empty or not last");
+      m_axis_tvalid && m_axis_tkeep == '0 |-> m_axis_tuser && m_axis_tdata == '0)
+  else $error("ptd_axis_rx: empty beat without the error flag or with data");
+
+  assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid && m_axis_tuser |-> m_axis_tlast)
+  else $error("ptd_axis_rx: error flag on a beat that is not last");
 
   // skid buffer
   assert property (@(posedge clk) disable iff (!rst_n) skid_valid_q |-> out_valid_q)

@@ -199,6 +199,8 @@ package ptd_pkg;
     logic                  kind;
     logic [AXI_ID_W-1:0]   id;
     logic                  abort;
+    logic                  data_bad;
+    logic                  tag_bad;
   } rx_entry_t;
 
   // segment chosen by the arbiter, handed to the packer

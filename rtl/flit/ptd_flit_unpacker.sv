@@ -110,7 +110,9 @@ module ptd_flit_unpacker
   logic         [                1:0]              complete_count;
   logic                                            header_bad;
   // verilator lint_on UNUSEDSIGNAL
+  // verilator lint_off UNUSEDSIGNAL // the damage flags are set only at the buffer read port
   rx_entry_t                                       complete_entry;
+  // verilator lint_on UNUSEDSIGNAL
   logic         [           VC_W-1:0]              complete_vc;
   logic         [         NUM_VC-1:0]              write_q;
   logic         [         NUM_VC-1:0]              write_d;

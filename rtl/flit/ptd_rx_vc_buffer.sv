@@ -15,6 +15,7 @@ module ptd_rx_vc_buffer
     input  logic                     br_vb_ready,
     // control
     input  logic                     fsm_cut,
+    output logic                     vb_fsm_loss,
     output logic                     vb_reg_corrected,
     output logic                     vb_reg_uncorrectable,
     output logic                     vb_reg_mismatch
@@ -69,6 +70,7 @@ module ptd_rx_vc_buffer
   rx_entry_t                 rd_entry;
   logic      [    WORDS-1:0] word_single;
   logic      [    WORDS-1:0] word_double;
+  logic      [OUT_DEPTH-1:0] out_bad;
   logic      [   HELD_W-1:0] held_after_cut;
   logic      [   HELD_W-1:0] free_after_cut;
 
@@ -112,7 +114,6 @@ module ptd_rx_vc_buffer
   );
 
   assign ram_count   = wr_ptr_q - rd_ptr_q;
-  assign vb_br_valid = out_count_q != '0;
   assign vb_br_entry = out_q[0];
   assign vb_up_freed = freed_q;
   assign pop         = vb_br_valid && br_vb_ready;
@@ -241,6 +242,9 @@ module ptd_rx_vc_buffer
     end
   end
 
+  assign rd_entry.data_bad = |word_double[DATA_WORDS-1:0];
+  assign rd_entry.tag_bad  = word_double[DATA_WORDS];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       vb_reg_corrected     <= 1'b0;
@@ -277,6 +281,14 @@ module ptd_rx_vc_buffer
       end
     end
   end
+
+  // a memory-mapped buffer holds a bad entry at its head and asks for the cut, which discards it
+  for (genvar e = 0; e < OUT_DEPTH; e++) begin : g_out_bad
+    assign out_bad[e] = out_count_q > 2'(e) && (out_q[e].data_bad || out_q[e].tag_bad);
+  end
+
+  assign vb_br_valid = out_count_q != '0 && (STREAM || !out_bad[0]);
+  assign vb_fsm_loss = !STREAM && (|out_bad);
 
   // a stream buffer rebases to its free space less the reserve, and a full one to zero with its next release
   // withheld to win the reserve back

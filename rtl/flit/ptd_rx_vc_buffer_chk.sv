@@ -10,6 +10,7 @@ module ptd_rx_vc_buffer_chk
     input logic                     vb_br_valid,
     input logic                     br_vb_ready,
     input logic                     fsm_cut,
+    input logic                     vb_fsm_loss,
     input logic      [  RX_PTR_W:0] ram_count,
     input logic                     inflight_q,
     input logic      [         1:0] out_count_q,
@@ -59,6 +60,20 @@ module ptd_rx_vc_buffer_chk
   ))
   else $error("rx buffer: entry changed or dropped while not taken");
 
+  // bad entries of a memory-mapped buffer stay at the head until the cut
+  no_bad_entry_out :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    vb_br_valid && !STREAM |-> !vb_br_entry.data_bad && !vb_br_entry.tag_bad)
+  else $error("rx buffer: uncorrectable entry presented to a memory-mapped bridge");
+
+  loss_held_to_cut :
+  assert property (@(posedge clk) disable iff (!rst_n) vb_fsm_loss && !fsm_cut |=> vb_fsm_loss)
+  else $error("rx buffer: loss request dropped before the cut");
+
+  no_stream_loss :
+  assert property (@(posedge clk) disable iff (!rst_n) STREAM |-> !vb_fsm_loss)
+  else $error("rx buffer: loss request from a stream buffer");
+
 endmodule
 
 bind ptd_rx_vc_buffer ptd_rx_vc_buffer_chk #(
@@ -71,6 +86,7 @@ bind ptd_rx_vc_buffer ptd_rx_vc_buffer_chk #(
     .vb_br_valid(vb_br_valid),
     .br_vb_ready(br_vb_ready),
     .fsm_cut    (fsm_cut),
+    .vb_fsm_loss(vb_fsm_loss),
     .ram_count  (ram_count),
     .inflight_q (inflight_q),
     .out_count_q(out_count_q),

@@ -42,7 +42,9 @@ module ptd_link_core
     input  logic                                         br_reg_keep_error,
     input  logic                                         br_reg_corrected,
     input  logic                                         br_reg_uncorrectable,
-    input  logic                                         br_reg_mismatch
+    input  logic                                         br_reg_mismatch,
+    input  logic       [      NUM_VC-1:0]                br_reg_loss,
+    input  logic                                         br_fsm_loss
 );
 
   // lane adapter
@@ -145,6 +147,8 @@ module ptd_link_core
   logic                                           up_reg_mismatch;
   logic          [      NUM_VC-1:0]               vb_reg_mismatch;
   logic                                           any_mismatch;
+  logic          [      NUM_VC-1:0]               vb_fsm_loss;
+  logic                                           any_fsm_loss;
 
   // sideband messages
   logic                                           lf_sb_req_valid;
@@ -217,7 +221,7 @@ module ptd_link_core
       .rr_fsm_crc_error     (rr_fsm_crc_error),
       .rt_fsm_outstanding   (rt_fsm_outstanding),
       .rt_fsm_ack_advance   (rt_fsm_ack_advance),
-      .rt_fsm_loss          (rt_fsm_loss),
+      .rt_fsm_loss          (any_fsm_loss),
       .fsm_rt_data_en       (fsm_rt_data_en),
       .fsm_rt_resume        (fsm_rt_resume),
       .fsm_rr_accept_en     (fsm_rr_accept_en),
@@ -382,17 +386,22 @@ module ptd_link_core
         .fsm_cut             (fsm_cut),
         .vb_reg_corrected    (vb_reg_corrected[vc]),
         .vb_reg_uncorrectable(vb_reg_uncorrectable[vc]),
-        .vb_reg_mismatch     (vb_reg_mismatch[vc])
+        .vb_reg_mismatch     (vb_reg_mismatch[vc]),
+        .vb_fsm_loss         (vb_fsm_loss[vc])
     );
 
-    // a channel counts a loss when the cut finds data of it in either direction
-    assign loss_vc[vc] = fsm_cut && (br_ta_offer[vc].held != '0 || vb_br_valid[vc]);
+    // a channel counts a loss when the cut finds data of it in either direction, and for every bad stream entry
+    assign loss_vc[vc] = (fsm_cut && (br_ta_offer[vc].held != '0 || vb_br_valid[vc] || vb_fsm_loss[vc]))
+        || br_reg_loss[vc];
   end
 
   // events
   assign any_corrected = rt_reg_scrub_correct || rt_reg_replay_correct || (|vb_reg_corrected)
       || br_reg_corrected;
   assign any_uncorrectable = rt_reg_uncorrectable || (|vb_reg_uncorrectable) || br_reg_uncorrectable;
+
+  // an uncorrectable memory-mapped entry or manager word cuts the session like a bad replay
+  assign any_fsm_loss = rt_fsm_loss || (|vb_fsm_loss) || br_fsm_loss;
 
   // upsets in voted registers outside the link state machine
   assign any_mismatch = lt_reg_mismatch || lr_reg_mismatch || sb_reg_mismatch || rt_reg_mismatch
@@ -427,7 +436,7 @@ module ptd_link_core
 
   always_comb begin
     ev_reg_err                    = '0;
-    ev_reg_err[ERR_LOSS]          = fsm_reg_loss;
+    ev_reg_err[ERR_LOSS]          = fsm_reg_loss || (|br_reg_loss);
     ev_reg_err[ERR_LINK_FAILED]   = fsm_reg_link_failed;
     ev_reg_err[ERR_UNCORRECTABLE] = any_uncorrectable;
     ev_reg_err[ERR_CRC]           = rr_reg_crc_error;

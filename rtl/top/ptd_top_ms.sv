@@ -130,6 +130,10 @@ module ptd_top_ms (
   localparam int unsigned BRIDGES = 2 * STREAMS + 2;
 
   logic                                                              rst_sync_n;
+  logic                [ptd_pkg::NUM_VC-1:0]                         stream_loss;
+  logic                                                              mgr_corrected;
+  logic                                                              mgr_uncorrectable;
+  logic                                                              mgr_loss;
   logic                                                              reset_mismatch;
   logic                [        BRIDGES-1:0]                         bridge_mismatch;
   ptd_pkg::txc_offer_t [ptd_pkg::NUM_VC-1:0]                         br_ta_offer;
@@ -189,10 +193,16 @@ module ptd_top_ms (
       .fsm_link_up         (fsm_link_up),
       .fsm_failed          (fsm_failed),
       .br_reg_keep_error   (|keep_error),
-      .br_reg_corrected    (|buffer_corrected),
-      .br_reg_uncorrectable(|buffer_uncorrectable),
-      .br_reg_mismatch     (reset_mismatch || (|bridge_mismatch))
+      .br_reg_corrected    ((|buffer_corrected) || mgr_corrected),
+      .br_reg_uncorrectable((|buffer_uncorrectable) || mgr_uncorrectable),
+      .br_reg_mismatch     (reset_mismatch || (|bridge_mismatch)),
+      .br_reg_loss         (stream_loss),
+      .br_fsm_loss         (mgr_loss)
   );
+
+  // the memory-mapped channels report their losses through the cut
+  assign stream_loss[ptd_pkg::VC_MS_REQ] = 1'b0;
+  assign stream_loss[ptd_pkg::VC_MS_RSP] = 1'b0;
 
   // requests leave on channel 0 and responses on channel 1
   ptd_axi_sub u_axi_sub (
@@ -252,59 +262,62 @@ module ptd_top_ms (
   );
 
   ptd_axi_mgr u_axi_mgr (
-      .clk            (clk),
-      .rst_n          (rst_sync_n),
-      .m_axi_awid     (m_axi_awid),
-      .m_axi_awaddr   (m_axi_awaddr),
-      .m_axi_awlen    (m_axi_awlen),
-      .m_axi_awsize   (m_axi_awsize),
-      .m_axi_awburst  (m_axi_awburst),
-      .m_axi_awlock   (m_axi_awlock),
-      .m_axi_awcache  (m_axi_awcache),
-      .m_axi_awprot   (m_axi_awprot),
-      .m_axi_awqos    (m_axi_awqos),
-      .m_axi_awregion (m_axi_awregion),
-      .m_axi_awvalid  (m_axi_awvalid),
-      .m_axi_awready  (m_axi_awready),
-      .m_axi_wdata    (m_axi_wdata),
-      .m_axi_wstrb    (m_axi_wstrb),
-      .m_axi_wlast    (m_axi_wlast),
-      .m_axi_wvalid   (m_axi_wvalid),
-      .m_axi_wready   (m_axi_wready),
-      .m_axi_bid      (m_axi_bid),
-      .m_axi_bresp    (m_axi_bresp),
-      .m_axi_bvalid   (m_axi_bvalid),
-      .m_axi_bready   (m_axi_bready),
-      .m_axi_arid     (m_axi_arid),
-      .m_axi_araddr   (m_axi_araddr),
-      .m_axi_arlen    (m_axi_arlen),
-      .m_axi_arsize   (m_axi_arsize),
-      .m_axi_arburst  (m_axi_arburst),
-      .m_axi_arlock   (m_axi_arlock),
-      .m_axi_arcache  (m_axi_arcache),
-      .m_axi_arprot   (m_axi_arprot),
-      .m_axi_arqos    (m_axi_arqos),
-      .m_axi_arregion (m_axi_arregion),
-      .m_axi_arvalid  (m_axi_arvalid),
-      .m_axi_arready  (m_axi_arready),
-      .m_axi_rid      (m_axi_rid),
-      .m_axi_rdata    (m_axi_rdata),
-      .m_axi_rresp    (m_axi_rresp),
-      .m_axi_rlast    (m_axi_rlast),
-      .m_axi_rvalid   (m_axi_rvalid),
-      .m_axi_rready   (m_axi_rready),
-      .br_ta_offer    (br_ta_offer[1]),
-      .br_pk_beat     (br_pk_beat[1]),
-      .ta_br_grant    (ta_br_grant[1]),
-      .ta_br_grant_len(ta_br_grant_len[1]),
-      .pk_br_pop      (pk_br_pop[1]),
-      .vb_br_entry    (vb_br_entry[0]),
-      .vb_br_valid    (vb_br_valid[0]),
-      .br_vb_ready    (br_vb_ready[0]),
-      .fsm_cut        (fsm_cut),
-      .fsm_link_up    (fsm_link_up),
-      .fsm_failed     (fsm_failed),
-      .br_reg_mismatch(bridge_mismatch[1])
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .m_axi_awid          (m_axi_awid),
+      .m_axi_awaddr        (m_axi_awaddr),
+      .m_axi_awlen         (m_axi_awlen),
+      .m_axi_awsize        (m_axi_awsize),
+      .m_axi_awburst       (m_axi_awburst),
+      .m_axi_awlock        (m_axi_awlock),
+      .m_axi_awcache       (m_axi_awcache),
+      .m_axi_awprot        (m_axi_awprot),
+      .m_axi_awqos         (m_axi_awqos),
+      .m_axi_awregion      (m_axi_awregion),
+      .m_axi_awvalid       (m_axi_awvalid),
+      .m_axi_awready       (m_axi_awready),
+      .m_axi_wdata         (m_axi_wdata),
+      .m_axi_wstrb         (m_axi_wstrb),
+      .m_axi_wlast         (m_axi_wlast),
+      .m_axi_wvalid        (m_axi_wvalid),
+      .m_axi_wready        (m_axi_wready),
+      .m_axi_bid           (m_axi_bid),
+      .m_axi_bresp         (m_axi_bresp),
+      .m_axi_bvalid        (m_axi_bvalid),
+      .m_axi_bready        (m_axi_bready),
+      .m_axi_arid          (m_axi_arid),
+      .m_axi_araddr        (m_axi_araddr),
+      .m_axi_arlen         (m_axi_arlen),
+      .m_axi_arsize        (m_axi_arsize),
+      .m_axi_arburst       (m_axi_arburst),
+      .m_axi_arlock        (m_axi_arlock),
+      .m_axi_arcache       (m_axi_arcache),
+      .m_axi_arprot        (m_axi_arprot),
+      .m_axi_arqos         (m_axi_arqos),
+      .m_axi_arregion      (m_axi_arregion),
+      .m_axi_arvalid       (m_axi_arvalid),
+      .m_axi_arready       (m_axi_arready),
+      .m_axi_rid           (m_axi_rid),
+      .m_axi_rdata         (m_axi_rdata),
+      .m_axi_rresp         (m_axi_rresp),
+      .m_axi_rlast         (m_axi_rlast),
+      .m_axi_rvalid        (m_axi_rvalid),
+      .m_axi_rready        (m_axi_rready),
+      .br_ta_offer         (br_ta_offer[1]),
+      .br_pk_beat          (br_pk_beat[1]),
+      .ta_br_grant         (ta_br_grant[1]),
+      .ta_br_grant_len     (ta_br_grant_len[1]),
+      .pk_br_pop           (pk_br_pop[1]),
+      .vb_br_entry         (vb_br_entry[0]),
+      .vb_br_valid         (vb_br_valid[0]),
+      .br_vb_ready         (br_vb_ready[0]),
+      .fsm_cut             (fsm_cut),
+      .fsm_link_up         (fsm_link_up),
+      .fsm_failed          (fsm_failed),
+      .br_reg_mismatch     (bridge_mismatch[1]),
+      .br_reg_corrected    (mgr_corrected),
+      .br_reg_uncorrectable(mgr_uncorrectable),
+      .br_fsm_loss         (mgr_loss)
   );
 
   ptd_axis_tx u_axis_tx0 (
@@ -340,7 +353,8 @@ module ptd_top_ms (
       .m_axis_tuser   (m_axis0_tuser),
       .m_axis_tvalid  (m_axis0_tvalid),
       .m_axis_tready  (m_axis0_tready),
-      .br_reg_mismatch(bridge_mismatch[3])
+      .br_reg_mismatch(bridge_mismatch[3]),
+      .br_reg_loss    (stream_loss[2])
   );
 
   ptd_axis_tx u_axis_tx1 (
@@ -376,7 +390,8 @@ module ptd_top_ms (
       .m_axis_tuser   (m_axis1_tuser),
       .m_axis_tvalid  (m_axis1_tvalid),
       .m_axis_tready  (m_axis1_tready),
-      .br_reg_mismatch(bridge_mismatch[5])
+      .br_reg_mismatch(bridge_mismatch[5]),
+      .br_reg_loss    (stream_loss[3])
   );
 
 endmodule

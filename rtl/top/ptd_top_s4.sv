@@ -72,6 +72,7 @@ module ptd_top_s4 (
   localparam int unsigned BRIDGES = 2 * STREAMS;
 
   logic                                                              rst_sync_n;
+  logic                [ptd_pkg::NUM_VC-1:0]                         stream_loss;
   logic                                                              reset_mismatch;
   logic                [        BRIDGES-1:0]                         bridge_mismatch;
   ptd_pkg::txc_offer_t [ptd_pkg::NUM_VC-1:0]                         br_ta_offer;
@@ -133,7 +134,9 @@ module ptd_top_s4 (
       .br_reg_keep_error   (|keep_error),
       .br_reg_corrected    (|buffer_corrected),
       .br_reg_uncorrectable(|buffer_uncorrectable),
-      .br_reg_mismatch     (reset_mismatch || (|bridge_mismatch))
+      .br_reg_mismatch     (reset_mismatch || (|bridge_mismatch)),
+      .br_reg_loss         (stream_loss),
+      .br_fsm_loss         (1'b0)
   );
 
   ptd_axis_tx u_axis_tx0 (
@@ -169,7 +172,8 @@ module ptd_top_s4 (
       .m_axis_tuser   (m_axis0_tuser),
       .m_axis_tvalid  (m_axis0_tvalid),
       .m_axis_tready  (m_axis0_tready),
-      .br_reg_mismatch(bridge_mismatch[1])
+      .br_reg_mismatch(bridge_mismatch[1]),
+      .br_reg_loss    (stream_loss[0])
   );
 
   ptd_axis_tx u_axis_tx1 (
@@ -205,7 +209,8 @@ module ptd_top_s4 (
       .m_axis_tuser   (m_axis1_tuser),
       .m_axis_tvalid  (m_axis1_tvalid),
       .m_axis_tready  (m_axis1_tready),
-      .br_reg_mismatch(bridge_mismatch[3])
+      .br_reg_mismatch(bridge_mismatch[3]),
+      .br_reg_loss    (stream_loss[1])
   );
 
   ptd_axis_tx u_axis_tx2 (
@@ -241,7 +246,8 @@ module ptd_top_s4 (
       .m_axis_tuser   (m_axis2_tuser),
       .m_axis_tvalid  (m_axis2_tvalid),
       .m_axis_tready  (m_axis2_tready),
-      .br_reg_mismatch(bridge_mismatch[5])
+      .br_reg_mismatch(bridge_mismatch[5]),
+      .br_reg_loss    (stream_loss[2])
   );
 
   ptd_axis_tx u_axis_tx3 (
@@ -277,7 +283,8 @@ module ptd_top_s4 (
       .m_axis_tuser   (m_axis3_tuser),
       .m_axis_tvalid  (m_axis3_tvalid),
       .m_axis_tready  (m_axis3_tready),
-      .br_reg_mismatch(bridge_mismatch[7])
+      .br_reg_mismatch(bridge_mismatch[7]),
+      .br_reg_loss    (stream_loss[3])
   );
 
 endmodule

@@ -44,6 +44,7 @@ module tb_flit;
   logic       [     NUM_VC-1:0]                br_vb_ready;
   logic       [     NUM_VC-1:0]                vb_reg_corrected;
   logic       [     NUM_VC-1:0]                vb_reg_uncorrectable;
+  logic       [     NUM_VC-1:0]                vb_fsm_loss;
   logic                                        fsm_cut;
   logic                                        fsm_link_up;
   logic       [  SEG_LEN_W-1:0]                reg_ta_max_seg;
@@ -120,6 +121,7 @@ module tb_flit;
         .vb_br_valid         (vb_br_valid[vc]),
         .br_vb_ready         (br_vb_ready[vc]),
         .fsm_cut             (fsm_cut),
+        .vb_fsm_loss         (vb_fsm_loss[vc]),
         .vb_reg_corrected    (vb_reg_corrected[vc]),
         .vb_reg_uncorrectable(vb_reg_uncorrectable[vc]),
         .vb_reg_mismatch     (vb_reg_mismatch[vc])
@@ -144,6 +146,7 @@ module tb_flit;
   logic      [  NUM_VC-1:0]                shadow_vb_br_valid;
   logic      [  NUM_VC-1:0]                shadow_vb_reg_corrected;
   logic      [  NUM_VC-1:0]                shadow_vb_reg_uncorrectable;
+  logic      [  NUM_VC-1:0]                shadow_vb_fsm_loss;
   logic                                    shadow_ta_reg_mismatch;
   logic                                    shadow_pk_reg_mismatch;
   logic                                    shadow_up_reg_mismatch;
@@ -212,6 +215,7 @@ module tb_flit;
         .vb_br_valid         (shadow_vb_br_valid[vc]),
         .br_vb_ready         (br_vb_ready[vc]),
         .fsm_cut             (fsm_cut),
+        .vb_fsm_loss         (shadow_vb_fsm_loss[vc]),
         .vb_reg_corrected    (shadow_vb_reg_corrected[vc]),
         .vb_reg_uncorrectable(shadow_vb_reg_uncorrectable[vc]),
         .vb_reg_mismatch     (shadow_vb_reg_mismatch[vc])
@@ -313,7 +317,7 @@ module tb_flit;
     if (vb_br_entry !== shadow_vb_br_entry || vb_br_valid !== shadow_vb_br_valid)
       return "buffer output";
     if (vb_reg_corrected !== shadow_vb_reg_corrected
-        || vb_reg_uncorrectable !== shadow_vb_reg_uncorrectable)
+        || vb_reg_uncorrectable !== shadow_vb_reg_uncorrectable || vb_fsm_loss !== shadow_vb_fsm_loss)
       return "decoder events";
     if (shadow_ta_reg_mismatch || shadow_pk_reg_mismatch || shadow_up_reg_mismatch
         || shadow_vb_reg_mismatch != '0)
@@ -511,7 +515,8 @@ module tb_flit;
 
   function automatic bit same_entry(int vc, rx_entry_t got, rx_entry_t want);
     bit same;
-    same = got.data == want.data && got.sop == want.sop && got.eop == want.eop && got.abort == want.abort;
+    same = got.data == want.data && got.sop == want.sop && got.eop == want.eop && got.abort == want.abort
+        && !got.data_bad && !got.tag_bad;
     if (want.eop && !want.abort) same = same && got.last_bytes == want.last_bytes;
     if (!is_stream(vc)) begin
       same = same && got.flag[AXI_STRB_W+2:0] == want.flag[AXI_STRB_W+2:0] && got.kind == want.kind
@@ -533,6 +538,9 @@ module tb_flit;
           freed_model[vc] = vb_up_freed[vc];
         end
       end
+
+      // no stored word is damaged here, so no buffer may ask for a cut
+      if (vb_fsm_loss != '0) fail($sformatf("loss request %b without a damaged word", vb_fsm_loss));
 
       // receive buffer readers
       for (int vc = 0; vc < NUM_VC; vc++) begin

@@ -6,6 +6,13 @@ module tb_rx_vc_buffer;
   localparam int unsigned BUFFERS = 2;
   localparam int unsigned DATA_CODE_W = 4 * CODE_W;
 
+  // a double error leaves the damaged part of an entry undefined
+  typedef enum int {
+    COMPARE_ALL,
+    COMPARE_NO_DATA,
+    COMPARE_NO_SIDE
+  } compare_e;
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
 
@@ -20,6 +27,7 @@ module tb_rx_vc_buffer;
   logic      [BUFFERS-1:0]               corrected;
   logic      [BUFFERS-1:0]               uncorrectable;
   logic      [BUFFERS-1:0]               mismatch;
+  logic      [BUFFERS-1:0]               loss;
   logic                                  fsm_cut = 1'b0;
 
   // buffer 0 is a stream buffer, buffer 1 a memory-mapped one
@@ -35,6 +43,7 @@ module tb_rx_vc_buffer;
       .vb_br_valid         (read_valid[0]),
       .br_vb_ready         (read_ready[0]),
       .fsm_cut             (fsm_cut),
+      .vb_fsm_loss         (loss[0]),
       .vb_reg_corrected    (corrected[0]),
       .vb_reg_uncorrectable(uncorrectable[0]),
       .vb_reg_mismatch     (mismatch[0])
@@ -52,6 +61,7 @@ module tb_rx_vc_buffer;
       .vb_br_valid         (read_valid[1]),
       .br_vb_ready         (read_ready[1]),
       .fsm_cut             (fsm_cut),
+      .vb_fsm_loss         (loss[1]),
       .vb_reg_corrected    (corrected[1]),
       .vb_reg_uncorrectable(uncorrectable[1]),
       .vb_reg_mismatch     (mismatch[1])
@@ -61,19 +71,24 @@ module tb_rx_vc_buffer;
   int unsigned                       errors = 0;
   int unsigned                       upsets = 0;
   int unsigned                       write_pct = 0;
+  bit                                stream_quiet = 1'b0;
   int unsigned                       ready_pct = 0;
-  rx_entry_t                         expected           [    BUFFERS] [$];
-  bit                                skip_compare       [    BUFFERS] [$];
-  int unsigned                       written            [    BUFFERS];
-  int unsigned                       held               [    BUFFERS];
-  int unsigned                       checked            [    BUFFERS];
-  int unsigned                       corrected_count    [    BUFFERS];
-  int unsigned                       uncorrectable_count[    BUFFERS];
-  int unsigned                       pops               [    BUFFERS];
-  logic        [       CREDIT_W-1:0] freed_model        [    BUFFERS];
-  int unsigned                       upset_hits         [BUFFERS * 4] [3];
-  int unsigned                       upsets_injected    [    BUFFERS];
-  int unsigned                       mismatch_pulses    [    BUFFERS];
+  rx_entry_t                         expected            [    BUFFERS] [$];
+  compare_e                          compare_mode        [    BUFFERS] [$];
+  int                                ready_budget        [    BUFFERS];
+  bit                                last_eop            [    BUFFERS];
+  int unsigned                       loss_cycles         [    BUFFERS];
+  int unsigned                       checks = 0;
+  int unsigned                       written             [    BUFFERS];
+  int unsigned                       held                [    BUFFERS];
+  int unsigned                       checked             [    BUFFERS];
+  int unsigned                       corrected_count     [    BUFFERS];
+  int unsigned                       uncorrectable_count [    BUFFERS];
+  int unsigned                       pops                [    BUFFERS];
+  logic        [       CREDIT_W-1:0] freed_model         [    BUFFERS];
+  int unsigned                       upset_hits          [BUFFERS * 4] [3];
+  int unsigned                       upsets_injected     [    BUFFERS];
+  int unsigned                       mismatch_pulses     [    BUFFERS];
   logic        [`TB_UPSET_MAX_W-1:0] tb_upset_word;
 
   task automatic fail(string message);
@@ -89,6 +104,8 @@ module tb_rx_vc_buffer;
     entry.eop        = 1'($urandom);
     entry.last_bytes = BYTE_CNT_W'($urandom);
     entry.abort      = 1'b0;
+    entry.data_bad   = 1'b0;
+    entry.tag_bad    = 1'b0;
     entry.kind       = 1'b0;
     entry.id         = '0;
     if (buffer == 1) begin
@@ -97,6 +114,28 @@ module tb_rx_vc_buffer;
       entry.id                   = AXI_ID_W'($urandom);
     end
     return entry;
+  endfunction
+
+  function automatic bit same_entry(rx_entry_t got, rx_entry_t want, compare_e mode);
+    rx_entry_t got_masked;
+    rx_entry_t want_masked;
+    got_masked  = got;
+    want_masked = want;
+    if (mode == COMPARE_NO_DATA) begin
+      got_masked.data  = '0;
+      want_masked.data = '0;
+    end
+    if (mode == COMPARE_NO_SIDE) begin
+      got_masked           = '0;
+      want_masked          = '0;
+      got_masked.data      = got.data;
+      want_masked.data     = want.data;
+      got_masked.data_bad  = got.data_bad;
+      want_masked.data_bad = want.data_bad;
+      got_masked.tag_bad   = got.tag_bad;
+      want_masked.tag_bad  = want.tag_bad;
+    end
+    return got_masked == want_masked;
   endfunction
 
   function automatic int unsigned depth(int buffer);
@@ -115,22 +154,32 @@ module tb_rx_vc_buffer;
           pops[b]++;
           held[b]--;
           freed_model[b]++;
+          if (ready_budget[b] > 0) ready_budget[b]--;
           if (expected[b].size() == 0) begin
             fail($sformatf("buffer %0d: entry with none expected", b));
           end else begin
-            if (!skip_compare[b][0] && read_entry[b] != expected[b][0]) begin
+            checks++;
+            if (!same_entry(read_entry[b], expected[b][0], compare_mode[b][0])) begin
               fail($sformatf(
-                   "buffer %0d: entry differs, got %h want %h",
+                   "buffer %0d: entry differs, got %h bad %b%b want %h bad %b%b",
                    b,
                    read_entry[b].data[63:0],
-                   expected[b][0].data[63:0]
+                   read_entry[b].data_bad,
+                   read_entry[b].tag_bad,
+                   expected[b][0].data[63:0],
+                   expected[b][0].data_bad,
+                   expected[b][0].tag_bad
                    ));
             end
+            if (b == 1 && (expected[b][0].data_bad || expected[b][0].tag_bad)) begin
+              fail("memory-mapped buffer delivered an uncorrectable entry");
+            end
             void'(expected[b].pop_front());
-            void'(skip_compare[b].pop_front());
+            void'(compare_mode[b].pop_front());
             checked[b]++;
           end
         end
+        loss_cycles[b] += int'(loss[b]);
         if (write[b]) begin
           written[b]++;
           held[b]++;
@@ -147,13 +196,14 @@ module tb_rx_vc_buffer;
     #1;
     for (int b = 0; b < BUFFERS; b++) begin
       write[b] = 1'b0;
-      if (held[b] < depth(b) && $urandom_range(99) < write_pct) begin
+      if (held[b] < depth(b) && $urandom_range(99) < write_pct && !(b == 0 && stream_quiet)) begin
         write[b]       = 1'b1;
         write_entry[b] = random_entry(b);
+        last_eop[b]    = write_entry[b].eop;
         expected[b].push_back(write_entry[b]);
-        skip_compare[b].push_back(1'b0);
+        compare_mode[b].push_back(COMPARE_ALL);
       end
-      read_ready[b] = $urandom_range(99) < ready_pct;
+      read_ready[b] = $urandom_range(99) < ready_pct && ready_budget[b] != 0;
     end
   end
 
@@ -211,6 +261,9 @@ module tb_rx_vc_buffer;
     read_ready     = '0;
     freed_model[0] = CREDIT_W'(RX_DEPTH - 1);
     freed_model[1] = CREDIT_W'(RX_DEPTH);
+    ready_budget   = '{default: -1};
+    last_eop       = '{default: 1'b1};
+    loss_cycles    = '{default: 0};
     repeat (4) @(posedge clk);
     #2 rst_n = 1'b1;
 
@@ -248,7 +301,7 @@ module tb_rx_vc_buffer;
     if (pops[0] != 40 || pops[1] != 40) fail("one entry per cycle not sustained");
     wait_empty();
 
-    // stored bit errors, one entry each: data, side field, check bits, then a double error
+    // stored single errors, one entry each: data, side field, check bits
     for (int b = 0; b < BUFFERS; b++) begin
       corrected_count[b]     = 0;
       uncorrectable_count[b] = 0;
@@ -267,18 +320,112 @@ module tb_rx_vc_buffer;
       flip(b, first + 4, side_bit, side_bit);
       flip(b, first + 5, DATA_CODE_W + ((b == 0) ? 8 : 50) + 2,
            DATA_CODE_W + ((b == 0) ? 8 : 50) + 2);
-      flip(b, first + 6, CODE_W + 5, CODE_W + 40);
-      skip_compare[b][6] = 1'b1;
     end
-    ready_pct = 100;
+
+    // stream double errors are delivered with their flag: data in entry 6, side field in entry 7
+    first = written[0] - held[0];
+    flip(0, first + 6, CODE_W + 5, CODE_W + 40);
+    expected[0][6].data_bad = 1'b1;
+    compare_mode[0][6]      = COMPARE_NO_DATA;
+    flip(0, first + 7, DATA_CODE_W + 1, DATA_CODE_W + 3);
+    expected[0][7].tag_bad = 1'b1;
+    compare_mode[0][7]     = COMPARE_NO_SIDE;
+    ready_pct              = 100;
     wait_empty();
     repeat (4) @(posedge clk);
     for (int b = 0; b < BUFFERS; b++) begin
       $display("buffer %0d: %0d corrected, %0d uncorrectable", b, corrected_count[b],
                uncorrectable_count[b]);
-      if (corrected_count[b] != 3 || uncorrectable_count[b] != 1)
+      checks++;
+      if (corrected_count[b] != 3 || uncorrectable_count[b] != ((b == 0) ? 2 : 0))
         fail("error counts differ from the injected errors");
+      checks++;
+      if (loss_cycles[b] != 0) fail("loss request without a memory-mapped double error");
     end
+
+    // memory-mapped double errors: the entry waits at the head, the loss request holds until the cut
+    stream_quiet = 1'b1;
+    for (int round = 0; round < 2; round++) begin
+      uncorrectable_count[1] = 0;
+      ready_pct              = 0;
+      first                  = written[1];
+      write_pct              = 100;
+      repeat (10) @(posedge clk);
+      #3 write_pct = 0;
+      repeat (20) @(posedge clk);
+      first = written[1] - held[1];
+      if (round == 0) begin
+        flip(1, first + 3, CODE_W + 5, CODE_W + 40);
+        expected[1][3].data_bad = 1'b1;
+      end else begin
+        flip(1, first + 3, DATA_CODE_W + 50, DATA_CODE_W + 7);
+        expected[1][3].tag_bad = 1'b1;
+      end
+
+      // good head with the bad entry behind it
+      ready_budget[1] = 2;
+      ready_pct       = 100;
+      while (ready_budget[1] != 0) @(posedge clk);
+      repeat (6) @(posedge clk);
+      #1;
+      checks++;
+      if (!read_valid[1] || !loss[1])
+        fail($sformatf("bad entry behind the head: valid %b loss %b", read_valid[1], loss[1]));
+      checks++;
+      if (expected[1].size() == 0 || expected[1][0].data_bad || expected[1][0].tag_bad
+          || !(expected[1][1].data_bad || expected[1][1].tag_bad))
+        fail("bad entry is not second in line");
+
+      // bad entry at the head
+      ready_budget[1] = -1;
+      loss_cycles[1]  = 0;
+      repeat (20) @(posedge clk);
+      #1;
+      checks++;
+      if (read_valid[1] || !loss[1] || expected[1].size() == 0
+          || !(expected[1][0].data_bad || expected[1][0].tag_bad))
+        fail($sformatf("bad entry at the head: valid %b loss %b", read_valid[1], loss[1]));
+      checks++;
+      if (loss_cycles[1] < 19) fail($sformatf("loss request held %0d cycles", loss_cycles[1]));
+      checks++;
+      if (uncorrectable_count[1] != 1)
+        fail($sformatf("%0d uncorrectable words counted", uncorrectable_count[1]));
+
+      // the cut discards the buffer and rebases the credits, a stream buffer closes its open packet
+      @(posedge clk);
+      #1 fsm_cut = 1'b1;
+      @(posedge clk);
+      #1 fsm_cut = 1'b0;
+      expected[1].delete();
+      compare_mode[1].delete();
+      held[1]        = 0;
+      freed_model[1] = CREDIT_W'(RX_DEPTH);
+      if (!last_eop[0]) begin
+        rx_entry_t marker;
+        marker       = '0;
+        marker.eop   = 1'b1;
+        marker.abort = 1'b1;
+        expected[0].push_back(marker);
+        compare_mode[0].push_back(COMPARE_ALL);
+        held[0]++;
+        last_eop[0] = 1'b1;
+      end
+      freed_model[0] = CREDIT_W'(RX_DEPTH - held[0] - 1);
+      @(posedge clk);
+      #1;
+      checks++;
+      if (loss[1] || read_valid[1]) fail("loss request or entry left after the cut");
+      wait_empty();
+    end
+    stream_quiet = 1'b0;
+
+    // traffic goes on after the cuts
+    write_pct = 60;
+    ready_pct = 60;
+    repeat (300) @(posedge clk);
+    write_pct = 0;
+    ready_pct = 100;
+    wait_empty();
 
     $display("%0d upsets of voted registers", upsets);
     if (upsets < 500) fail("too few upsets injected");
@@ -296,6 +443,8 @@ module tb_rx_vc_buffer;
       $display("buffer %0d: %0d entries checked", b, checked[b]);
       if (checked[b] < 1000) fail("too few entries checked");
     end
+    $display("%0d checks", checks);
+    if (checks < 2000) fail("too few checks");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;

@@ -7,7 +7,8 @@ module tb_stream;
   localparam int unsigned FIFO_DEPTH = RX_DEPTH;
   localparam int unsigned CYCLE_LIMIT = 3_000_000;
   localparam int unsigned TX_TARGETS = 6;
-  localparam int unsigned UPSET_TARGETS = NCH * (TX_TARGETS + 3);
+  localparam int unsigned RX_TARGETS = 4;
+  localparam int unsigned UPSET_TARGETS = NCH * (TX_TARGETS + RX_TARGETS);
 
   typedef struct {
     logic [BEAT_W-1:0]     data;
@@ -53,6 +54,7 @@ module tb_stream;
   logic                        m_tready          [NCH];
   logic                        tx_mismatch       [NCH];
   logic                        rx_mismatch       [NCH];
+  logic                        rx_loss           [NCH];
 
   // lockstep copies, never upset
   logic                        ref_s_tready      [NCH];
@@ -69,6 +71,7 @@ module tb_stream;
   logic                        ref_m_tuser       [NCH];
   logic                        ref_m_tvalid      [NCH];
   logic                        ref_rx_mismatch   [NCH];
+  logic                        ref_rx_loss       [NCH];
 
   for (genvar c = 0; c < NCH; c++) begin : g_ch
     ptd_axis_tx u_tx (
@@ -123,6 +126,7 @@ module tb_stream;
         .m_axis_tuser   (m_tuser[c]),
         .m_axis_tvalid  (m_tvalid[c]),
         .m_axis_tready  (m_tready[c]),
+        .br_reg_loss    (rx_loss[c]),
         .br_reg_mismatch(rx_mismatch[c])
     );
 
@@ -138,6 +142,7 @@ module tb_stream;
         .m_axis_tuser   (ref_m_tuser[c]),
         .m_axis_tvalid  (ref_m_tvalid[c]),
         .m_axis_tready  (m_tready[c]),
+        .br_reg_loss    (ref_rx_loss[c]),
         .br_reg_mismatch(ref_rx_mismatch[c])
     );
 
@@ -165,6 +170,10 @@ module tb_stream;
   int                                keep_errors      [          NCH];
   int                                corrections      [          NCH];
   int                                uncorrectables   [          NCH];
+  int                                losses           [          NCH];
+  int                                losses_expected  [          NCH];
+  bit                                model_drop       [          NCH];
+  bit                                model_bad        [          NCH];
   int                                link_pops;
   int                                beats_out        [          NCH];
   int unsigned                       seed;
@@ -351,6 +360,7 @@ module tb_stream;
         if (keep_error[c]) keep_errors[c]++;
         if (corrected[c]) corrections[c]++;
         if (uncorrectable[c]) uncorrectables[c]++;
+        if (rx_loss[c]) losses[c]++;
       end
 
       // sources
@@ -494,6 +504,90 @@ module tb_stream;
     end
   endtask
 
+  // buffer entries with damage flags, as a receive buffer delivers them
+  function automatic rx_entry_t damaged_entry(bit sop, bit eop, int bytes, bit data_bad,
+                                              bit tag_bad);
+    rx_entry_t entry;
+    entry            = '0;
+    entry.data       = random_beat();
+    entry.sop        = sop;
+    entry.eop        = eop;
+    entry.last_bytes = eop ? BYTE_CNT_W'(bytes - 1) : '0;
+    entry.data_bad   = data_bad;
+    entry.tag_bad    = tag_bad;
+    // the side fields of a bad tag are whatever the decoder returned
+    if (tag_bad) begin
+      entry.sop        = 1'($urandom);
+      entry.eop        = 1'($urandom);
+      entry.abort      = 1'($urandom);
+      entry.last_bytes = BYTE_CNT_W'($urandom);
+    end
+    return entry;
+  endfunction
+
+  function automatic rx_entry_t abort_marker();
+    rx_entry_t entry;
+    entry       = '0;
+    entry.eop   = 1'b1;
+    entry.abort = 1'b1;
+    return entry;
+  endfunction
+
+  function automatic out_beat_t error_beat();
+    out_beat_t beat;
+    beat.data     = '0;
+    beat.keep     = '0;
+    beat.last     = 1'b1;
+    beat.user     = 1'b1;
+    beat.any_data = 1'b0;
+    return beat;
+  endfunction
+
+  // output rules for damaged entries: a bad data qword marks the last beat of its packet, a bad tag gives an
+  // error beat and drops up to the next start of packet or abort marker
+  task automatic expect_entry(int ch, rx_entry_t entry);
+    out_beat_t beat;
+    if (entry.tag_bad) begin
+      exp_q[ch].push_back(error_beat());
+      losses_expected[ch]++;
+      model_drop[ch] = 1'b1;
+      model_bad[ch]  = 1'b0;
+      return;
+    end
+    if (model_drop[ch]) begin
+      if (entry.abort) begin
+        model_drop[ch] = 1'b0;
+        return;
+      end
+      if (!entry.sop) return;
+      model_drop[ch] = 1'b0;
+    end
+    if (entry.abort) begin
+      exp_q[ch].push_back(error_beat());
+      model_bad[ch] = 1'b0;
+      return;
+    end
+    if (entry.data_bad) begin
+      losses_expected[ch]++;
+      model_bad[ch] = 1'b1;
+    end
+    beat.data     = entry.data;
+    beat.keep     = entry.eop ? low_bytes(int'(entry.last_bytes) + 1) : '1;
+    beat.last     = entry.eop;
+    beat.user     = entry.eop && model_bad[ch];
+    beat.any_data = 1'b0;
+    exp_q[ch].push_back(beat);
+    if (entry.eop) model_bad[ch] = 1'b0;
+  endtask
+
+  // hand entries straight to a bridge while the link is held
+  task automatic deliver(int ch, rx_entry_t entries[$]);
+    foreach (entries[i]) begin
+      expect_entry(ch, entries[i]);
+      fifo_q[ch].push_back(entries[i]);
+    end
+  endtask
+
   task automatic set_rates(int src0, int src1, int out0, int out1, int pause, int gap, int seg);
     src_rate[0] = src0;
     src_rate[1] = src1;
@@ -560,6 +654,7 @@ module tb_stream;
             (pop[c] && pk_beat[c] !== ref_pk_beat[c]) || keep_error[c] !== ref_keep_error[c] ||
             corrected[c] !== ref_corrected[c] || uncorrectable[c] !== ref_uncorrectable[c] ||
             vb_ready[c] !== ref_vb_ready[c] || m_tvalid[c] !== ref_m_tvalid[c] ||
+            rx_loss[c] !== ref_rx_loss[c] ||
             m_tlast[c] !== ref_m_tlast[c] || m_tuser[c] !== ref_m_tuser[c] ||
             (m_tvalid[c] && (m_tdata[c] !== ref_m_tdata[c] || m_tkeep[c] !== ref_m_tkeep[c]))) begin
           fail($sformatf("channel %0d: outputs differ from the lockstep copy", c));
@@ -593,15 +688,17 @@ module tb_stream;
         6: `TB_UPSET(g_ch[0].u_rx.u_valid_reg, copy, position)
         7: `TB_UPSET(g_ch[0].u_rx.u_out_side_reg, copy, position)
         8: `TB_UPSET(g_ch[0].u_rx.u_skid_side_reg, copy, position)
-        9: `TB_UPSET(g_ch[1].u_tx.u_input_reg, copy, position)
-        10: `TB_UPSET(g_ch[1].u_tx.u_pointer_reg, copy, position)
-        11: `TB_UPSET(g_ch[1].u_tx.u_last_reg, copy, position)
-        12: `TB_UPSET(g_ch[1].u_tx.u_fetch_reg, copy, position)
-        13: `TB_UPSET(g_ch[1].u_tx.u_event_reg, copy, position)
-        14: `TB_UPSET(g_ch[1].u_tx.u_offer_reg, copy, position)
-        15: `TB_UPSET(g_ch[1].u_rx.u_valid_reg, copy, position)
-        16: `TB_UPSET(g_ch[1].u_rx.u_out_side_reg, copy, position)
-        default: `TB_UPSET(g_ch[1].u_rx.u_skid_side_reg, copy, position)
+        9: `TB_UPSET(g_ch[0].u_rx.u_packet_reg, copy, position)
+        10: `TB_UPSET(g_ch[1].u_tx.u_input_reg, copy, position)
+        11: `TB_UPSET(g_ch[1].u_tx.u_pointer_reg, copy, position)
+        12: `TB_UPSET(g_ch[1].u_tx.u_last_reg, copy, position)
+        13: `TB_UPSET(g_ch[1].u_tx.u_fetch_reg, copy, position)
+        14: `TB_UPSET(g_ch[1].u_tx.u_event_reg, copy, position)
+        15: `TB_UPSET(g_ch[1].u_tx.u_offer_reg, copy, position)
+        16: `TB_UPSET(g_ch[1].u_rx.u_valid_reg, copy, position)
+        17: `TB_UPSET(g_ch[1].u_rx.u_out_side_reg, copy, position)
+        18: `TB_UPSET(g_ch[1].u_rx.u_skid_side_reg, copy, position)
+        default: `TB_UPSET(g_ch[1].u_rx.u_packet_reg, copy, position)
       endcase
       upsets++;
       upset_hits[target]++;
@@ -822,6 +919,97 @@ module tb_stream;
     wait_idle("double upset");
     checks++;
     if (uncorrectables[0] != 1) fail($sformatf("double upset: %0d reported", uncorrectables[0]));
+
+    // damaged receive buffer entries, under random output backpressure
+    set_rates(100, 100, 60, 40, 0, 0, 8);
+    while (seg_left != 0) @(negedge clk);
+    sync();
+    link_hold = 1'b1;
+    for (int c = 0; c < NCH; c++) begin
+      losses[c] = 0;
+      losses_expected[c] = 0;
+      model_drop[c] = 1'b0;
+      model_bad[c] = 1'b0;
+    end
+    for (int c = 0; c < NCH; c++) begin
+      rx_entry_t entries[$];
+      // bad data qword mid-packet, the packet runs to its end
+      entries = {
+        damaged_entry(1, 0, 0, 0, 0),
+        damaged_entry(0, 0, 0, 0, 0),
+        damaged_entry(0, 0, 0, 1, 0),
+        damaged_entry(0, 0, 0, 0, 0),
+        damaged_entry(0, 1, 9, 0, 0)
+      };
+      deliver(c, entries);
+      // bad data qword in a one-beat packet and in a last beat
+      entries = {
+        damaged_entry(1, 1, 32, 1, 0), damaged_entry(1, 0, 0, 0, 0), damaged_entry(0, 1, 1, 1, 0)
+      };
+      deliver(c, entries);
+      // bad tag mid-packet, the rest is dropped up to the next start of packet
+      entries = {
+        damaged_entry(1, 0, 0, 0, 0),
+        damaged_entry(0, 0, 0, 0, 0),
+        damaged_entry(0, 0, 0, 0, 1),
+        damaged_entry(0, 0, 0, 0, 0),
+        damaged_entry(0, 1, 20, 0, 0),
+        damaged_entry(1, 0, 0, 0, 0),
+        damaged_entry(0, 1, 3, 0, 0)
+      };
+      deliver(c, entries);
+      // bad tag on a start of packet, with no packet open
+      entries = {
+        damaged_entry(1, 0, 0, 0, 1),
+        damaged_entry(0, 0, 0, 0, 0),
+        damaged_entry(0, 1, 7, 1, 0),
+        damaged_entry(1, 1, 32, 0, 0)
+      };
+      deliver(c, entries);
+      // bad tag followed by an abort marker, which ends the drop and emits nothing, so the next entry is
+      // delivered even without its start flag
+      entries = {
+        damaged_entry(1, 0, 0, 0, 0),
+        damaged_entry(0, 0, 0, 0, 1),
+        damaged_entry(0, 0, 0, 0, 0),
+        abort_marker(),
+        damaged_entry(0, 1, 16, 0, 0),
+        damaged_entry(1, 0, 0, 0, 0),
+        damaged_entry(0, 1, 16, 0, 0)
+      };
+      deliver(c, entries);
+      // two bad tags in a row, the second one while dropping
+      entries = {
+        damaged_entry(1, 0, 0, 0, 0),
+        damaged_entry(0, 0, 0, 0, 1),
+        damaged_entry(0, 0, 0, 0, 1),
+        damaged_entry(0, 1, 5, 0, 0),
+        damaged_entry(1, 0, 0, 0, 0),
+        damaged_entry(0, 1, 30, 0, 0)
+      };
+      deliver(c, entries);
+      // bad tag where a packet ends, then a bad data qword in a packet cut by an abort marker, whose own bad
+      // qword carries no data and counts nothing
+      entries = {
+        damaged_entry(1, 0, 0, 0, 0),
+        damaged_entry(0, 1, 8, 0, 1),
+        damaged_entry(1, 0, 0, 1, 0),
+        abort_marker(),
+        damaged_entry(1, 1, 12, 0, 0)
+      };
+      entries[3].data_bad = 1'b1;
+      deliver(c, entries);
+    end
+    wait_idle("damaged entries");
+    for (int c = 0; c < NCH; c++) begin
+      checks++;
+      if (losses[c] != losses_expected[c] || losses_expected[c] != 10) begin
+        fail($sformatf(
+             "channel %0d: %0d loss events, expected %0d", c, losses[c], losses_expected[c]));
+      end
+    end
+    sync();
+    link_hold = 1'b0;
 
     // one more random round after the special cases
     set_rates(70, 70, 80, 80, 2, 10, 8);
