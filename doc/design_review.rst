@@ -225,9 +225,13 @@ architecture document and not yet built, so the rows that depend on it stay open
      - A double error in a stream receive-buffer word gives TUSER without a sticky bit or interrupt, drops an
        intact packet after a bad end mark, or lets a cut during a drop close a closed packet again.
      - serious
-     - Still open. A double error in a stream buffer word is counted and sets the uncorrectable status bit, but
-       the beat is delivered as it is.
-     - none yet
+     - Fixed. The buffer flags an entry whose data qword (``data_bad``) or side word (``tag_bad``) is
+       uncorrectable. A bad data qword lets the packet run to its own end with TUSER on the TLAST beat. A bad
+       tag gives an empty TLAST and TUSER beat and drops to the next start of packet or abort marker, and a
+       marker met while dropping emits nothing. Both pulse ``br_reg_loss``, which sets the loss bit, counts
+       the channel and raises the interrupt. An MS buffer holds a flagged entry and cuts the session.
+     - ``stream`` (damaged entries), ``flit_buffer`` (stream and MS double errors). No top-level test places a
+       double error in a receive buffer yet.
    * - U6
      - One upset in the reset synchronizer's output flop resets the die and loses the peer's session.
      - minor

@@ -484,7 +484,8 @@ A message is 64 bits sent bit 0 first. Bits 63:56 are a CRC-8 over bits 0 to 55 
      - LANE_REPORT: the sender's receive good-lane mask
    * - 27:24
      - cause
-     - RETRAIN and LOSS: the reason (1 watchdog, 2 register, 3 uncorrectable replay, 4 link failed)
+     - RETRAIN and LOSS: the reason (1 watchdog, 2 register, 3 uncorrectable replay or MS receive entry, 4 link
+       failed)
    * - 31:28
      - attempt
      - the sender's training attempt number
@@ -549,12 +550,13 @@ HELLO. A retrain keeps the session. Lane modes change only at a transmit flit bo
 Loss and sessions
 -----------------
 
-A session runs from the end of the LINK_UP step to the next cut. Within a session sequence numbers, credits
-and packet positions carry over retrains, so a retrain loses nothing. A session is cut by an uncorrectable
-replay, by a failed link, by a LOSS message, by a HELLO that holds no session (the peer was reset or cut its
-session) and by a reset of this die. The side that detects a loss stops sending DATA flits at once, sends LOSS
-and trains with a HELLO that holds no session. No flit of either session is accepted while the link is down,
-and both sides start the new session's sequence numbers, acknowledges and credits at LINK_UP.
+A session runs from the end of the LINK_UP step to the next cut. Within a session sequence numbers, credits and
+packet positions carry over retrains, so a retrain loses nothing. A session is cut by an uncorrectable replay, by
+an uncorrectable entry in a request or response buffer of MS, by a failed link, by a LOSS message, by a HELLO that
+holds no session (the peer was reset or cut its session) and by a reset of this die. The side that detects a loss
+stops sending DATA flits at once, sends LOSS and trains with a HELLO that holds no session. No flit of either
+session is accepted while the link is down, and both sides start the new session's sequence numbers, acknowledges
+and credits at LINK_UP.
 
 At the cut each side does the following.
 
@@ -581,9 +583,16 @@ any length from one byte are carried. TKEEP must be all ones on every beat excep
 beat a run of ones starting at byte 0. A beat that breaks the rule is carried with bytes 0 to ``h`` kept, where
 ``h`` is the highest set TKEEP bit (byte 0 alone when TKEEP is zero), and the keep-error bit of ``ERR_STATUS`` is
 set. An output beat has TKEEP all ones except on the TLAST beat, where TKEEP marks the packet's valid bytes from
-byte 0. TUSER is set only on the extra beat that ends a packet cut by a loss. Outputs tolerate any TREADY
+byte 0. TUSER is set only on the TLAST beat of a packet that lost data. Outputs tolerate any TREADY
 pattern. Packets of one channel arrive in order and exactly once. Channels are independent, and the order of
 packets of different channels is free.
+
+An uncorrectable word in a stream receive buffer does not cut the session. When a data qword is bad, the packet
+is delivered to its own end and its TLAST beat has TUSER set. When the side fields of an entry are bad, the
+output ends the open packet with an empty beat that has TLAST and TUSER set (TKEEP and TDATA zero), and drops
+the following entries up to the next start of packet or abort marker. With no packet open, that empty beat
+forms a one-beat packet. Every such entry sets the loss bit of ``ERR_STATUS``, counts the channel's loss
+counter and raises the interrupt if enabled.
 
 AXI4 ports of MS
 ----------------
@@ -704,7 +713,7 @@ Link states: 0 disabled, 1 HELLO, 2 LANE_TEST, 3 LANE_REPORT, 4 DESKEW, 5 LINK_U
    * - bit
      - event
    * - 0
-     - session lost
+     - session lost, or stream data lost to an uncorrectable buffer word
    * - 1
      - link failed
    * - 2
@@ -752,7 +761,8 @@ Link states: 0 disabled, 1 HELLO, 2 LANE_TEST, 3 LANE_REPORT, 4 DESKEW, 5 LINK_U
    * - 11
      - sideband messages dropped (bad CRC or unexpected)
    * - 12 to 15
-     - cuts that found data of channel 0 to 3
+     - losses of channel 0 to 3: cuts that found data of the channel, and uncorrectable stream buffer
+       entries
    * - 16
      - replayed words corrected
    * - 17

@@ -292,7 +292,28 @@ a full buffer delivers one entry per cycle while ``br_vb_ready`` stays high.
 ``vb_reg_corrected`` pulses for one cycle, one cycle after the decode, for
 every entry in which at least one word was corrected, and
 ``vb_reg_uncorrectable`` in the same way for an entry with an uncorrectable
-word. Such an entry is passed on as read.
+word.
+
+Uncorrectable entries
+~~~~~~~~~~~~~~~~~~~~~
+
+The decoder marks each entry that it writes into the output stage with two
+flags of ``rx_entry_t``. ``data_bad`` is set when one of the four data words
+is uncorrectable, and ``tag_bad`` when the side word is. On an MS buffer the
+flag bits are part of the side word, so a bad flag field sets ``tag_bad``.
+
+A stream buffer delivers a flagged entry like any other, and the receive
+bridge applies the rules of the stream unit.
+
+An MS buffer never delivers a flagged entry. When the head of the output stage
+is flagged, ``vb_br_valid`` stays low, and ``vb_fsm_loss`` is high while
+either entry of the output stage is flagged. The request is a level that stays
+high until the cut empties the buffer. The link state machine acts on it only
+while it holds a session, so the request that is still high in the cut cycle
+starts nothing further. The link core ORs it with the replay loss of the retry
+transmitter, so the cut follows one cycle later and discards the entry with
+the rest of the buffer. Entries ahead of the flagged one are still delivered
+until the cut. A stream buffer holds ``vb_fsm_loss`` low.
 
 Freed counter
 ~~~~~~~~~~~~~
@@ -496,8 +517,8 @@ counters.
      - 320
      - data and flag qword of the completed entry
    * - buffer ``out_q``
-     - 2 x 335
-     - decoded output stage entries
+     - 2 x 337
+     - decoded output stage entries with their damage flags
    * - buffer ``vb_reg_corrected``, ``vb_reg_uncorrectable``
      - 2
      - decoder event pulses for the counters
@@ -538,7 +559,9 @@ Each block has a bound checker (``ptd_<module>_chk``).
        so the reserve is kept). The abort marker finds room. A RAM read finds
        an entry and never goes to the word written in the same cycle. The
        held count stays within 128 and the output stage within two. No write
-       in the cut cycle. A presented entry holds steady until taken.
+       in the cut cycle. A presented entry holds steady until taken. An MS
+       buffer never presents a flagged entry, and its loss request stays high
+       until the cut. A stream buffer never raises a loss request.
 
 Verification
 ------------
@@ -556,8 +579,9 @@ beats 0 and 1 of a flit. The payload reaches the
 unpacker with random invalid cycles, and the credit report of every header
 returns to the arbiter 36 cycles later, with 3 % of reports lost in the first
 phase. A scoreboard written from the packet model checks every entry read
-from the buffers in order, and the freed counters against their own model in
-every cycle. The phases cover mixed traffic with maximum segments of 8, 3 and
+from the buffers in order, with both damage flags clear, and the freed
+counters against their own model in every cycle. No buffer may raise a loss
+request. The phases cover mixed traffic with maximum segments of 8, 3 and
 the clamped values 1 and 8, a throughput window with every channel busy, two
 stream channels freeing entries in the same cycles (R1), a cut in the middle
 of traffic and a cut with a full stream buffer. In every header the test
@@ -566,10 +590,17 @@ requires each dirty channel to be reported within five headers.
 ``flit_buffer`` drives a stream and an MS buffer directly with random traffic,
 fills both to their advertised depth and reads them back one entry per cycle,
 and flips stored RAM bits to check correction and detection in the data words,
-the side word and the check bits. During its random traffic it flips one bit
-of one copy of a random voted register of either buffer every five cycles
-(800 upsets). The scoreboard and the freed-counter model must stay exact,
-and every upset must give exactly one mismatch pulse.
+the side word and the check bits. Double errors in a data word and in the side
+word of the stream buffer must be delivered with ``data_bad`` or ``tag_bad``
+set. In the MS buffer the same double errors are placed behind a good entry,
+and the test checks that the loss request rises while the good head is
+presented, that the flagged head is then held with ``vb_br_valid`` low and the
+request high for 20 cycles, and that a cut empties the buffer, drops the
+request and rebases the freed counter, with the stream buffer closing its open
+packet at the same cut. During its random traffic it flips one bit of one copy
+of a random voted register of either buffer every five cycles (800 upsets).
+The scoreboard and the freed-counter model must stay exact, and every upset
+must give exactly one mismatch pulse.
 
 ``flit_upset`` runs the ``flit`` bench with ``+upset``. A second chain of
 arbiter, packer, unpacker and buffers, which is never upset, runs in
@@ -613,8 +644,14 @@ below to be hit. The scoreboard of the ``flit`` test runs unchanged.
      - about 350 each
    * - back-to-back read of a full buffer
      - 40 entries in 40 cycles
-   * - injected errors (3 single, 1 double per buffer)
-     - 3 corrected and 1 uncorrectable reported
+   * - injected single errors (3 per buffer)
+     - 3 corrected in each buffer
+   * - stream double errors (data word, side word)
+     - 2 uncorrectable reported, entries delivered with ``data_bad`` and
+       ``tag_bad``
+   * - MS double errors (data word, side word, one per round)
+     - 1 uncorrectable reported per round, the entry held, loss request
+       high until the cut, no flagged entry delivered
    * - ``flit_buffer``, single-copy upsets
      - 800 upsets and 800 mismatch pulses, no entry lost or repeated,
        freed counters exact

@@ -240,8 +240,12 @@ Receive bridge
      - out, in
      - 1
      - output handshake
+   * - ``br_reg_loss``
+     - out
+     - 1
+     - loss event, one cycle
 
-Every entry becomes one output beat.
+An entry becomes one output beat, unless it is dropped as described under Damaged entries.
 
 .. list-table::
    :header-rows: 1
@@ -261,24 +265,53 @@ Every entry becomes one output beat.
      - entry data
      - bytes 0 to ``last_bytes``
      - 1
-     - 0
+     - 1 if the packet had a bad data qword
    * - ``abort`` = 1
+     - zero
+     - zero
+     - 1
+     - 1
+   * - ``tag_bad`` = 1
      - zero
      - zero
      - 1
      - 1
 
 The abort entry is placed by the receive buffer after an open packet at a cut, so the output closes that packet
-with one empty error beat. The entry fields ``sop``, ``flag``, ``kind`` and ``id`` are not used.
+with one empty error beat. The entry fields ``flag``, ``kind`` and ``id`` are not used, and ``sop`` is used only
+to end a drop.
+
+Damaged entries
+~~~~~~~~~~~~~~~
+
+The receive buffer sets ``data_bad`` on an entry with an uncorrectable data qword and ``tag_bad`` on an entry
+whose side word is uncorrectable. The two cases are handled differently, because a bad data qword leaves the
+packet boundaries intact and a bad tag does not.
+
+A packet with a bad data qword is delivered to its own end with every beat, and its TLAST beat carries TUSER.
+The data of the bad qword is delivered as the decoder returned it.
+
+An entry with a bad tag becomes an empty error beat, since its ``eop``, ``last_bytes`` and ``abort`` fields
+cannot be trusted. The beat ends the open packet, and the bridge then drops entries up to the next entry with
+``sop`` or ``abort``. An abort entry met while dropping ends the drop and gives no beat, because the packet was
+closed already. An entry with ``sop`` ends the drop and is delivered as the start of a new packet. When no
+packet is open, which includes a bad tag met while dropping, the error beat forms a one-beat packet of its own.
+The beat is not dropped silently, because the bad tag may have been the start of a packet whose later entries
+are dropped, and the consumer must learn that a packet was lost.
+
+``br_reg_loss`` is high for one cycle after the bridge takes an entry with ``tag_bad``, or an entry with
+``data_bad`` that it delivers as a data beat. An abort entry or a dropped entry gives no event, whatever its data
+flag. The link core turns the event into the loss bit of ``ERR_STATUS``, the channel's loss counter and the
+interrupt if enabled. The session goes on.
 
 The output is a skid buffer of two registers. TVALID, TDATA, TKEEP, TLAST and TUSER come from the output
 register, and ``br_vb_ready`` is the inverted valid flop of the skid register, so there is no combinational
 path from ``m_axis_tready`` to ``br_vb_ready``. The bridge moves one entry per cycle while TREADY is high and
 tolerates any TREADY pattern.
 
-The valid flops and the TLAST and TUSER flops of both registers are voted. TDATA and TKEEP (two times 288
-flops) stay plain until they carry the end-to-end code. A mismatch of any copy raises ``br_reg_mismatch`` for
-that cycle.
+The valid flops, the TLAST and TUSER flops of both registers and the packet state are voted. TDATA and TKEEP (two
+times 288 flops) stay plain until they carry the end-to-end code. A mismatch of any copy raises
+``br_reg_mismatch`` for that cycle.
 
 .. list-table::
    :header-rows: 1
@@ -296,6 +329,11 @@ that cycle.
    * - ``u_skid_side_reg``
      - 2
      - TLAST and TUSER of the skid register
+   * - ``u_packet_reg``
+     - 2
+     - dropping to the next start of packet, bad data qword in the open packet
+
+The loss event flop is plain, because it only feeds the counters.
 
 Assertions
 ----------
@@ -325,9 +363,9 @@ Assertions
    * - ``ptd_axis_rx_chk``
      - TVALID held and the output beat stable until TREADY
    * -
-     - TKEEP all ones before TLAST, and a run from byte 0 on every beat without TUSER
+     - TKEEP all ones before TLAST, and a run from byte 0 on every beat with TKEEP not zero
    * -
-     - a TUSER beat has TLAST, TKEEP zero and TDATA zero
+     - a beat with TKEEP zero has TUSER and TDATA zero, and a TUSER beat has TLAST
    * -
      - ``br_vb_ready`` equals the inverted skid flag, and the skid register is only used behind a full output
        register
@@ -368,24 +406,31 @@ and every grant checks ``sop``, ``flag_mask``, ``id`` and ``kind`` against the l
      - TREADY stays low for 60 cycles and no beat is taken
    * - upsets
      - two single-bit errors are corrected with two pulses, a double error gives one uncorrectable pulse
+   * - damaged entries
+     - entries handed straight to each receive bridge, with output backpressure: a bad data qword mid-packet,
+       in a one-beat packet and in a last beat, a bad tag mid-packet, on a start of packet, where a packet
+       ends, twice in a row, and followed by an abort entry and an entry without ``sop``, and a bad data qword
+       in a packet cut by an abort entry whose own data is flagged. The side fields of a bad tag are random.
+       The expected beats come from a model of the rules above, and the test requires ten loss events per
+       channel
    * - reset
      - TREADY low in reset and in the first cycle after it
    * - voted registers
      - six rounds of random traffic with an upset in about one cycle of four, in one copy of a random voted
-       register of either channel, every register and every copy hit, about 1,300 upsets
+       register of either channel, every register and every copy hit, 1,200 to 1,500 upsets
 
-Each bridge has a lockstep copy on the same inputs that is never upset, and TREADY, the offer, the TKEEP and
-ECC pulses, ``br_vb_ready``, TVALID, TLAST and TUSER of the two are compared in every cycle, the popped beat
-when it is popped and TDATA and TKEEP while TVALID is high. The number of cycles with ``br_reg_mismatch`` high
-must equal the number of upsets, and the lockstep copies never report a mismatch. RAM bit flips are made in
-both copies.
+Each bridge has a lockstep copy on the same inputs that is never upset, and TREADY, the offer, the TKEEP and ECC
+pulses, ``br_vb_ready``, the loss event, TVALID, TLAST and TUSER of the two are compared in every cycle, the
+popped beat when it is popped and TDATA and TKEEP while TVALID is high. The number of cycles with
+``br_reg_mismatch`` high must equal the number of upsets, and the lockstep copies never report a mismatch. RAM bit
+flips are made in both copies.
 
 Upset paths
 ~~~~~~~~~~~
 
 The test upsets ``g_ch[c].u_tx.<instance>`` for the six transmit instances and ``g_ch[c].u_rx.<instance>`` for
-the three receive instances above, for channels 0 and 1.
+the four receive instances above, for channels 0 and 1.
 
-The test passes in both simulators with about 10,300 checked beats and a link rate of 1.0 beats per cycle in the
-slow-source case. It also starts the transmit bridges from a random state, and it reaches every line of both
+The test passes in both simulators with 13,000 to 14,000 checked beats and a link rate of 1.0 beats per cycle
+in the slow-source case. It also starts the transmit bridges from a random state, and it reaches every line of both
 bridges in the line coverage of Verilator.
