@@ -163,12 +163,27 @@ The following flops are left plain, each for the reason given.
      - a standard synchronizer cell pattern, and an upset there only corrupts one sideband bit, which the
        sideband CRC catches
 
+Uncorrectable words
+~~~~~~~~~~~~~~~~~~~
+
+Every buffer that stores payload as code words decodes it at its read port, corrects a single error and counts
+it. A double error is handled where it is found.
+
+* In the replay buffer, a double error or a poisoned slot in a replayed flit inverts that flit's CRC and ends
+  DATA, which is a loss.
+* In a stream receive buffer, a bad data qword lets the packet run to its own end with TUSER set on its last
+  beat. A bad side word ends the packet at that beat with TLAST and TUSER and drops entries up to the next start
+  of packet or abort marker, and a marker met while dropping emits nothing. Both set ``ERR_LOSS``, count the
+  channel's loss counter and raise the interrupt, and the session goes on.
+* In a memory-mapped receive buffer and in the arrays of the AXI4 manager bridge, the bad entry is held back and
+  the session is cut, with the SLVERR completions of any other loss.
+* In a stream ingress buffer, the bad word is counted and sent as it is, which is a known gap (README).
+
 End-to-end code on payload
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The replay buffer, the receive buffers and the stream ingress buffers store (72,64) code words today, each
-encoded at the buffer's write port and decoded at its read port. The scheme below carries the code from the
-fabric input pins to the fabric output pins and is not yet built.
+The scheme below carries the code from the fabric input pins to the fabric output pins, so that no payload
+register sits outside both the code and the flit CRC. It is not yet built.
 
 * A bridge encodes each input qword from the pins before its first register. Codes travel unchanged through the
   ingress buffer, the output stage and the packer, and into the replay buffer.
@@ -177,17 +192,13 @@ fabric input pins to the fabric output pins and is not yet built.
   check bits are stored beside it. A syndrome that names a bit outside the tag is uncorrectable.
 * The packer encodes each segment header qword, which it builds from the voted segment descriptor.
 * The retry transmitter decodes each beat in the cycle in which it takes the beat's CRC step, so a word is never
-  outside both the code and the CRC. A double error, or a poisoned slot, in any beat of any flit, new or
-  replayed, inverts that flit's CRC and ends DATA, which makes it a loss.
+  outside both the code and the CRC. A double error in any beat of any flit, new or replayed, inverts that
+  flit's CRC and ends DATA.
 * The retry receiver encodes each qword beside its CRC step and holds codes until the CRC is known. The unpacker
   parses decoded copies and passes the codes on. The receive buffers store codes, and the bridges register codes
   and decode them combinationally to the output pins.
-* A decoder corrects a single error and counts it. In a stream receive buffer, a double error in a data qword
-  lets the packet run to its own end with TUSER set on its last beat. A double error in a tag ends the packet at
-  that beat with TLAST and TUSER and drops entries up to the next start of packet or abort marker, and a marker
-  met while dropping emits nothing. Both set ``ERR_LOSS``, count the channel's loss counter and raise the
-  interrupt, and the session goes on. An uncorrectable word anywhere else is a loss, with the cut described in
-  the specification.
+* The AXI4 subordinate bridge stores its queued headers and write and read data behind the RAM wrappers as code
+  words, as the manager bridge already does.
 
 Budgets
 -------
