@@ -264,11 +264,15 @@ together in every cycle in which each of them holds a word. Because writes to
 the lanes that have their marker happen in the same cycles, the lane whose
 marker came last holds one word when reading starts and the others hold one
 more word per word of skew. Three words of skew fill at most four entries. A
-skew of up to seven words fits, and a larger skew is a fault that the overflow
-assertion reports. A write to a full FIFO is dropped.
+skew of up to seven words fits. A write to a full FIFO is dropped and marks the
+lane as overflowed, which happens when a lane fails after the lane test and its
+marker never arrives, or when the skew is beyond the FIFO. While any lane is
+marked, the FIFOs are not read and the deskew does not complete, so the DESKEW
+step times out and the next attempt tests the lanes again.
 
 ``lr_fsm_deskew_done`` rises in the cycle after every logical lane has its
-marker and stays high until the mode leaves LINK. Leaving LINK empties the
+marker, if no lane is marked as overflowed, and stays high until the mode
+leaves LINK. Leaving LINK empties the
 FIFOs, clears the markers and reloads the descramblers.
 
 Descrambler and beat output
@@ -478,8 +482,8 @@ The checkers are bound to the modules and listed in ``rtl/lane/chk.f``.
      - the FIFOs are read together, and once reading has started every
        written word is read in the next cycle
    * - ``ptd_lane_deskew``
-     - ``a_no_overflow``, ``a_no_underflow``, ``a_count_range``
-     - no write to a full FIFO, no read from an empty one
+     - ``a_overflow_marked``, ``a_no_pop_after_overflow``, ``a_no_underflow``, ``a_count_range``
+     - a write to a full FIFO marks the lane, no read after that, no read from an empty FIFO
 
 Unit test
 ---------

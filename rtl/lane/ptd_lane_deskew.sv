@@ -10,6 +10,7 @@ module ptd_lane_deskew
     output logic [LANE_W-1:0] head_word,
     output logic              head_valid,
     output logic              marker_seen,
+    output logic              overflow,
     output logic              mismatch
 );
 
@@ -19,6 +20,7 @@ module ptd_lane_deskew
   typedef struct packed {
     logic              prev_align;
     logic              marker;
+    logic              overflow;
     logic [PTR_W-1:0]  wr_ptr;
     logic [PTR_W-1:0]  rd_ptr;
     logic [FILL_W-1:0] count;
@@ -48,11 +50,13 @@ module ptd_lane_deskew
     if (lg_valid) st_d.prev_align = lg_word == ALIGN_WORD;
     if (flush) begin
       st_d.marker = 1'b0;
+      st_d.overflow = 1'b0;
       st_d.wr_ptr = '0;
       st_d.rd_ptr = '0;
-      st_d.count  = '0;
+      st_d.count = '0;
     end else begin
       if (marker_hit) st_d.marker = 1'b1;
+      if (lg_valid && st_q.marker && full) st_d.overflow = 1'b1;
       if (push) st_d.wr_ptr = st_q.wr_ptr + 1'b1;
       if (pop) st_d.rd_ptr = st_q.rd_ptr + 1'b1;
       if (push && !pop) st_d.count = st_q.count + 1'b1;
@@ -74,6 +78,7 @@ module ptd_lane_deskew
   assign head_word   = mem_q[st_q.rd_ptr];
   assign head_valid  = st_q.count != '0;
   assign marker_seen = st_q.marker;
+  assign overflow    = st_q.overflow;
   assign mismatch    = |st_mismatch;
 
 endmodule

@@ -5,15 +5,22 @@ module ptd_lane_deskew_chk
     input logic                              rst_n,
     input logic                              lg_valid,
     input logic                              marker_q,
+    input logic                              overflow_q,
+    input logic                              flush,
     input logic                              full,
     input logic                              pop,
     input logic                              head_valid,
     input logic [$clog2(DESKEW_DEPTH+1)-1:0] count_q
 );
 
-  a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) lg_valid && marker_q |-> !full)
-  else $error("lane deskew: fifo overflow, skew beyond the fifo depth");
+  // a word that meets a full fifo is dropped and marks the lane, which stops the deskew
+  a_overflow_marked :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) lg_valid && marker_q && full |=> overflow_q)
+  else $error("lane deskew: dropped word not marked");
+
+  a_no_pop_after_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) overflow_q |-> !pop)
+  else $error("lane deskew: read after a dropped word");
 
   a_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> head_valid)
@@ -32,6 +39,8 @@ bind ptd_lane_deskew ptd_lane_deskew_chk u_lane_deskew_chk (
     .rst_n     (rst_n),
     .lg_valid  (lg_valid),
     .marker_q  (st_q.marker),
+    .overflow_q(st_q.overflow),
+    .flush     (flush),
     .full      (full),
     .pop       (pop),
     .head_valid(head_valid),

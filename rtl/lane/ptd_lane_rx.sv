@@ -74,6 +74,7 @@ module ptd_lane_rx
   logic [DATA_LANES-1:0][LANE_W-1:0] head_word;
   logic [DATA_LANES-1:0] head_valid;
   logic [DATA_LANES-1:0] marker_seen;
+  logic [DATA_LANES-1:0] deskew_overflow;
   logic [DATA_LANES-1:0] deskew_mismatch;
   logic [DATA_LANES-1:0][LANE_W-1:0] scramble_key;
   logic [DATA_LANES-1:0] scramble_mismatch;
@@ -96,7 +97,7 @@ module ptd_lane_rx
     st_d.valid_s2 = st_q.valid_s1;
     st_d.valid_s3 = st_q.valid_s2 && in_link;
     st_d.started = in_link && (st_q.started || pop);
-    st_d.deskew_done = in_link && &marker_seen;
+    st_d.deskew_done = in_link && &marker_seen && !(|deskew_overflow);
     st_d.beat_valid = pop;
     if (!in_link) begin
       st_d.next_idx = '0;
@@ -235,11 +236,13 @@ module ptd_lane_rx
         .head_word  (head_word[i]),
         .head_valid (head_valid[i]),
         .marker_seen(marker_seen[i]),
+        .overflow   (deskew_overflow[i]),
         .mismatch   (deskew_mismatch[i])
     );
   end
 
-  assign pop = in_link && &head_valid;
+  // a lane whose fifo dropped a word keeps the deskew from completing until the step times out
+  assign pop = in_link && &head_valid && !(|deskew_overflow);
 
   assign lr_fsm_deskew_done = st_q.deskew_done;
 
