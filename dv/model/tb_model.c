@@ -17,21 +17,22 @@ enum { RESP_OKAY = 0, RESP_SLVERR = 2, RESP_DECERR = 3 };
 typedef struct packet {
   uint8_t *bytes;
   int len, cap, complete;
-  int maybe_lost;
+  int maybe_lost, truncated, stale;
   struct packet *next;
 } packet_t;
 
 typedef struct {
   packet_t *head, *tail;
   packet_t *open;
-  int in_packet, offset;
-  long long sent_packets, recv_packets, recv_beats, aborted, dropped, errors;
+  int in_packet, offset, detached;
+  long long sent_packets, recv_packets, recv_beats, aborted, dropped, errors, abandoned, reset_dropped;
 } stream_t;
 
 /* memory-mapped scoreboard, indexed by the die of the manager model */
 
 typedef struct txn {
-  int id, len, size, burst, attr, is_read, resp, beat, maybe_err, maybe_absent;
+  int id, len, size, burst, attr, is_read, resp, beat, maybe_err, maybe_absent, must_err;
+  long long accepted, cut_at, wlast_at, failed_at;
   uint64_t addr, lo, hi;
   uint8_t *expect;  /* read: predicted bytes per beat, 32 each */
   uint32_t *mask;   /* read: compared lanes per beat */
@@ -52,7 +53,9 @@ typedef struct {
   wbeat_t *far_w, *far_w_tail;
   txn_t *open_write;             /* write still taking W beats */
   int open_beat;
-  long long writes, reads, b_checked, r_checked, far_checked, far_w_beats, errors, cut;
+  long long writes, reads, b_checked, r_checked, far_checked, far_w_beats, errors, cut, must_cut, failed_err, abandoned;
+  long long last_cut, failed_until, failed_latency[2], last_b, last_r;
+  int failed;
 } mm_t;
 
 static stream_t streams[DIES][STREAMS];
@@ -62,6 +65,11 @@ static uint8_t *image[DIES];   /* predicted content of the far memory of the man
 static uint8_t *known[DIES];
 static int loss_window;
 static long long total_errors;
+
+/* a cut predicted from the sending die's interrupt: what was started up to lossy_until may be lost */
+static long long lossy_until[DIES];
+static long long cut_slack;
+static int receiver_reset[DIES];
 
 static int report(void) {
   total_errors++;
@@ -107,18 +115,123 @@ void tbm_loss_begin(void) {
 
 void tbm_loss_end(void) { loss_window = 0; }
 
+/* a session cut seen on a die at time now. Every stream packet that the die has started, or that is on its
+   way to the die, may be lost or end with the abort beat. Every transaction accepted at its subordinate port before now - slack must end with
+   SLVERR in every response beat offered after now + slack, and one accepted within slack of the cut may
+   end either way. */
+void tbm_cut(int die, long long now, long long slack) {
+  int c;
+  txn_t *t;
+  wbeat_t *w;
+  packet_t *p;
+  cut_slack = slack;
+  lossy_until[die] = now + slack;
+  for (c = 0; c < STREAMS; c++)
+    for (p = streams[die][c].head; p; p = p->next) {
+      p->maybe_lost = 1;
+      if (receiver_reset[die]) p->stale = 1;
+    }
+  receiver_reset[die] = 0;
+  /* the receiving side of a cut ends the open packet of every channel with the abort beat */
+  for (c = 0; c < STREAMS; c++)
+    for (p = streams[1 - die][c].head; p; p = p->next) p->maybe_lost = 1;
+  mm[die].last_cut = now;
+  for (t = mm[die].outstanding; t; t = t->next) {
+    if (!t->accepted) continue;
+    if (t->accepted < now - slack) {
+      if (!t->must_err) mm[die].must_cut++;
+      t->must_err = 1;
+      t->cut_at = now;
+    } else {
+      t->maybe_err = 1;
+    }
+  }
+  /* requests of either die still on their way are dropped, and a burst started at the manager port of the
+     die is finished with zero strobes */
+  for (c = 0; c < DIES; c++) {
+    for (t = mm[c].far_aw; t; t = t->next) t->maybe_absent = 1;
+    for (t = mm[c].far_ar; t; t = t->next) t->maybe_absent = 1;
+    for (w = mm[c].far_w; w; w = w->next) w->maybe_lost = 1;
+  }
+}
+
+/* while the link of a die is failed, every transaction accepted at its subordinate port ends with SLVERR at
+   once; one accepted within the slack after the link leaves the failed state may end either way */
+void tbm_axi_failed(int die, int on, long long now) {
+  mm[die].failed = on;
+  if (!on) mm[die].failed_until = now + cut_slack;
+}
+
+/* the last W beat of the oldest write whose data is not complete */
+void tbm_axi_wlast(int die, long long now) {
+  txn_t *t;
+  for (t = mm[die].outstanding; t; t = t->next)
+    if (!t->is_read && !t->wlast_at) break;
+  if (t) t->wlast_at = now;
+}
+
+/* time from a request handshake, or from its last W beat, to its first response offered while failed, not
+   counting the time the response channel was busy with earlier responses */
+static void failed_latency(int die, txn_t *t, long long started) {
+  long long from = t->accepted, busy = t->is_read ? mm[die].last_r : mm[die].last_b;
+  if (t->is_read)
+    mm[die].last_r = started;
+  else
+    mm[die].last_b = started;
+  if (!t->failed_at) return;
+  if (!t->is_read && t->wlast_at > from) from = t->wlast_at;
+  if (busy > from) from = busy;
+  if (started - from > mm[die].failed_latency[t->is_read]) mm[die].failed_latency[t->is_read] = started - from;
+  t->failed_at = 0;
+}
+
+/* the address handshake of the oldest write or read not yet accepted */
+void tbm_axi_accept(int die, int is_read, long long now) {
+  txn_t *t;
+  for (t = mm[die].outstanding; t; t = t->next)
+    if (t->is_read == is_read && !t->accepted) break;
+  if (!t) {
+    if (report()) printf("Error: die %d: %s accepted that the model did not issue\n", die, is_read ? "AR" : "AW");
+    mm[die].errors++;
+    return;
+  }
+  t->accepted = now;
+  if (mm[die].failed) {
+    txn_t *f;
+    wbeat_t *w;
+    t->must_err = 1;
+    t->cut_at = now - cut_slack;
+    t->failed_at = now;
+    mm[die].failed_err++;
+    for (f = mm[die].far_aw; f; f = f->next) f->maybe_absent = 1;
+    for (f = mm[die].far_ar; f; f = f->next) f->maybe_absent = 1;
+    for (w = mm[die].far_w; w; w = w->next) w->maybe_lost = 1;
+  } else if ((mm[die].last_cut && now <= mm[die].last_cut + cut_slack) || now <= mm[die].failed_until) {
+    t->maybe_err = 1;
+  }
+}
+
 /* streams: die is the sending die on tbm_axis_sent, the receiving die on tbm_axis_recv */
 
-void tbm_axis_sent(int die, int ch, const svBitVecVal *data, int keep, int last) {
+void tbm_axis_sent(int die, int ch, const svBitVecVal *data, int keep, int last, long long now) {
   stream_t *s = &streams[die][ch];
   const uint8_t *bytes = (const uint8_t *)data;
   packet_t *p = s->open;
   int k;
 
+  /* the rest of a packet that was cut while the source still sent it is dropped by the adapter */
+  if (s->detached) {
+    if (last) {
+      s->detached = 0;
+      s->sent_packets++;
+    }
+    return;
+  }
+
   /* a packet is queued from its first beat, because the adapter forwards segments before the packet ends */
   if (!p) {
     p = (packet_t *)calloc(1, sizeof(packet_t));
-    p->maybe_lost = loss_window;
+    p->maybe_lost = loss_window || now <= lossy_until[die];
     if (s->tail)
       s->tail->next = p;
     else
@@ -140,11 +253,26 @@ void tbm_axis_sent(int die, int ch, const svBitVecVal *data, int keep, int last)
   }
 }
 
+/* the source of a die in reset leaves its open packet unfinished */
+void tbm_axis_abandon(int die, int ch) {
+  stream_t *s = &streams[die][ch];
+  packet_t *p = s->open;
+  if (!p) return;
+  p->complete = 1;
+  p->truncated = 1;
+  p->maybe_lost = 1;
+  s->open = NULL;
+  s->abandoned++;
+}
+
 static void stream_pop(stream_t *s) {
   packet_t *p = s->head;
   s->head = p->next;
   if (!s->head) s->tail = NULL;
-  if (s->open == p) s->open = NULL;
+  if (s->open == p) {
+    s->open = NULL;
+    s->detached = 1;
+  }
   free(p->bytes);
   free(p);
   s->in_packet = 0;
@@ -191,6 +319,13 @@ int tbm_axis_recv(int die, int ch, const svBitVecVal *data, int keep, int last, 
       s->dropped++;
       stream_pop(s);
     }
+    if (s->head && s->head->stale) {
+      if (report())
+        printf("Error: stream %d to die %d: a packet of the session before the reset of die %d delivered\n", ch, die,
+               die);
+      s->errors++;
+      return 1;
+    }
     if (!s->head) {
       if (report()) printf("Error: stream %d to die %d: beat with no packet outstanding\n", ch, die);
       s->errors++;
@@ -205,7 +340,7 @@ int tbm_axis_recv(int die, int ch, const svBitVecVal *data, int keep, int last, 
   if (n > 32) n = 32;
   if (n < 0) n = 0;
   want_keep = n == 32 ? 0xffffffffu : ((1u << n) - 1);
-  want_last = p->complete && s->offset + 32 >= p->len;
+  want_last = p->complete && !p->truncated && s->offset + 32 >= p->len;
   if (n == 0 || !beat_matches(p, s->offset, bytes) || (uint32_t)keep != want_keep || last != want_last) {
     if (report()) {
       printf("Error: stream %d to die %d: packet %lld (length %d%s) byte %d: keep %08x want %08x, last %d want %d\n",
@@ -216,6 +351,16 @@ int tbm_axis_recv(int die, int ch, const svBitVecVal *data, int keep, int last, 
           printf("  first wrong byte %d: got %02x want %02x\n", k, bytes[k], p->bytes[s->offset + k]);
           break;
         }
+      /* where the beat comes from, if it belongs to a packet still queued */
+      {
+        packet_t *q;
+        int index = 0, at;
+        for (q = s->head; q; q = q->next, index++)
+          for (at = 0; at < q->len; at += 32)
+            if (beat_matches(q, at, bytes))
+              printf("  the beat is byte %d of queued packet %d (length %d%s)\n", at, index, q->len,
+                     q->maybe_lost ? ", may be lost" : "");
+      }
     }
     s->errors++;
     bad = 1;
@@ -403,7 +548,10 @@ static void forget_write(int die, txn_t *t) {
   for (a = t->lo; a < t->hi; a++) known[die][a & (MEM_BYTES - 1)] = 0;
 }
 
-int tbm_axi_b(int die, int id, int resp) {
+/* a cut transaction must answer SLVERR in every beat offered after the cut and its slack */
+static int must_fail(const txn_t *t, long long started) { return t->must_err && started > t->cut_at + cut_slack; }
+
+int tbm_axi_b(int die, int id, int resp, long long started) {
   txn_t *t = oldest(die, 0, id);
   int bad = 0;
   if (!t) {
@@ -411,8 +559,14 @@ int tbm_axi_b(int die, int id, int resp) {
     mm[die].errors++;
     return 1;
   }
-  if (resp != t->resp) {
-    if (t->maybe_err && resp == RESP_SLVERR) {
+  if (must_fail(t, started) && resp != RESP_SLVERR) {
+    if (report())
+      printf("Error: die %d: B id %d addr %llx resp %d after the cut, want SLVERR\n", die, id,
+             (unsigned long long)t->addr, resp);
+    mm[die].errors++;
+    bad = 1;
+  } else if (resp != t->resp) {
+    if ((t->maybe_err || t->must_err) && resp == RESP_SLVERR) {
       forget_write(die, t);
       mm[die].cut++;
     } else {
@@ -424,11 +578,12 @@ int tbm_axi_b(int die, int id, int resp) {
     }
   }
   mm[die].b_checked++;
+  failed_latency(die, t, started);
   retire(die, t);
   return bad;
 }
 
-int tbm_axi_r(int die, int id, const svBitVecVal *data, int resp, int last) {
+int tbm_axi_r(int die, int id, const svBitVecVal *data, int resp, int last, long long started) {
   txn_t *t = oldest(die, 1, id);
   const uint8_t *bytes = (const uint8_t *)data;
   int bad = 0, k;
@@ -438,7 +593,9 @@ int tbm_axi_r(int die, int id, const svBitVecVal *data, int resp, int last) {
     return 1;
   }
   if (last != (t->beat == t->len)) bad = 1;
-  if (t->maybe_err && resp == RESP_SLVERR) {
+  if (must_fail(t, started) && resp != RESP_SLVERR) {
+    bad = 1;
+  } else if ((t->maybe_err || t->must_err) && resp == RESP_SLVERR) {
     if (last && t->resp != RESP_SLVERR) mm[die].cut++;
   } else {
     if (resp != t->resp) bad = 1;
@@ -456,9 +613,41 @@ int tbm_axi_r(int die, int id, const svBitVecVal *data, int resp, int last) {
            (unsigned long long)t->addr, t->len, t->beat, resp, t->resp, last);
   if (bad) mm[die].errors++;
   mm[die].r_checked++;
+  failed_latency(die, t, started);
   t->beat++;
   if (last || t->beat > t->len) retire(die, t);
   return bad != 0;
+}
+
+/* the manager model of a die in reset forgets its transactions, so the bytes of its writes become unknown */
+void tbm_axi_reset(int die) {
+  txn_t *t;
+  wbeat_t *w;
+  while ((t = mm[die].outstanding) != NULL) {
+    if (!t->is_read) forget_write(die, t);
+    mm[die].abandoned++;
+    retire(die, t);
+  }
+  mm[die].open_write = NULL;
+  for (t = mm[die].far_aw; t; t = t->next) t->maybe_absent = 1;
+  for (t = mm[die].far_ar; t; t = t->next) t->maybe_absent = 1;
+  for (w = mm[die].far_w; w; w = w->next) w->maybe_lost = 1;
+}
+
+/* a reset of a die in mid-traffic: its own packets are cut, the packets it was receiving are dropped, and what
+   the other die sent before its own cut is never delivered */
+void tbm_die_reset(int die, long long now, long long slack) {
+  int c;
+  tbm_axi_reset(die);
+  tbm_cut(die, now, slack);
+  for (c = 0; c < STREAMS; c++) {
+    stream_t *s = &streams[1 - die][c];
+    if (s->in_packet && s->head) {
+      s->reset_dropped++;
+      stream_pop(s);
+    }
+  }
+  receiver_reset[1 - die] = 1;
 }
 
 int tbm_axi_outstanding(int die) {
@@ -582,6 +771,8 @@ long long tbm_stream_count(int die, int ch, int what) {
     case 2: return s->errors;
     case 3: return s->aborted;
     case 4: return s->dropped;
+    case 6: return s->abandoned;
+    case 7: return s->reset_dropped;
     default: return s->recv_beats;
   }
 }
@@ -592,9 +783,15 @@ long long tbm_mm_count(int die, int what) {
     case 0: return m->writes + m->reads;
     case 1: return m->b_checked + m->r_checked;
     case 2: return m->errors;
-    case 4: return m->r_checked;
-    case 5: return m->far_w_beats;
-    case 6: return m->b_checked;
+    case 4: return m->cut;
+    case 5: return m->must_cut;
+    case 6: return m->failed_err;
+    case 7: return m->abandoned;
+    case 8: return m->failed_latency[1];
+    case 9: return m->failed_latency[0];
+    case 10: return m->r_checked;
+    case 11: return m->far_w_beats;
+    case 12: return m->b_checked;
     default: return m->far_checked;
   }
 }
@@ -608,6 +805,10 @@ int tbm_final(void) {
       int left = 0;
       for (p = s->head; p; p = p->next)
         if (!p->maybe_lost) left++;
+      if (s->in_packet && s->head) {
+        if (report()) printf("Error: stream %d die %d to %d: a packet was partly delivered and never ended\n", c, d, 1 - d);
+        total_errors++;
+      }
       if (s->sent_packets)
         printf("model: stream %d die %d to %d: sent %lld received %lld aborted %lld dropped %lld errors %lld, %d left\n",
                c, d, 1 - d, s->sent_packets, s->recv_packets, s->aborted, s->dropped, s->errors, left);
@@ -619,6 +820,11 @@ int tbm_final(void) {
              "errors %lld, %d outstanding\n",
              d, mm[d].writes, mm[d].reads, mm[d].b_checked, mm[d].r_checked, mm[d].far_checked, mm[d].cut,
              mm[d].errors, tbm_axi_outstanding(d));
+  for (d = 0; d < DIES; d++)
+    if (mm[d].must_cut + mm[d].failed_err + mm[d].abandoned)
+      printf("model: manager die %d: %lld transactions outstanding at a cut, %lld accepted while failed, %lld "
+             "dropped by a reset\n",
+             d, mm[d].must_cut, mm[d].failed_err, mm[d].abandoned);
   if (undelivered) {
     printf("Error: %d packets were never delivered\n", undelivered);
     total_errors++;

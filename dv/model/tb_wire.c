@@ -18,7 +18,7 @@ enum { HUNT, LINK };
 enum {
   STAT_GOOD, STAT_BAD, STAT_POISONED, STAT_IDLE, STAT_DATA, STAT_NEW, STAT_REPLAYED, STAT_NAK, STAT_PROTOCOL,
   STAT_TRAININGS, STAT_DESKEW_FAIL, STAT_PAYLOAD_QWORDS, STAT_ACK_ADVANCE, STAT_CREDIT0, STAT_CREDIT1,
-  STAT_CREDIT2, STAT_CREDIT3, STAT_COUNT
+  STAT_CREDIT2, STAT_CREDIT3, STAT_NAK_ACK, STAT_LAST_ACK, STAT_COUNT
 };
 
 typedef struct {
@@ -65,8 +65,11 @@ static void restart(wire_t *w) {
   w->beat = 0;
 }
 
+void tbw_tx_init(void);
+
 void tbw_init(void) {
   int d;
+  tbw_tx_init();
   memset(wires, 0, sizeof(wires));
   for (d = 0; d < DIRS; d++) {
     restart(&wires[d]);
@@ -84,10 +87,14 @@ static void check_flit(wire_t *w, int dir) {
     return;
   }
   w->stats[STAT_GOOD]++;
-  if (hdr >> 2 & 1) w->stats[STAT_NAK]++;
+  if (hdr >> 2 & 1) {
+    w->stats[STAT_NAK]++;
+    w->stats[STAT_NAK_ACK] = hdr >> 11 & 0xff;
+  }
   if ((int)(hdr >> 11 & 0xff) != w->last_ack) {
     w->stats[STAT_ACK_ADVANCE]++;
     w->last_ack = hdr >> 11 & 0xff;
+    w->stats[STAT_LAST_ACK] = w->last_ack;
   }
   w->stats[STAT_CREDIT0 + (hdr >> 19 & 3)]++;
   if (hdr >> 29) w->stats[STAT_PROTOCOL]++;
@@ -150,6 +157,7 @@ static void deskew(wire_t *w) {
   w->beat = 0;
   w->last_data_seq = -1;
   w->last_ack = 255;
+  w->stats[STAT_LAST_ACK] = 255;
   w->stats[STAT_TRAININGS]++;
 }
 
@@ -223,4 +231,169 @@ void tbw_report(int dir) {
          "%lld %lld %lld %lld\n",
          dir, flits ? 100.0 * 8 * w->stats[STAT_PAYLOAD_QWORDS] / (128.0 * flits) : 0.0, w->stats[STAT_ACK_ADVANCE],
          w->stats[STAT_CREDIT0], w->stats[STAT_CREDIT1], w->stats[STAT_CREDIT2], w->stats[STAT_CREDIT3]);
+}
+
+/* transmit side: the words a die sends, before the phy faults, so that one chosen flit can be corrupted */
+
+enum {
+  TX_FLITS, TX_DATA, TX_NEW, TX_REPLAYED, TX_REPLAYS, TX_RESTARTS, TX_INVERTED, TX_BAD, TX_SEQ_ERRORS,
+  TX_CORRUPTED, TX_NEWEST, TX_TRAININGS, TX_SESSIONS, TX_FIRST_SEQ, TX_REPLAY_START, TX_COUNT
+};
+enum { TARGET_NONE, TARGET_NEW, TARGET_REPLAYED, TARGET_NAK };
+
+typedef struct {
+  int state;
+  uint16_t prev[PHY_LANES];
+  int align_run;
+  int map[LANES];
+  uint32_t scrambler[LANES];
+  uint8_t flit[128];
+  int beat;
+  int newest, last_seq, in_replay, replay_index, first_data, cut, broken;
+  int target, target_seq, target_index;
+  long long slot_written[32];
+  long long stats[TX_COUNT];
+} tx_t;
+
+static tx_t txs[DIRS];
+
+void tbw_tx_init(void) {
+  int d;
+  memset(txs, 0, sizeof(txs));
+  for (d = 0; d < DIRS; d++) {
+    txs[d].newest = -1;
+    txs[d].stats[TX_NEWEST] = -1;
+    txs[d].stats[TX_FIRST_SEQ] = -1;
+  }
+}
+
+/* the session of the sending die was cut, so sequence numbers restart at the next training */
+void tbw_cut(int dir) { txs[dir].cut = 1; }
+
+void tbw_target(int dir, int kind, int seq, int index) {
+  txs[dir].target = kind;
+  txs[dir].target_seq = seq;
+  txs[dir].target_index = index;
+}
+
+long long tbw_tx_stat(int dir, int what) { return what < TX_COUNT ? txs[dir].stats[what] : 0; }
+
+/* flit count at which the newest flit stored in the replay slot was sent */
+long long tbw_tx_slot(int dir, int slot) { return txs[dir].slot_written[slot & 31]; }
+
+/* returns 1 when the flit that ends in this beat is to be corrupted */
+static int tx_flit(tx_t *t) {
+  uint32_t crc = (uint32_t)crc32(0L, t->flit, 124);
+  uint32_t got = t->flit[124] | t->flit[125] << 8 | t->flit[126] << 16 | (uint32_t)t->flit[127] << 24;
+  uint32_t hdr = t->flit[120] | t->flit[121] << 8 | t->flit[122] << 16 | (uint32_t)t->flit[123] << 24;
+  int type = hdr & 3, seq = hdr >> 3 & 0xff, replayed = 0, hit = 0;
+  t->stats[TX_FLITS]++;
+  if (got != crc) {
+    t->stats[got == ~crc ? TX_INVERTED : TX_BAD]++;
+    return 0;
+  }
+  if (type == 1) {
+    t->stats[TX_DATA]++;
+    if (t->first_data) {
+      t->first_data = 0;
+      t->stats[TX_FIRST_SEQ] = seq;
+      if (t->newest < 0) t->stats[TX_SESSIONS]++;
+    }
+    if (t->newest < 0 ? seq == 0 : seq == ((t->newest + 1) & 0xff)) {
+      t->stats[TX_NEW]++;
+      t->newest = seq;
+      t->stats[TX_NEWEST] = seq;
+      t->in_replay = 0;
+      t->slot_written[seq & 31] = t->stats[TX_FLITS];
+    } else if (t->newest >= 0 && ((t->newest - seq) & 0xff) < 32) {
+      t->stats[TX_REPLAYED]++;
+      replayed = 1;
+      if (!t->in_replay || seq != ((t->last_seq + 1) & 0xff)) {
+        if (t->in_replay) t->stats[TX_RESTARTS]++;
+        t->stats[TX_REPLAYS]++;
+        t->stats[TX_REPLAY_START] = seq;
+        t->replay_index = 0;
+      } else {
+        t->replay_index++;
+      }
+      t->in_replay = seq != t->newest;
+    } else {
+      t->stats[TX_SEQ_ERRORS]++;
+      if (t->stats[TX_SEQ_ERRORS] < 5) printf("Error: transmit side: DATA flit %d after newest %d\n", seq, t->newest);
+    }
+    t->last_seq = seq;
+    if (t->target == TARGET_NEW && !replayed && seq == t->target_seq) hit = 1;
+    if (t->target == TARGET_REPLAYED && replayed && t->replay_index == t->target_index) hit = 1;
+  }
+  if (t->target == TARGET_NAK && (hdr >> 2 & 1)) hit = 1;
+  if (hit) {
+    t->target = TARGET_NONE;
+    t->stats[TX_CORRUPTED]++;
+  }
+  return hit;
+}
+
+void tbw_tx_word(int dir, const svBitVecVal *data, svBitVecVal *flip) {
+  tx_t *t = &txs[dir];
+  uint16_t word[PHY_LANES];
+  int p, i, markers = 0, aligns = 0;
+  for (p = 0; p < PHY_LANES; p++) word[p] = (uint16_t)(data[p / 2] >> (16 * (p % 2)));
+  memset(flip, 0, 4 * ((PHY_LANES * 16 + 31) / 32));
+
+  for (p = 0; p < PHY_LANES; p++) {
+    aligns += word[p] == ALIGN_WORD;
+    markers += word[p] == MARKER_WORD && t->prev[p] == ALIGN_WORD;
+  }
+  /* a flit cut short by a training or a reset of the sending die is no flit */
+  if (t->state == LINK) {
+    t->align_run = aligns >= 12 ? t->align_run + 1 : 0;
+    if (aligns >= 12) t->broken = 1;
+    if (t->align_run >= 4) t->state = HUNT;
+  }
+  if (t->state == HUNT) {
+    if (markers >= LANES) {
+      i = 0;
+      for (p = 0; p < PHY_LANES; p++)
+        if (word[p] == MARKER_WORD && t->prev[p] == ALIGN_WORD && i < LANES) t->map[i++] = p;
+      for (i = 0; i < LANES; i++) t->scrambler[i] = 0x7fffffu ^ ((uint32_t)i << 4);
+      t->state = LINK;
+      t->beat = 0;
+      t->align_run = 0;
+      t->first_data = 1;
+      t->in_replay = 0;
+      t->broken = 0;
+      t->stats[TX_TRAININGS]++;
+      if (t->cut) {
+        t->cut = 0;
+        t->newest = -1;
+        t->stats[TX_NEWEST] = -1;
+      }
+    }
+  } else {
+    for (i = 0; i < LANES; i++) {
+      uint16_t plain = word[t->map[i]] ^ scramble_word(&t->scrambler[i]);
+      t->flit[32 * t->beat + 2 * i] = (uint8_t)plain;
+      t->flit[32 * t->beat + 2 * i + 1] = (uint8_t)(plain >> 8);
+    }
+    if (++t->beat == 4) {
+      t->beat = 0;
+      /* one bit of the CRC, which logical lane 15 carries in the last beat */
+      if (t->broken) {
+        t->broken = 0;
+      } else if (tx_flit(t)) {
+        p = t->map[LANES - 1];
+        flip[p / 2] |= 1u << (16 * (p % 2) + 15);
+      }
+    }
+  }
+  for (p = 0; p < PHY_LANES; p++) t->prev[p] = word[p];
+}
+
+void tbw_tx_report(int dir) {
+  tx_t *t = &txs[dir];
+  printf("transmit %d: trainings %lld, sessions %lld, flits %lld, data %lld (new %lld replayed %lld), replays %lld, "
+         "restarted %lld, inverted %lld, corrupted here %lld\n",
+         dir, t->stats[TX_TRAININGS], t->stats[TX_SESSIONS], t->stats[TX_FLITS], t->stats[TX_DATA], t->stats[TX_NEW],
+         t->stats[TX_REPLAYED], t->stats[TX_REPLAYS], t->stats[TX_RESTARTS], t->stats[TX_INVERTED],
+         t->stats[TX_CORRUPTED]);
 }

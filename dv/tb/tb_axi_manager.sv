@@ -91,8 +91,18 @@ module tb_axi_manager #(
   logic [ 7:0] most_reads = '0;
   logic [ 7:0] most_writes = '0;
   logic [31:0] w_leads = '0;
+  logic [31:0] abandoned = '0;
+  bit running = 1'b0;
 
-  assign stat = '{issued, completed, failures, b_responses, most_reads, most_writes, w_leads};
+  assign stat = '{
+          issued,
+          completed + abandoned,
+          failures,
+          b_responses,
+          most_reads,
+          most_writes,
+          w_leads
+      };
 
   assign awvalid = aw_offer & rst_n;
   assign wvalid = w_offer & rst_n;
@@ -314,11 +324,17 @@ module tb_axi_manager #(
     reads_now  = port_reads;
     writes_now = port_writes;
     if (rst_n === 1'b1) begin
-      if (arvalid === 1'b1 && arready === 1'b1) reads_now++;
+      running = 1'b1;
+      if (arvalid === 1'b1 && arready === 1'b1) begin
+        reads_now++;
+        tbm_axi_accept(Die, 1, longint'($time));
+      end
+      if (awvalid === 1'b1 && awready === 1'b1) tbm_axi_accept(Die, 0, longint'($time));
       if (rvalid === 1'b1 && rready === 1'b1 && rlast === 1'b1) reads_now--;
       if (awvalid === 1'b1 && awready === 1'b1) writes_now++;
       if (bvalid === 1'b1 && bready === 1'b1) writes_now--;
       if (wvalid === 1'b1 && wready === 1'b1) begin
+        if (wlast) tbm_axi_wlast(Die, longint'($time));
         if (!w_in_burst && w_firsts >= aw_taken) w_leads <= w_leads + 1;
         if (!w_in_burst) w_firsts++;
         w_in_burst = !wlast;
@@ -348,13 +364,43 @@ module tb_axi_manager #(
     port_writes = writes_now;
   end
 
-  // responses
+  // a reset of the die in mid-traffic drops every request, and the model forgets them
+  always @(negedge rst_n) begin
+    if (running) begin
+      abandoned <= issued - completed;
+      aw_queue.delete();
+      ar_queue.delete();
+      w_queue.delete();
+      writes_open = 0;
+      reads_open = 0;
+      holdoff_count = 63;
+      port_reads = 0;
+      port_writes = 0;
+      aw_taken = 0;
+      w_firsts = 0;
+      w_in_burst = 1'b0;
+      aw_offer <= 1'b0;
+      w_offer <= 1'b0;
+      ar_offer <= 1'b0;
+    end
+  end
+
+  // responses, each beat with the time it was first offered
+  longint b_started = 0;
+  longint r_started = 0;
+  bit b_held = 1'b0;
+  bit r_held = 1'b0;
+
   always @(posedge clk) begin
     int done, failed;
     done   = 0;
     failed = 0;
+    if (rst_n === 1'b1 && bvalid === 1'b1 && !b_held) b_started = longint'($time);
+    if (rst_n === 1'b1 && rvalid === 1'b1 && !r_held) r_started = longint'($time);
+    b_held = rst_n === 1'b1 && bvalid === 1'b1 && bready !== 1'b1;
+    r_held = rst_n === 1'b1 && rvalid === 1'b1 && rready !== 1'b1;
     if (rst_n === 1'b1 && bvalid === 1'b1 && bready === 1'b1) begin
-      if (tbm_axi_b(Die, int'(bid), int'(bresp)) != 0) begin
+      if (tbm_axi_b(Die, int'(bid), int'(bresp), b_started) != 0) begin
         failed++;
         $display("Error: die %0d: B id %0d resp %0d differs from the model", Die, bid, bresp);
       end
@@ -363,7 +409,7 @@ module tb_axi_manager #(
       writes_open--;
     end
     if (rst_n === 1'b1 && rvalid === 1'b1 && rready === 1'b1) begin
-      if (tbm_axi_r(Die, int'(rid), rdata, int'(rresp), int'(rlast)) != 0) begin
+      if (tbm_axi_r(Die, int'(rid), rdata, int'(rresp), int'(rlast), r_started) != 0) begin
         failed++;
         $display("Error: die %0d: R id %0d resp %0d last %0d differs from the model", Die, rid,
                  rresp, rlast);

@@ -68,10 +68,13 @@ module tb_phy #(
   always @(posedge tx_clk) begin
     if (tx_valid === 1'b1) begin
       lanes_t out;
+      bit [PhyLanes*LaneWidth-1:0] flip;
+      // a flit chosen by the test is corrupted before the lane faults
+      tbw_tx_word(Direction, tx_data, flip);
       for (int p = 0; p < PhyLanes; p++) begin
         logic [LaneWidth-1:0] word, delayed;
         logic [2*LaneWidth-1:0] pair;
-        word = tx_data[p];
+        word = tx_data[p] ^ flip[LaneWidth*p+:LaneWidth];
         delayed = skew[p] == 0 ? word : history[p][skew[p]-1];
         for (int k = 3; k > 0; k--) history[p][k] = history[p][k-1];
         history[p][0] = word;

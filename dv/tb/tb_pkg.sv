@@ -33,16 +33,55 @@ package tb_pkg;
   localparam logic [11:0] RegTxLanes = 12'h024;
   localparam logic [11:0] RegRxLanes = 12'h028;
   localparam logic [11:0] RegErrStatus = 12'h030;
+  localparam logic [11:0] RegIntEnable = 12'h034;
   localparam logic [11:0] RegCount = 12'h100;
   localparam logic [31:0] IdValue = 32'h5054_4432;
+  localparam logic [3:0] StateHello = 4'd1;
+  localparam logic [3:0] StateLaneTest = 4'd2;
+  localparam logic [3:0] StateLaneReport = 4'd3;
+  localparam logic [3:0] StateDeskew = 4'd4;
+  localparam logic [3:0] StateLinkUp = 4'd5;
   localparam logic [3:0] StateActive = 4'd6;
+  localparam logic [3:0] StateBackoff = 4'd7;
   localparam logic [3:0] StateFailed = 4'd8;
+  localparam int TrainLimit = 7936;
   localparam int ErrSessionLost = 0;
+  localparam int ErrLinkFailed = 1;
+  localparam int ErrUncorrectable = 2;
+  localparam int ErrTmr = 4;
+  localparam int ErrCorrected = 9;
+  localparam int ErrUpset = 10;
   localparam int CountCrcErrors = 0;
   localparam int CountReplays = 3;
   localparam int CountRetrains = 4;
   localparam int CountRepairs = 5;
+  localparam int CountScrubCorrect = 6;
+  localparam int CountUncorrectable = 7;
+  localparam int CountTmrMismatch0 = 8;
+  localparam int CountLoss0 = 12;
+  localparam int CountReplayCorrect = 16;
+  localparam int CountAttempts = 17;
   localparam int CountGoodFlits = 19;
+  localparam int CountUpset = 21;
+
+  // upsets forced into one die
+  localparam logic [1:0] UpsetFsm = 2'd1;
+  localparam logic [1:0] UpsetWindow = 2'd2;
+  localparam logic [1:0] UpsetRam = 2'd3;
+  localparam int ReplayBanks = 4;
+  localparam int ReplayRows = 128;
+  localparam int ReplaySlots = 32;
+  localparam int SlotQwords = 15;
+
+  typedef struct packed {
+    logic [15:0] serial;
+    logic [1:0]  kind;
+    logic [1:0]  copy;
+    logic [6:0]  bit_index;
+    logic [1:0]  bank;
+    logic [6:0]  row;
+    logic [71:0] mask;
+  } upset_t;
 
   // stream source and sink control
   typedef struct packed {
@@ -106,12 +145,41 @@ package tb_pkg;
   import "DPI-C" function void tbm_init();
   import "DPI-C" function void tbm_loss_begin();
   import "DPI-C" function void tbm_loss_end();
+  import "DPI-C" function void tbm_cut(
+    input int die,
+    input longint now,
+    input longint slack
+  );
+  import "DPI-C" function void tbm_die_reset(
+    input int die,
+    input longint now,
+    input longint slack
+  );
+  import "DPI-C" function void tbm_axi_failed(
+    input int die,
+    input int on,
+    input longint now
+  );
+  import "DPI-C" function void tbm_axi_wlast(
+    input int die,
+    input longint now
+  );
+  import "DPI-C" function void tbm_axi_accept(
+    input int die,
+    input int is_read,
+    input longint now
+  );
+  import "DPI-C" function void tbm_axis_abandon(
+    input int die,
+    input int ch
+  );
   import "DPI-C" function void tbm_axis_sent(
     input int die,
     input int ch,
     input bit [255:0] data,
     input int keep,
-    input int last
+    input int last,
+    input longint now
   );
   import "DPI-C" function int tbm_axis_recv(
     input int die,
@@ -168,14 +236,16 @@ package tb_pkg;
   import "DPI-C" function int tbm_axi_b(
     input int die,
     input int id,
-    input int resp
+    input int resp,
+    input longint started
   );
   import "DPI-C" function int tbm_axi_r(
     input int die,
     input int id,
     input bit [255:0] data,
     input int resp,
-    input int last
+    input int last,
+    input longint started
   );
   import "DPI-C" function int tbm_axi_outstanding(input int die);
   import "DPI-C" function int tbm_mem_aw(
@@ -244,6 +314,27 @@ package tb_pkg;
     input int what
   );
   import "DPI-C" function void tbw_report(input int dir);
+  import "DPI-C" function void tbw_tx_word(
+    input int dir,
+    input bit [287:0] data,
+    output bit [287:0] flip
+  );
+  import "DPI-C" function void tbw_cut(input int dir);
+  import "DPI-C" function void tbw_target(
+    input int dir,
+    input int kind,
+    input int seq,
+    input int index
+  );
+  import "DPI-C" function longint tbw_tx_stat(
+    input int dir,
+    input int what
+  );
+  import "DPI-C" function longint tbw_tx_slot(
+    input int dir,
+    input int slot
+  );
+  import "DPI-C" function void tbw_tx_report(input int dir);
   localparam int WireGood = 0;
   localparam int WireBad = 1;
   localparam int WireInverted = 2;
@@ -254,6 +345,28 @@ package tb_pkg;
   localparam int WireNak = 7;
   localparam int WireProtocol = 8;
   localparam int WireTrainings = 9;
+  localparam int WireNakAck = 17;
+  localparam int WireLastAck = 18;
+
+  // transmit side of the wire checker
+  localparam int TxFlits = 0;
+  localparam int TxData = 1;
+  localparam int TxNew = 2;
+  localparam int TxReplayed = 3;
+  localparam int TxReplays = 4;
+  localparam int TxRestarts = 5;
+  localparam int TxInverted = 6;
+  localparam int TxBad = 7;
+  localparam int TxSeqErrors = 8;
+  localparam int TxCorrupted = 9;
+  localparam int TxNewest = 10;
+  localparam int TxTrainings = 11;
+  localparam int TxSessions = 12;
+  localparam int TxFirstSeq = 13;
+  localparam int TxReplayStart = 14;
+  localparam int TargetNew = 1;
+  localparam int TargetReplayed = 2;
+  localparam int TargetNak = 3;
 
   // every unit draws from its own generator, seeded from +seed and its place in the bench, because the
   // simulators need not give two instances of one module different $urandom streams.

@@ -1,7 +1,7 @@
   localparam int MmErrors = 2;
-  localparam int MmReadBeats = 4;
-  localparam int MmFarWriteBeats = 5;
-  localparam int MmWriteResponses = 6;
+  localparam int MmReadBeats = 10;
+  localparam int MmFarWriteBeats = 11;
+  localparam int MmWriteResponses = 12;
 
   // one stream channel alone
   task automatic test_goodput_one();

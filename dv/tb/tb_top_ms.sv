@@ -29,6 +29,12 @@ module tb_top_ms;
   axi_memory_cfg_t [1:0] memory_cfg;
   logic [1:0][31:0] bench_errors;
   logic [1:0] shared_ready;
+  upset_t [1:0] upset_request;
+  logic [1:0][3:0] link_state;
+  logic [1:0] copies_agree;
+  int upsets_applied[2];
+  int reset_checked[2];
+  logic [1:0][7:0] first_offers;
 
   logic [1:0][PhyLanes-1:0][LaneWidth-1:0] phy_tx_data;
   logic [1:0] phy_tx_valid;
@@ -71,7 +77,14 @@ module tb_top_ms;
       .manager_stat(manager_stat),
       .memory_cfg  (memory_cfg),
       .bench_errors(bench_errors),
-      .shared_ready(shared_ready)
+      .shared_ready(shared_ready),
+      .irq         (irq),
+      .upset_request(upset_request),
+      .link_state  (link_state),
+      .copies_agree(copies_agree),
+      .upsets_applied(upsets_applied),
+      .reset_checked(reset_checked),
+      .first_offers(first_offers)
   );
 
   // lanes, one model per direction
@@ -442,8 +455,9 @@ module tb_top_ms;
     end
 
     tb_reset_check #(
-        .Die  (d),
-        .Width(2 * Streams + 15)
+        .Die(d),
+        .Width(2 * Streams + 15),
+        .OfferWidth(8)
     ) u_reset_check (
         .clk(clk[d]),
         .rst_n(rst_n[d]),
@@ -466,7 +480,20 @@ module tb_top_ms;
           m_bready,
           m_rready
         }),
-        .errors(reset_errors)
+        .offers({3'b111, s_tvalid, s_awvalid, s_wvalid, s_arvalid}),
+        .errors(reset_errors),
+        .checked(reset_checked[d]),
+        .first_offers(first_offers[d])
+    );
+
+    tb_upset #(
+        .Die(d)
+    ) u_upset (
+        .clk         (clk[d]),
+        .request     (upset_request[d]),
+        .link_state  (link_state[d]),
+        .copies_agree(copies_agree[d]),
+        .applied     (upsets_applied[d])
     );
   end
 
