@@ -88,8 +88,8 @@ module tb_axi_manager #(
   logic [31:0] completed = '0;
   logic [31:0] failures = '0;
   logic [31:0] b_responses = '0;
-  logic [ 7:0] most_reads = '0;
-  logic [ 7:0] most_writes = '0;
+  logic [7:0] most_reads = '0;
+  logic [7:0] most_writes = '0;
   logic [31:0] w_leads = '0;
   logic [31:0] abandoned = '0;
   bit running = 1'b0;
@@ -380,7 +380,7 @@ module tb_axi_manager #(
       w_firsts = 0;
       w_in_burst = 1'b0;
       aw_offer <= 1'b0;
-      w_offer <= 1'b0;
+      w_offer  <= 1'b0;
       ar_offer <= 1'b0;
     end
   end

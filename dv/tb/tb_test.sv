@@ -31,8 +31,8 @@ module tb_test #(
     output tb_pkg::upset_t            [1:0]                         upset_request,
     input  logic                      [1:0][                   3:0] link_state,
     input  logic                      [1:0]                         copies_agree,
-    input  int                                                      upsets_applied [2],
-    input  int                                                      reset_checked  [2],
+    input  int                                                      upsets_applied[2],
+    input  int                                                      reset_checked [2],
     input  logic                      [1:0][                   7:0] first_offers
 );
   import tb_pkg::*;
@@ -831,8 +831,8 @@ module tb_test #(
       held_checks[die]++;
       if (beats != held_beats[die]) begin
         failures++;
-        $display("Error: die %0d: a stream input took a beat while the link was failed (cycle %0d)", die,
-                 cycle);
+        $display("Error: die %0d: a stream input took a beat while the link was failed (cycle %0d)",
+                 die, cycle);
       end
     end
     held_beats[die] = beats;
@@ -891,8 +891,9 @@ module tb_test #(
     record.live = live;
     upset(die, UpsetRam, 0, 0, record.bank, record.row, random_mask(bits));
     ram_upsets.push_back(record);
-    $display("die %0d: %0d-bit upset in qword %0d of the flit with sequence %0d (bank %0d row %0d) at cycle %0d",
-             die, bits, qword, record.seq, record.bank, record.row, cycle);
+    $display(
+        "die %0d: %0d-bit upset in qword %0d of the flit with sequence %0d (bank %0d row %0d) at cycle %0d",
+        die, bits, qword, record.seq, record.bank, record.row, cycle);
   endtask
 
   // upset words hit that no later flit overwrote, per die and number of flipped bits
@@ -903,7 +904,9 @@ module tb_test #(
     foreach (ram_upsets[i])
     if (ram_upsets[i].die == die && ram_upsets[i].bits == bits &&
           (with_replayed || !ram_upsets[i].replayed) && (!live_only || ram_upsets[i].live) &&
-          tbw_tx_slot(die, ram_upsets[i].seq) <= ram_upsets[i].flits)
+          tbw_tx_slot(
+            die, ram_upsets[i].seq
+        ) <= ram_upsets[i].flits)
       kept++;
     return kept;
   endfunction
@@ -958,7 +961,9 @@ module tb_test #(
     prior = tbw_tx_stat(dir, TxCorrupted);
     tbw_target(dir, TargetNew, seq & 255, 0);
     waited = 0;
-    while (tbw_tx_stat(dir, TxCorrupted) == prior && waited < 20000) begin
+    while (tbw_tx_stat(
+        dir, TxCorrupted
+    ) == prior && waited < 20000) begin
       tick(dir);
       waited++;
     end
@@ -974,7 +979,9 @@ module tb_test #(
   task automatic wait_nak(input int dir, input longint prior, input int limit, output int ack);
     int waited;
     waited = 0;
-    while (tbw_stat(1 - dir, WireNak) == prior && waited < limit) begin
+    while (tbw_stat(
+        1 - dir, WireNak
+    ) == prior && waited < limit) begin
       tick(dir);
       waited++;
     end
@@ -988,9 +995,9 @@ module tb_test #(
   // a flit corrupted on the wire, and an upset of one of its words once the NAK reaches the sender, so the
   // replay that follows reads the word
   task automatic replayed_upset(input int dir, input int bits, output bit ok);
-    int  seq;
-    int  ack;
-    bit  done;
+    int seq;
+    int ack;
+    bit done;
     longint naks;
     ok   = 1'b0;
     seq  = next_seq(dir, 3);
@@ -1047,8 +1054,11 @@ module tb_test #(
   task automatic expect_new_sessions(input longint sessions[2]);
     int waited;
     waited = 0;
-    while ((tbw_tx_stat(0, TxSessions) == sessions[0] || tbw_tx_stat(1, TxSessions) == sessions[1]) &&
-           waited < 8000) begin
+    while ((tbw_tx_stat(
+        0, TxSessions
+    ) == sessions[0] || tbw_tx_stat(
+        1, TxSessions
+    ) == sessions[1]) && waited < 8000) begin
       tick(0);
       waited++;
     end
@@ -1078,14 +1088,15 @@ module tb_test #(
     longint aborted;
     aborted = 0;
     for (int d = 0; d < 2; d++)
-    for (int c = 0; c < Streams; c++) aborted += tbm_stream_count(d, c, 3);
+      for (int c = 0; c < Streams; c++) aborted += tbm_stream_count(d, c, 3);
     $display("stream packets ended with TUSER: %0d", aborted);
     checks++;
     if (aborted == 0) fail("no stream packet was cut with TUSER");
     if (HasAxi)
       for (int d = 0; d < 2; d++) begin
-        $display("die %0d: %0d transactions outstanding at a cut, %0d completed with SLVERR by a cut",
-                 d, tbm_mm_count(d, 5), tbm_mm_count(d, 4));
+        $display(
+            "die %0d: %0d transactions outstanding at a cut, %0d completed with SLVERR by a cut",
+            d, tbm_mm_count(d, 5), tbm_mm_count(d, 4));
         checks++;
         if (tbm_mm_count(d, 5) == 0 || tbm_mm_count(d, 4) == 0)
           fail($sformatf("die %0d: no transaction was outstanding at the cut", d));
@@ -1114,15 +1125,17 @@ module tb_test #(
       die = n % 2;
       tick(die, 40 + int'(rng.draw() % 200));
       newest = int'(tbw_tx_stat(die, TxNewest));
-      acked = int'(tbw_stat(1 - die, WireLastAck));
-      live = (newest - acked) & 255;
+      acked  = int'(tbw_stat(1 - die, WireLastAck));
+      live   = (newest - acked) & 255;
       if (live > ReplaySlots - 3) live = 0;
       if (n / 2 % 2 == 0 && live > 0) seq = acked + 1 + int'(rng.draw() % live);
       else seq = acked - 1 - int'(rng.draw() % (ReplaySlots - live - 2));
       seq   = seq & 255;
       qword = int'(rng.draw() % SlotQwords);
       if (!word_taken(
-              die, (qword % 4 + seq % ReplaySlots) % ReplayBanks, 4 * (seq % ReplaySlots) + qword / 4
+              die,
+              (qword % 4 + seq % ReplaySlots) % ReplayBanks,
+              4 * (seq % ReplaySlots) + qword / 4
           ))
         ram_upset(die, seq, qword, 1, 1'b0, n / 2 % 2 == 0 && live > 0);
     end
@@ -1140,8 +1153,9 @@ module tb_test #(
                value - replayed[d], inflight[d]);
       checks++;
       if (inflight[d] == 0 || int'(value - replayed[d]) < inflight[d])
-        fail($sformatf("die %0d: %0d replayed words corrected, %0d upset", d, value - replayed[d],
-                       inflight[d]));
+        fail($sformatf(
+             "die %0d: %0d replayed words corrected, %0d upset", d, value - replayed[d], inflight[d]
+             ));
     end
 
     // double upsets in acknowledged slots under traffic
@@ -1161,13 +1175,15 @@ module tb_test #(
       die = n % 2;
       tick(die, 4);
       newest = int'(tbw_tx_stat(die, TxNewest));
-      acked = int'(tbw_stat(1 - die, WireLastAck));
-      live = (newest - acked) & 255;
+      acked  = int'(tbw_stat(1 - die, WireLastAck));
+      live   = (newest - acked) & 255;
       if (live == 0 || live >= ReplaySlots) continue;
       seq   = (acked + 1 + int'(rng.draw() % live)) & 255;
       qword = int'(rng.draw() % SlotQwords);
       if (!word_taken(
-              die, (qword % 4 + seq % ReplaySlots) % ReplayBanks, 4 * (seq % ReplaySlots) + qword / 4
+              die,
+              (qword % 4 + seq % ReplaySlots) % ReplayBanks,
+              4 * (seq % ReplaySlots) + qword / 4
           ))
         ram_upset(die, seq, qword, 1, 1'b0, 1'b1);
       if (streams_drained() && managers_drained()) break;
@@ -1207,8 +1223,11 @@ module tb_test #(
         logic [31:0] scrubbed, bad;
         read_count(d, CountScrubCorrect, scrubbed);
         read_count(d, CountUncorrectable, bad);
-        if (int'(scrubbed - scrub[d]) < upsets_kept(d, 1, 1'b0) ||
-            int'(bad - uncorrectable[d]) < upsets_kept(d, 2, 1'b1))
+        if (int'(scrubbed - scrub[d]) < upsets_kept(
+                d, 1, 1'b0
+            ) || int'(bad - uncorrectable[d]) < upsets_kept(
+                d, 2, 1'b1
+            ))
           done = 1'b0;
       end
       if (done || waited > 8192 + 256) break;
@@ -1221,16 +1240,28 @@ module tb_test #(
       read_count(d, CountUncorrectable, bad);
       $display(
           "die %0d: scrubber corrected %0d words for %0d single upsets kept, %0d uncorrectable for %0d double, within %0d cycles",
-          d, scrubbed - scrub[d], upsets_kept(d, 1, 1'b0), bad - uncorrectable[d],
-          upsets_kept(d, 2, 1'b1), waited);
+          d, scrubbed - scrub[d], upsets_kept(d, 1, 1'b0), bad - uncorrectable[d], upsets_kept(
+          d, 2, 1'b1), waited);
       checks++;
       if (int'(scrubbed - scrub[d]) < upsets_kept(d, 1, 1'b0))
-        fail($sformatf("die %0d: scrubber corrected %0d words, %0d upsets were kept", d,
-                       scrubbed - scrub[d], upsets_kept(d, 1, 1'b0)));
+        fail($sformatf(
+             "die %0d: scrubber corrected %0d words, %0d upsets were kept",
+             d,
+             scrubbed - scrub[d],
+             upsets_kept(
+                 d, 1, 1'b0
+             )
+             ));
       checks++;
       if (int'(bad - uncorrectable[d]) < upsets_kept(d, 2, 1'b1))
-        fail($sformatf("die %0d: %0d uncorrectable words counted, %0d double upsets were kept", d,
-                       bad - uncorrectable[d], upsets_kept(d, 2, 1'b1)));
+        fail($sformatf(
+             "die %0d: %0d uncorrectable words counted, %0d double upsets were kept",
+             d,
+             bad - uncorrectable[d],
+             upsets_kept(
+                 d, 2, 1'b1
+             )
+             ));
       reg_read(d, RegErrStatus, status);
       checks++;
       if (!status[ErrCorrected]) fail($sformatf("die %0d: corrected-word bit not set", d));
@@ -1291,7 +1322,7 @@ module tb_test #(
 
   // one copy of the link state machine upset in every state of a training and a retrain, and one copy of
   // the retry window under traffic
-  int tmr_hits[2][2][16];
+  int tmr_hits[2][2] [16];
   int tmr_copy[2][3];
 
   task automatic tmr_phase(input int phase, input int limit, output int took);
@@ -1369,29 +1400,41 @@ module tb_test #(
     for (int phase = 0; phase < 2; phase++) begin
       checks++;
       if (took[phase] < 0 || took[phase] > TrainLimit)
-        fail($sformatf("%s took %0d cycles with upsets, the limit of one attempt is %0d",
-                       phase == 0 ? "training" : "the retrain", took[phase], TrainLimit));
+        fail($sformatf(
+             "%s took %0d cycles with upsets, the limit of one attempt is %0d",
+             phase == 0 ? "training" : "the retrain",
+             took[phase],
+             TrainLimit
+             ));
       for (int state = StateHello; state <= StateActive; state++) begin
         checks++;
         if (tmr_hits[phase][0][state] + tmr_hits[phase][1][state] == 0)
-          fail($sformatf("no upset in state %0d of the %s", state,
-                         phase == 0 ? "training" : "retrain"));
+          fail($sformatf(
+               "no upset in state %0d of the %s", state, phase == 0 ? "training" : "retrain"));
       end
     end
     for (int d = 0; d < 2; d++) begin
-      $display("die %0d: upsets per state in training %p, in the retrain %p, per copy %p, window %0d",
-               d, tmr_hits[0][d], tmr_hits[1][d], tmr_copy[d], window_upsets[d]);
+      $display(
+          "die %0d: upsets per state in training %p, in the retrain %p, per copy %p, window %0d",
+          d, tmr_hits[0][d], tmr_hits[1][d], tmr_copy[d], window_upsets[d]);
       for (int copy = 0; copy < 3; copy++) begin
         read_count(d, CountTmrMismatch0 + copy, value);
         $display("die %0d: copy %0d differed from the vote in %0d cycles", d, copy, value);
         checks++;
         if (tmr_copy[d][copy] == 0 ? value != 0 : int'(value) < tmr_copy[d][copy])
-          fail($sformatf("die %0d: mismatch counter of copy %0d reads %0d after %0d upsets", d, copy,
-                         value, tmr_copy[d][copy]));
+          fail($sformatf(
+               "die %0d: mismatch counter of copy %0d reads %0d after %0d upsets",
+               d,
+               copy,
+               value,
+               tmr_copy[d][copy]
+               ));
       end
       read_count(d, CountAttempts, value);
       checks++;
-      if (value != 2) fail($sformatf("die %0d: %0d training attempts for one training and one retrain", d, value));
+      if (value != 2)
+        fail($sformatf("die %0d: %0d training attempts for one training and one retrain", d, value
+             ));
       read_count(d, CountRetrains, value);
       checks++;
       if (value != 1) fail($sformatf("die %0d: %0d retrains counted for one", d, value));
@@ -1404,8 +1447,12 @@ module tb_test #(
                  window_upsets[d]);
         checks++;
         if (int'(value) < window_upsets[d] || !status[ErrUpset])
-          fail($sformatf("die %0d: %0d voted register mismatches counted for %0d window upsets", d,
-                         value, window_upsets[d]));
+          fail($sformatf(
+               "die %0d: %0d voted register mismatches counted for %0d window upsets",
+               d,
+               value,
+               window_upsets[d]
+               ));
       end
     end
     expect_no_loss();
@@ -1415,8 +1462,11 @@ module tb_test #(
   task automatic wait_newest(input int dir, input int low, input int high);
     int waited;
     waited = 0;
-    while (!(tbw_tx_stat(dir, TxNewest) >= low && tbw_tx_stat(dir, TxNewest) <= high) &&
-           waited < 40000) begin
+    while (!(tbw_tx_stat(
+        dir, TxNewest
+    ) >= low && tbw_tx_stat(
+        dir, TxNewest
+    ) <= high) && waited < 40000) begin
       tick(dir, 4);
       waited += 4;
     end
@@ -1441,13 +1491,16 @@ module tb_test #(
         $display("direction %0d: flit %0d corrupted, NAK of %0d, replay from %0d", dir,
                  seq_targets[i], ack, tbw_tx_stat(dir, TxReplayStart));
         checks++;
-        if (ack != (seq_targets[i] + 255) % 256 || tbw_tx_stat(dir, TxReplays) == replays ||
-            tbw_tx_stat(dir, TxReplayStart) != seq_targets[i])
+        if (ack != (seq_targets[i] + 255) % 256 || tbw_tx_stat(
+                dir, TxReplays
+            ) == replays || tbw_tx_stat(
+                dir, TxReplayStart
+            ) != seq_targets[i])
           fail($sformatf("direction %0d: no replay from %0d after its NAK", dir, seq_targets[i]));
       end
 
       // the first NAK is lost, the long replay that follows gets a second corrupted flit
-      restarts = tbw_tx_stat(dir, TxRestarts);
+      restarts  = tbw_tx_stat(dir, TxRestarts);
       corrupted = tbw_tx_stat(1 - dir, TxCorrupted);
       tbw_target(1 - dir, TargetNak, 0, 0);
       seq = next_seq(dir, 3);
@@ -1456,8 +1509,8 @@ module tb_test #(
       naks = tbw_tx_stat(dir, TxCorrupted);
       for (int t = 0; t < 3000 && tbw_tx_stat(dir, TxRestarts) == restarts; t++) tick(dir);
       $display("direction %0d: NAK lost %0d, replays restarted %0d, corrupted %0d", dir,
-               tbw_tx_stat(1 - dir, TxCorrupted) - corrupted,
-               tbw_tx_stat(dir, TxRestarts) - restarts, tbw_tx_stat(dir, TxCorrupted) - naks);
+               tbw_tx_stat(1 - dir, TxCorrupted) - corrupted, tbw_tx_stat(dir, TxRestarts
+               ) - restarts, tbw_tx_stat(dir, TxCorrupted) - naks);
       checks++;
       if (tbw_tx_stat(1 - dir, TxCorrupted) == corrupted) fail("the NAK was not corrupted");
       checks++;
@@ -1494,8 +1547,9 @@ module tb_test #(
         for (int dir = 0; dir < 2; dir++) begin
           reg_read(1 - dir, RegRxLanes, rx);
           reg_read(dir, RegTxLanes, tx);
-          if ((rx[17:0] & broken[dir]) != 0 || (tx[17:0] & broken[dir]) != 0 ||
-              $countones(rx[17:0]) < LogicalLanes)
+          if ((rx[17:0] & broken[dir]) != 0 || (tx[17:0] & broken[dir]) != 0 || $countones(
+                  rx[17:0]
+              ) < LogicalLanes)
             ok = 1'b0;
         end
         if (ok && link_state[0] == StateActive && link_state[1] == StateActive) break;
@@ -1530,7 +1584,7 @@ module tb_test #(
   task automatic retrain_full_lanes();
     int waited;
     stuck_zero = '0;
-    stuck_one = '0;
+    stuck_one  = '0;
     reg_write(0, RegCtrl, 32'h7);
     wait_left_active(4000, waited);
     wait_both_active(40000);
@@ -1551,8 +1605,14 @@ module tb_test #(
 
   // a lane stuck while a retrain runs, in each step, and while the link trains after a loss
   task automatic test_watchdog_retrain();
-    logic [3:0] steps[6] = '{StateHello, StateLaneTest, StateLaneReport, StateDeskew, StateLinkUp,
-                             StateActive};
+    logic [3:0] steps[6] = '{
+        StateHello,
+        StateLaneTest,
+        StateLaneReport,
+        StateDeskew,
+        StateLinkUp,
+        StateActive
+    };
     int cases;
     // one bit per case: the six steps, a retrain while the watchdog counts, a loss
     cases = 'hFF;
@@ -1576,7 +1636,8 @@ module tb_test #(
           wait_link_state(1 - dir, steps[n], 20000, seen);
         end
         checks++;
-        if (!seen) fail($sformatf("die %0d never reached state %0d in the retrain", 1 - dir, steps[n]));
+        if (!seen)
+          fail($sformatf("die %0d never reached state %0d in the retrain", 1 - dir, steps[n]));
         tick(0, int'(rng.draw() % 24));
         stick_used_lane(dir, broken, lane);
         start = cycle;
@@ -1654,8 +1715,8 @@ module tb_test #(
     second = cycle;
     $display("second lane stuck in state %0d of the repair", step);
     wait_repaired(broken, second, 20000, waited);
-    $display("active on both spares %0d cycles after the second fault, %0d after the first", waited,
-             cycle - first);
+    $display("active on both spares %0d cycles after the second fault, %0d after the first",
+             waited, cycle - first);
     checks++;
     if (waited < 0) fail("link not active and repaired within 20000 cycles of the second fault");
     check_lanes(broken);
@@ -1678,15 +1739,16 @@ module tb_test #(
       reg_read(d, RegErrStatus, status[d]);
       checks++;
       if (!status[d][ErrSessionLost] || !status[d][ErrLinkFailed] || cuts[d] == prior[d])
-        fail($sformatf("die %0d: ERR_STATUS 0x%03h, %0d cuts, after the link failed", d, status[d],
-                       cuts[d]));
+        fail($sformatf(
+             "die %0d: ERR_STATUS 0x%03h, %0d cuts, after the link failed", d, status[d], cuts[d]));
     end
     if (HasAxi) for (int d = 0; d < 2; d++) manager_cfg[d].ready_percent = 7'd100;
     tick(0, 3000);
     for (int d = 0; d < 2; d++) begin
       $display("die %0d: stream inputs held off in %0d cycles checked", d, held_checks[d]);
       checks++;
-      if (held_checks[d] < 2000) fail($sformatf("die %0d: stream hold-off checked in %0d cycles", d, held_checks[d]));
+      if (held_checks[d] < 2000)
+        fail($sformatf("die %0d: stream hold-off checked in %0d cycles", d, held_checks[d]));
       // at once: the answer never waits for the link, whose shortest training step takes 1,280 cycles
       if (HasAxi) begin
         real read_latency, write_latency;
@@ -1697,15 +1759,22 @@ module tb_test #(
             d, tbm_mm_count(d, 6), read_latency, write_latency);
         checks++;
         if (tbm_mm_count(d, 6) == 0 || read_latency > 256.0 || write_latency > 256.0)
-          fail($sformatf("die %0d: %0d requests answered while failed, after %0.0f and %0.0f cycles", d,
-                         tbm_mm_count(d, 6), read_latency, write_latency));
+          fail($sformatf(
+               "die %0d: %0d requests answered while failed, after %0.0f and %0.0f cycles",
+               d,
+               tbm_mm_count(
+                   d, 6
+               ),
+               read_latency,
+               write_latency
+               ));
         manager_cfg[d].ready_percent = 7'd80;
       end
     end
 
     // the lanes recover and a retrain starts a new session
     stuck_zero = '0;
-    stuck_one = '0;
+    stuck_one  = '0;
     for (int d = 0; d < 2; d++) reg_write(d, RegErrStatus, '1);
     reg_write(0, RegCtrl, 32'h7);
     reg_write(1, RegCtrl, 32'h7);
@@ -1742,14 +1811,15 @@ module tb_test #(
     $display("die %0d reset released at cycle %0d, %0d cycles checked in reset", die, cycle,
              reset_checked[die] - checked);
     checks++;
-    if (id !== IdValue) fail($sformatf("die %0d: ID read in the first cycle returned 0x%08h", die, id));
+    if (id !== IdValue)
+      fail($sformatf("die %0d: ID read in the first cycle returned 0x%08h", die, id));
     checks++;
     if (reset_checked[die] - checked < 20)
       fail($sformatf("die %0d: reset checked in %0d cycles", die, reset_checked[die] - checked));
     checks++;
     if (first_offers[die] != 8'hFF)
-      fail($sformatf("die %0d: transfers offered in the first cycle after reset %b", die,
-                     first_offers[die]));
+      fail($sformatf(
+           "die %0d: transfers offered in the first cycle after reset %b", die, first_offers[die]));
     enable_loss_irq(die);
   endtask
 
@@ -1783,8 +1853,17 @@ module tb_test #(
     tick(0, 5000);
     drain_background(150000);
     for (int c = 0; c < Streams; c++)
-      $display("stream %0d: die %0d abandoned %0d packets, %0d dropped in its reset", c, die,
-               tbm_stream_count(die, c, 6), tbm_stream_count(peer, c, 7));
+      $display(
+          "stream %0d: die %0d abandoned %0d packets, %0d dropped in its reset",
+          c,
+          die,
+          tbm_stream_count(
+              die, c, 6
+          ),
+          tbm_stream_count(
+              peer, c, 7
+          )
+      );
     if (HasAxi) begin
       $display("die %0d: %0d transactions dropped by the reset; die %0d: %0d cut", die,
                tbm_mm_count(die, 7), peer, tbm_mm_count(peer, 5));
@@ -1832,17 +1911,20 @@ module tb_test #(
     start_background();
     tick(0, 2000);
     stuck_measure(1, detect[1], recover[1]);
-    $display("stuck lane on an idle direction: detected after %0d cycles, active and repaired after %0d",
-             detect[0], recover[0]);
-    $display("stuck lane under full traffic: detected after %0d cycles, active and repaired after %0d",
-             detect[1], recover[1]);
+    $display(
+        "stuck lane on an idle direction: detected after %0d cycles, active and repaired after %0d",
+        detect[0], recover[0]);
+    $display(
+        "stuck lane under full traffic: detected after %0d cycles, active and repaired after %0d",
+        detect[1], recover[1]);
     for (int n = 0; n < 2; n++) begin
       checks++;
       if (detect[n] < 0 || detect[n] > 2048)
         fail($sformatf("stuck lane detected after %0d cycles, the target is 2048", detect[n]));
       checks++;
       if (recover[n] < 0 || recover[n] > 20000)
-        fail($sformatf("link active and repaired after %0d cycles, the target is 20000", recover[n]));
+        fail($sformatf("link active and repaired after %0d cycles, the target is 20000", recover[n]
+             ));
     end
     tick(0, 2000);
     drain_background(150000);
@@ -1885,8 +1967,16 @@ module tb_test #(
       tbw_tx_report(dir);
       checks++;
       if (tbw_tx_stat(dir, TxBad) != 0 || tbw_tx_stat(dir, TxSeqErrors) != 0)
-        fail($sformatf("transmit side %0d: %0d flits with a bad CRC, %0d out of sequence", dir,
-                       tbw_tx_stat(dir, TxBad), tbw_tx_stat(dir, TxSeqErrors)));
+        fail($sformatf(
+             "transmit side %0d: %0d flits with a bad CRC, %0d out of sequence",
+             dir,
+             tbw_tx_stat(
+                 dir, TxBad
+             ),
+             tbw_tx_stat(
+                 dir, TxSeqErrors
+             )
+             ));
     end
     if (checks == 0) fail("nothing was checked");
     if (checks < planned) fail($sformatf("%0d checks ran, %0d were planned", checks, planned));

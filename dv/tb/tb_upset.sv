@@ -3,11 +3,11 @@
 module tb_upset #(
     parameter int Die = 0
 ) (
-    input  logic                clk,
-    input  tb_pkg::upset_t      request,
-    output logic          [3:0] link_state,
-    output logic                copies_agree,
-    output int                  applied
+    input  logic                 clk,
+    input  tb_pkg::upset_t       request,
+    output logic           [3:0] link_state,
+    output logic                 copies_agree,
+    output int                   applied
 );
   import tb_pkg::*;
 
@@ -34,77 +34,80 @@ module tb_upset #(
   end
 
   // link state machine copies
-  initial forever begin
-    @(request.serial);
-    if (request.kind == UpsetFsm) begin
-      @(negedge clk);
-      case (request.copy)
-        2'd0: begin
-          fsm_value = u_dut.u_link_core.u_link_fsm.copy0_q;
-          fsm_value[request.bit_index%FsmWidth] ^= 1'b1;
-          force u_dut.u_link_core.u_link_fsm.copy0_q = fsm_value;
-          #1 release u_dut.u_link_core.u_link_fsm.copy0_q;
-        end
-        2'd1: begin
-          fsm_value = u_dut.u_link_core.u_link_fsm.copy1_q;
-          fsm_value[request.bit_index%FsmWidth] ^= 1'b1;
-          force u_dut.u_link_core.u_link_fsm.copy1_q = fsm_value;
-          #1 release u_dut.u_link_core.u_link_fsm.copy1_q;
-        end
-        default: begin
-          fsm_value = u_dut.u_link_core.u_link_fsm.copy2_q;
-          fsm_value[request.bit_index%FsmWidth] ^= 1'b1;
-          force u_dut.u_link_core.u_link_fsm.copy2_q = fsm_value;
-          #1 release u_dut.u_link_core.u_link_fsm.copy2_q;
-        end
-      endcase
-      applied++;
+  initial
+    forever begin
+      @(request.serial);
+      if (request.kind == UpsetFsm) begin
+        @(negedge clk);
+        case (request.copy)
+          2'd0: begin
+            fsm_value = u_dut.u_link_core.u_link_fsm.copy0_q;
+            fsm_value[request.bit_index%FsmWidth] ^= 1'b1;
+            force u_dut.u_link_core.u_link_fsm.copy0_q = fsm_value;
+            #1 release u_dut.u_link_core.u_link_fsm.copy0_q;
+          end
+          2'd1: begin
+            fsm_value = u_dut.u_link_core.u_link_fsm.copy1_q;
+            fsm_value[request.bit_index%FsmWidth] ^= 1'b1;
+            force u_dut.u_link_core.u_link_fsm.copy1_q = fsm_value;
+            #1 release u_dut.u_link_core.u_link_fsm.copy1_q;
+          end
+          default: begin
+            fsm_value = u_dut.u_link_core.u_link_fsm.copy2_q;
+            fsm_value[request.bit_index%FsmWidth] ^= 1'b1;
+            force u_dut.u_link_core.u_link_fsm.copy2_q = fsm_value;
+            #1 release u_dut.u_link_core.u_link_fsm.copy2_q;
+          end
+        endcase
+        applied++;
+      end
     end
-  end
 
   // retry window copies
-  initial forever begin
-    @(request.serial);
-    if (request.kind == UpsetWindow) begin
-      @(negedge clk);
-      case (request.copy)
-        2'd0: begin
-          window_value = u_dut.u_link_core.u_retry_tx.u_window.copy0_q;
-          window_value[request.bit_index%WindowWidth] ^= 1'b1;
-          force u_dut.u_link_core.u_retry_tx.u_window.copy0_q = window_value;
-          #1 release u_dut.u_link_core.u_retry_tx.u_window.copy0_q;
-        end
-        2'd1: begin
-          window_value = u_dut.u_link_core.u_retry_tx.u_window.copy1_q;
-          window_value[request.bit_index%WindowWidth] ^= 1'b1;
-          force u_dut.u_link_core.u_retry_tx.u_window.copy1_q = window_value;
-          #1 release u_dut.u_link_core.u_retry_tx.u_window.copy1_q;
-        end
-        default: begin
-          window_value = u_dut.u_link_core.u_retry_tx.u_window.copy2_q;
-          window_value[request.bit_index%WindowWidth] ^= 1'b1;
-          force u_dut.u_link_core.u_retry_tx.u_window.copy2_q = window_value;
-          #1 release u_dut.u_link_core.u_retry_tx.u_window.copy2_q;
-        end
-      endcase
-      applied++;
+  initial
+    forever begin
+      @(request.serial);
+      if (request.kind == UpsetWindow) begin
+        @(negedge clk);
+        case (request.copy)
+          2'd0: begin
+            window_value = u_dut.u_link_core.u_retry_tx.u_window.copy0_q;
+            window_value[request.bit_index%WindowWidth] ^= 1'b1;
+            force u_dut.u_link_core.u_retry_tx.u_window.copy0_q = window_value;
+            #1 release u_dut.u_link_core.u_retry_tx.u_window.copy0_q;
+          end
+          2'd1: begin
+            window_value = u_dut.u_link_core.u_retry_tx.u_window.copy1_q;
+            window_value[request.bit_index%WindowWidth] ^= 1'b1;
+            force u_dut.u_link_core.u_retry_tx.u_window.copy1_q = window_value;
+            #1 release u_dut.u_link_core.u_retry_tx.u_window.copy1_q;
+          end
+          default: begin
+            window_value = u_dut.u_link_core.u_retry_tx.u_window.copy2_q;
+            window_value[request.bit_index%WindowWidth] ^= 1'b1;
+            force u_dut.u_link_core.u_retry_tx.u_window.copy2_q = window_value;
+            #1 release u_dut.u_link_core.u_retry_tx.u_window.copy2_q;
+          end
+        endcase
+        applied++;
+      end
     end
-  end
 
   // replay ram words, one force per word because a forced word needs a constant index
   for (genvar b = 0; b < ReplayBanks; b++) begin : g_bank
     for (genvar r = 0; r < ReplayRows; r++) begin : g_row
-      initial forever begin
-        @(request.serial);
-        if (request.kind == UpsetRam && request.bank == b && request.row == r) begin
-          @(negedge clk);
-          ram_value = u_dut.u_link_core.u_retry_tx.u_buffer.g_bank[b].u_ram.g_model.memory_q[r] ^
+      initial
+        forever begin
+          @(request.serial);
+          if (request.kind == UpsetRam && request.bank == b && request.row == r) begin
+            @(negedge clk);
+            ram_value = u_dut.u_link_core.u_retry_tx.u_buffer.g_bank[b].u_ram.g_model.memory_q[r] ^
               request.mask;
-          force u_dut.u_link_core.u_retry_tx.u_buffer.g_bank[b].u_ram.g_model.memory_q[r] = ram_value;
-          #1 release u_dut.u_link_core.u_retry_tx.u_buffer.g_bank[b].u_ram.g_model.memory_q[r];
-          applied++;
+            force u_dut.u_link_core.u_retry_tx.u_buffer.g_bank[b].u_ram.g_model.memory_q[r] = ram_value;
+            #1 release u_dut.u_link_core.u_retry_tx.u_buffer.g_bank[b].u_ram.g_model.memory_q[r];
+            applied++;
+          end
         end
-      end
     end
   end
 
