@@ -297,6 +297,9 @@ static int tx_flit(tx_t *t) {
     if (t->first_data) {
       t->first_data = 0;
       t->stats[TX_FIRST_SEQ] = seq;
+      /* a session that no test announced: sequence 0 where no replay or next flit could be */
+      if (t->newest >= 0 && seq == 0 && ((t->newest - seq) & 0xff) >= 32 && seq != ((t->newest + 1) & 0xff))
+        t->newest = -1;
       if (t->newest < 0) t->stats[TX_SESSIONS]++;
     }
     if (t->newest < 0 ? seq == 0 : seq == ((t->newest + 1) & 0xff)) {

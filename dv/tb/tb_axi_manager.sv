@@ -93,6 +93,12 @@ module tb_axi_manager #(
   logic [31:0] w_leads = '0;
   logic [31:0] abandoned = '0;
   bit running = 1'b0;
+  int resets = 0;
+  int generator_resets = 0;
+  int aw_resets = 0;
+  int w_resets = 0;
+  int ar_resets = 0;
+  int port_resets = 0;
 
   assign stat = '{
           issued,
@@ -201,6 +207,15 @@ module tb_axi_manager #(
 
   // requests are prepared in reset too, so the first ones are offered from the cycle reset ends
   always @(posedge clk) begin
+    if (resets != generator_resets) begin
+      generator_resets = resets;
+      abandoned <= issued - completed;
+      aw_queue.delete();
+      ar_queue.delete();
+      w_queue.delete();
+      writes_open = 0;
+      reads_open  = 0;
+    end
     if (issued < cfg.transactions) begin
       bit is_write;
       is_write = !cfg.read_only && (cfg.write_only || rng.chance(50));
@@ -257,7 +272,11 @@ module tb_axi_manager #(
   // address and data channels
   always @(posedge clk) begin
     if (awvalid === 1'b1 && awready === 1'b1) aw_offer <= 1'b0;
-    if (!aw_offer || (awvalid === 1'b1 && awready === 1'b1)) begin
+    if (resets != aw_resets) begin
+      aw_resets = resets;
+      aw_offer <= 1'b0;
+      holdoff_count = 63;
+    end else if (!aw_offer || (awvalid === 1'b1 && awready === 1'b1)) begin
       if (aw_queue.size() > 0 && holdoff_count < int'(aw_queue[0].holdoff)) begin
         holdoff_count++;
       end else if (aw_queue.size() > 0 && rng_aw.chance(int'(cfg.valid_percent))) begin
@@ -281,7 +300,10 @@ module tb_axi_manager #(
 
   always @(posedge clk) begin
     if (wvalid === 1'b1 && wready === 1'b1) w_offer <= 1'b0;
-    if (!w_offer || (wvalid === 1'b1 && wready === 1'b1)) begin
+    if (resets != w_resets) begin
+      w_resets = resets;
+      w_offer <= 1'b0;
+    end else if (!w_offer || (wvalid === 1'b1 && wready === 1'b1)) begin
       if (w_queue.size() > 0 && rng_w.chance(int'(cfg.valid_percent))) begin
         wbeat_t wbeat;
         wbeat = w_queue.pop_front();
@@ -293,7 +315,10 @@ module tb_axi_manager #(
 
   always @(posedge clk) begin
     if (arvalid === 1'b1 && arready === 1'b1) ar_offer <= 1'b0;
-    if (!ar_offer || (arvalid === 1'b1 && arready === 1'b1)) begin
+    if (resets != ar_resets) begin
+      ar_resets = resets;
+      ar_offer <= 1'b0;
+    end else if (!ar_offer || (arvalid === 1'b1 && arready === 1'b1)) begin
       if (ar_queue.size() > 0 && rng_ar.chance(int'(cfg.valid_percent))) begin
         request_t request;
         request = ar_queue.pop_front();
@@ -321,6 +346,14 @@ module tb_axi_manager #(
 
   always @(posedge clk) begin
     int reads_now, writes_now;
+    if (resets != port_resets) begin
+      port_resets = resets;
+      port_reads = 0;
+      port_writes = 0;
+      aw_taken = 0;
+      w_firsts = 0;
+      w_in_burst = 1'b0;
+    end
     reads_now  = port_reads;
     writes_now = port_writes;
     if (rst_n === 1'b1) begin
@@ -364,26 +397,8 @@ module tb_axi_manager #(
     port_writes = writes_now;
   end
 
-  // a reset of the die in mid-traffic drops every request, and the model forgets them
-  always @(negedge rst_n) begin
-    if (running) begin
-      abandoned <= issued - completed;
-      aw_queue.delete();
-      ar_queue.delete();
-      w_queue.delete();
-      writes_open = 0;
-      reads_open = 0;
-      holdoff_count = 63;
-      port_reads = 0;
-      port_writes = 0;
-      aw_taken = 0;
-      w_firsts = 0;
-      w_in_burst = 1'b0;
-      aw_offer <= 1'b0;
-      w_offer  <= 1'b0;
-      ar_offer <= 1'b0;
-    end
-  end
+  // a reset of the die in mid-traffic drops every request at the next edge, and the model forgets them
+  always @(negedge rst_n) if (running) resets++;
 
   // responses, each beat with the time it was first offered
   longint b_started = 0;

@@ -22,7 +22,6 @@ module tb_axis_source #(
   int remaining;
   int started;
   bit opened;
-  bit running;
 
   // the beat is prepared during reset too, so it is offered from the cycle reset ends
   assign tvalid = offer & rst_n;
@@ -33,7 +32,6 @@ module tb_axis_source #(
     remaining = 0;
     started = 0;
     opened = 1'b0;
-    running = 1'b0;
     stat = '0;
     tdata = '0;
     tkeep = '0;
@@ -41,17 +39,26 @@ module tb_axis_source #(
   end
 
   always @(posedge clk) begin
-    logic accepted;
+    logic accepted, dropped;
     accepted = tvalid === 1'b1 && tready === 1'b1;
+    dropped  = 1'b0;
     if (accepted) begin
       tbm_axis_sent(Die, Channel, tdata, int'(tkeep), int'(tlast), longint'($time));
       stat.beats <= stat.beats + 1;
       if (tlast) stat.packets <= stat.packets + 1;
       opened = !tlast;
     end
-    if (rst_n === 1'b1) running = 1'b1;
 
-    if (!offer || accepted) begin
+    // a reset of the die in mid-packet leaves the packet unfinished, and the next one starts after reset
+    if (rst_n !== 1'b1 && opened) begin
+      tbm_axis_abandon(Die, Channel);
+      stat.packets <= stat.packets + 1;
+      remaining = 0;
+      opened = 1'b0;
+      dropped = 1'b1;
+    end
+
+    if (!offer || accepted || dropped) begin
       offer <= 1'b0;
       if (!cfg.pause && (remaining != 0 || started < int'(cfg.packets)) && rng.chance(
               int'(cfg.valid_percent)
@@ -73,17 +80,6 @@ module tb_axis_source #(
       end
     end
     stat.mid_packet <= remaining != 0;
-  end
-
-  // a reset of the die in mid-packet leaves the packet unfinished, and the next one starts after reset
-  always @(negedge rst_n) begin
-    if (running && opened) begin
-      tbm_axis_abandon(Die, Channel);
-      remaining = 0;
-      opened = 1'b0;
-      offer <= 1'b0;
-      stat.packets <= stat.packets + 1;
-    end
   end
 
   function automatic logic [BeatBytes-1:0] keep_of(input int bytes);

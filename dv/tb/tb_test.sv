@@ -1788,13 +1788,14 @@ module tb_test #(
 
   // a reset of one die: no port takes a transfer in reset, every port is offered one in the first cycle
   task automatic reset_one_die(input int die);
-    int checked;
+    int checked, offset_ps;
     logic [31:0] id;
-    checked = reset_checked[die];
+    checked   = reset_checked[die];
 
     // asserted at a random point of the cycle, released on a falling edge
+    offset_ps = int'(rng.draw() % 15000);
     tick(die);
-    #(int'(rng.draw() % 15000) * 1ps);
+    #(offset_ps * 1ps);
     rst_n[die] = 1'b0;
     tbm_die_reset(die, longint'($time), CutSlack);
     tbw_cut(die);
