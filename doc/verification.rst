@@ -23,9 +23,14 @@ Reference model
 The C reference model (``dv/model``) works at transaction level. It records every stream packet and every AXI4
 request as the drivers send them, and answers each delivered beat or response with the expected one. It predicts
 the error outcomes of a loss: a stream packet cut by a loss ends with TUSER set, and every AXI4 transaction
-outstanding at a cut completes with SLVERR. It does not model timing, credits or the flit stream, which the wire
-checker and the assertions cover. The wire checker aligns, deskews and descrambles the lanes itself and checks
-the CRC of every flit with zlib.
+outstanding at a cut completes with SLVERR. A fault test tells the model when each die cuts its session, which
+the test sees as the rising interrupt with only the session-lost bit enabled. From then on the model requires
+SLVERR in every response beat of a transaction that was outstanding at the cut, allows the packets in flight to
+be lost or cut, and requires exact delivery of everything started afterwards. It does not model timing, credits or
+the flit stream, which the wire checker and the assertions cover. The wire checker aligns, deskews and
+descrambles the lanes itself and checks the CRC of every flit with zlib. A second decoder follows the words that
+each die sends, before the PHY faults, so a test can corrupt one chosen flit and follow sequence numbers,
+replays and sessions.
 
 Features and tests
 ------------------
@@ -55,25 +60,37 @@ Features and tests
    * - watchdog on stalled acknowledges and on missing good flits, retrain with resume
      - ``link_watchdog``, ``retry_resume``
    * - peer reset seen as a HELLO in the active state
-     - ``link_reset``, ``top_reset_die_*``
+     - ``link_reset``, ``top_reset_die_*``, ``top_reset_traffic0_*``, ``top_reset_traffic1_*``
    * - sideband CRC errors
      - ``link_sberr``
    * - TMR upsets in one copy of the link state machine
-     - ``link_tmr``
+     - ``link_tmr``, ``top_tmr_*`` (every training step and a retrain, per-copy mismatch counters)
    * - error-free replay path and throughput
      - ``retry_stream``
    * - CRC errors and dropped flits in both directions
      - ``retry_errors``, ``retry_stress``, ``top_bit_errors_*``
    * - NAK at the sequence wrap
-     - ``retry_wrap``
+     - ``retry_wrap``, ``top_nak_wrap_*`` (flits 255 and 0 corrupted on the wire)
    * - NAK arriving mid-replay, lost NAK
-     - ``retry_midreplay``
+     - ``retry_midreplay``, ``top_nak_wrap_*``
    * - upset in the very word being replayed, single and double
-     - ``retry_ecc``
+     - ``retry_ecc``, ``top_replay_upset_*`` (single), ``top_replay_double_*`` (double, a predicted loss)
+   * - single upsets in live and idle replay slots, double upsets in acknowledged and idle slots, a poisoned
+       slot written again and replayed
+     - ``top_replay_upset_*``
    * - scrubber correction, pass time, poisoned slot, starved scrubber, write-back races
-     - ``retry_scrub``, ``retry_scrub_starve``, ``retry_scrub_race``
+     - ``retry_scrub``, ``retry_scrub_starve``, ``retry_scrub_race``, ``top_replay_upset_*``
    * - upsets in the triplicated sequence state
-     - ``retry_upset``
+     - ``retry_upset``, ``top_tmr_*`` (retry window copies), ``top_tmr_window_*`` (their mismatch counter)
+   * - the watchdog firing during a retrain: a lane stuck in each step of a retrain, a retrain requested while
+       the watchdog counts, and a lane stuck while the link trains after a loss
+     - ``top_watchdog_retrain_*``, ``top_watchdog_report_*`` (the lane report step)
+   * - a second lane failing during repair, a third leaving the link failed, SLVERR at once and stream inputs held
+       off while failed
+     - ``top_repair_second_*``
+   * - stuck-lane detection within 2,048 cycles and recovery within 20,000, on an idle direction and under full
+       traffic
+     - ``top_idle_stuck_*``, ``top_stuck_traffic_*``
    * - session cut in the retry pair
      - ``retry_cut``
    * - segments, flag qwords, padding and all channels against a model
@@ -105,9 +122,15 @@ Features and tests
    * - back-to-back short packets and B responses (R7)
      - ``top_short_*``
    * - an access on every port in the first cycle after reset
-     - ``top_reset_first_*``
+     - ``top_reset_first_*``, ``top_reset_traffic0_*``, ``top_reset_traffic1_*``
+   * - no port taking a transfer in reset, checked in every cycle
+     - every top-level test, counted in ``top_reset_traffic0_*`` and ``top_reset_traffic1_*``
    * - a reset of one die while the other is idle, and under traffic
-     - ``top_reset_die_*``, ``top_loss_traffic_*``
+     - ``top_reset_die_*``, ``top_reset_traffic0_*`` (die 0), ``top_reset_traffic1_*`` (die 1)
+   * - a loss under traffic, predicted by the model: SLVERR on every outstanding transaction, TUSER on every cut
+       packet, loss bit and interrupt on both dies, a new session, exact delivery afterwards
+     - ``top_loss_traffic_*``, ``top_replay_double_*``, ``top_repair_second_*``, ``top_reset_traffic0_*``,
+       ``top_reset_traffic1_*``
    * - single upsets in one copy of the voted registers of every unit of both dies under full traffic,
        single-bit errors in stored receive, ingress and replay words, and the upset counters
      - ``top_upset_ms``, ``top_upset_s4``
@@ -229,6 +252,34 @@ copy index of every unit was used. Both tests pass on the primary simulator. The
 every forced path resolved, but the C++ compile did not finish within the build timeout, so they have not yet
 run on Verilator.
 
+Fault injection
+---------------
+
+Top-level tests force upsets through ``tb_upset``, one instance per die. A forced register takes its new value
+between two clock edges for 1 ns and is then released, so it keeps the value until the design writes it. A
+replay RAM word is forced through one statement per word, because a forced word needs a constant index. Each path
+below is relative to ``g_die[d].u_dut`` of ``tb_top_ms`` or ``tb_top_s4``, and a path that does not exist stops
+the build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - forced path
+     - upset
+   * - ``u_link_core.u_link_fsm.copy0_q``, ``copy1_q``, ``copy2_q``
+     - one bit of one copy of the link state machine
+   * - ``u_link_core.u_retry_tx.u_window.copy0_q``, ``copy1_q``, ``copy2_q``
+     - one bit of one copy of the retry window state
+   * - ``u_link_core.u_retry_tx.u_buffer.g_bank[b].u_ram.g_model.memory_q[row]``, ``b`` 0 to 3, ``row`` 0 to 127
+     - one or two bits of a 72-bit replay RAM word
+
+The link state machine copies are also read, to vote the link state in every cycle. Qword ``k`` (0 to 14) of the
+flit in slot ``s`` (its sequence number modulo 32) lives in bank ``(k mod 4 + s) mod 4`` at row ``4s + k/4``.
+
+Flits are corrupted on the wire by the PHY model, which inverts one CRC bit of a chosen flit: the first
+transmission of a sequence number, a given flit of the next replay, or the next flit that carries a NAK.
+
 Cover points
 ------------
 
@@ -254,5 +305,13 @@ Not yet covered
   errors and transients in the next-state cores of the link state machine are injected only in the unit
   tests, and plain flops are not upset at the top level.
 - The synthesized netlist is not simulated.
-- A reset of one die is tested with both dies idle (``top_reset_die_*``) and a loss under traffic is tested
-  through stuck lanes (``top_loss_traffic_*``), but no test resets one die in the middle of traffic.
+- The retry window upsets are checked for delivery and voting, but the mismatch counter they are meant to move
+  (``COUNT[21]``, ERR_STATUS bit 10) is not in the design yet, so ``top_tmr_window_*`` is a known issue.
+- Upsets in the receive and stream ingress buffers and in the retry receiver's voted state are injected only in
+  the unit tests (``flit_buffer``, ``stream``, ``retry_upset``), not at the top level.
+- A double upset is injected only into the first replayed flit, and single upsets only into one word per replay.
+- The RAM upsets use the RAM model of the simulation build, so the macro build is not upset.
+- A die reset is tested once per die and test, at a random point of the traffic, but not during a training or
+  while the other die is failed.
+- Only the subordinate port and the stream inputs are checked while the link is failed. The manager port of a
+  failed die is not driven by far requests, which cannot arrive.

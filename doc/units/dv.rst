@@ -30,7 +30,11 @@ Structure
      - memory model on the ``m_axi_`` port of a die (MS)
    * - ``tb_reset_check``
      - checks that every ready and valid output, the sideband wires and ``irq`` are low in reset and at the
-       first clock edge after it
+       first clock edge after it, counts the cycles it checked, and records which fabric inputs offered a
+       transfer at that first edge
+   * - ``tb_upset``
+     - upsets of one die, forced into one copy of the link state machine or of the retry window, or into a
+       replay RAM word, and the link state voted from the three copies in every cycle
    * - ``tb_upset_ms``, ``tb_upset_s4``
      - upset injector, bound into the testbench top, which inverts one bit of one copy of a voted register or
        one bit of a stored RAM word of either die on request from ``tb_test``
@@ -39,7 +43,7 @@ Structure
    * - ``dv/model/tb_model.c``
      - reference model and the memory behind the manager ports
    * - ``dv/model/tb_wire.c``
-     - wire checker
+     - wire checker, and the decoder of the transmit side that corrupts chosen flits
 
 The file lists ``dv/tb_ms.f`` and ``dv/tb_s4.f`` take the design and its checker lists, so every bound
 assertion of the design is active in every top-level test. Die 0 is the first instance, and direction 0 runs
@@ -93,7 +97,9 @@ one word. Gaps add to the latency, because the transmitter never pauses.
      - 18-bit hexadecimal masks of lanes stuck at zero or one in direction ``D`` (a test can add lanes at any
        time)
 
-The slips and skews drawn are printed at the start of the run. A corruption rate of one flit in a hundred
+Before these faults, the words a die sends pass a decoder of the transmit side (see Wire checker), which can
+invert one CRC bit of one chosen flit in its last beat. The receiver then drops exactly that flit. The slips and
+skews drawn are printed at the start of the run. A corruption rate of one flit in a hundred
 needs about 2,800 ppm, because a flit takes four words and two of the 18 lanes carry no flit data.
 
 Fabric models
@@ -105,6 +111,8 @@ a set probability per cycle and holds the beat until it is taken. A test can pau
 packet. The beat is prepared while the die is in reset and offered from the moment reset is released. A sink
 drives TREADY from its own random pattern or from a pattern shared by all sinks of its die.
 
+When its die is reset in the middle of a packet, a source leaves that packet unfinished and starts a new one
+after reset. When its die is reset, the manager model drops every request it holds and the model forgets them.
 The manager model prepares its requests in reset as well, so they are offered from the cycle reset ends. It
 draws FIXED, INCR and WRAP bursts of every size from 1 to 32 bytes. INCR lengths step through 1 to 256 beats on
 three quarters of the INCR bursts, FIXED lengths through 1 to 16 and WRAP lengths through 2, 4, 8 and 16. Bursts
@@ -142,6 +150,25 @@ window opens, or that start inside it, may then be lost: a packet may be missing
 ended with SLVERR become unknown and are not compared by later reads. Outside a loss window the model accepts
 no loss, no TUSER and no error response that the memory did not give.
 
+The fault tests predict each cut instead of declaring a window. They enable only the session-lost interrupt,
+and a rising ``irq`` of a die tells the model that the die has cut its session. The model then applies the
+following rules, with a slack of 8 cycles around the cut for the pipeline between the cut and the interrupt.
+
+- Every transaction accepted at the subordinate port of that die before the cut must answer SLVERR in every
+  response beat first offered after the cut. One accepted within the slack may end either way, and one accepted
+  later must complete normally.
+- Every stream packet that the die has started, or that is on its way to the die, may be missing or end with the
+  abort beat. A packet that was partly delivered must end, either whole or with the abort beat. The rest of a
+  packet that the source was still sending is dropped, and the next packet must arrive exactly.
+- Requests of either die still on their way may be missing at the far manager port, and a burst started there
+  may be finished with zero strobes.
+- While the link of a die is failed, every transaction accepted at its subordinate port must end with SLVERR.
+- A reset of a die drops its own packets and transactions, drops the packet it was delivering, and no packet that
+  the other die started before its own cut may be delivered after the reset.
+
+The model records the time a response was first offered and the time of the last W beat, so it also measures
+how long a failed link takes to answer.
+
 Wire checker
 ------------
 
@@ -156,10 +183,19 @@ non-zero payload qwords (segment headers, data and flags). It flags an IDLE flit
 good flit with a reserved type or reserved header bits set. When half of the lanes show alignment words
 again, it returns to the marker search for the next training.
 
+The decoder of the transmit side sees the words of each die before the PHY, without slip or skew. It takes the
+lane map from the lanes that send the marker, descrambles the flits, and follows the sequence numbers: it counts
+new and replayed DATA flits, replays and replays restarted before they reached the newest flit (a NAK during a
+replay), flits sent with an inverted CRC, and sessions, a session being the first DATA flit after a cut, which
+must carry sequence 0. It keeps the flit count at which each replay slot was last written, so a test knows
+whether an upset word was written again. A test can ask it to corrupt the first transmission of a sequence
+number, a given flit of the next replay, or the next flit that carries a NAK.
+
 Passing a test
 --------------
 
-A test passes when the final line reads ``TEST PASSED``. This requires that no assertion fired, that every
+A test passes when the final line reads ``TEST PASSED``, followed by the number of checks that ran. A test that
+ran fewer checks than it plans fails. Passing requires that no assertion fired, that every
 channel that sent traffic delivered at least one packet, that every active manager model compared responses
 and far requests, that both directions carried good flits without protocol errors (and no bad flit in a test
 that injects no fault), that every model queue is empty, and that no mismatch was found. A watchdog in
@@ -255,6 +291,56 @@ a random skew of up to three words.
        (white-box, see the upset injection section of the verification plan); delivery must be exact, and
        the upset, mismatch and correction counters must equal the injected upsets
 
+The fault tests below run every channel with random packets of 64 to 4,096 bytes, sinks ready 70% of cycles,
+sources valid 80%, and on MS reads and writes with IDs 0 to 63 and 32 of each outstanding.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - test
+     - checks
+   * - ``top_replay_upset``
+     - single upsets in random words of live and acknowledged replay slots under traffic and while the traffic
+       winds down; a flit corrupted on the wire and, when its NAK reaches the sender, a single upset in a word
+       of that flit, which the replay must correct (replayed-word counter); double upsets in acknowledged slots;
+       with the link idle, single and double upsets in idle slots, which the scrubber must count within 8,192
+       cycles; then the slot of the double upset is written again and replayed. No session may be cut
+   * - ``top_replay_double``
+     - the same timing with a double upset: the flit must go out with its CRC inverted, both dies must set the
+       loss bit, raise the interrupt and count the loss, a new session must start at sequence 0, and the model
+       predicts every error; once from each die
+   * - ``top_tmr``
+     - one copy of the link state machine upset at random cycles in every step of the first training and of a
+       retrain, and in the active state; one copy of the retry window upset 40 times under bit errors; each
+       training must take one attempt and at most 7,936 cycles, each copy's mismatch counter must count at
+       least its upsets and a copy never upset none, and no session may be cut
+   * - ``top_tmr_window``
+     - the same, and the counter of voted-register mismatches (``COUNT[21]``, ERR_STATUS bit 10) must count the
+       window upsets (known issue until the counter exists)
+   * - ``top_nak_wrap``
+     - in each direction, the first transmissions of sequence 255 and of 0 corrupted, and the NAK and the replay
+       from that flit checked; then a NAK lost on the wire and the second flit of the long replay that follows
+       corrupted, so a NAK arrives during the replay and restarts it
+   * - ``top_watchdog_retrain``
+     - a lane stuck in the HELLO, lane test, deskew and link-up steps of a retrain, right after it, and while the
+       watchdog counts when the retrain is requested; then a die reset and a lane stuck while the link trains
+       after that loss; each time the link must be active with the lane out of both masks within 20,000 cycles
+   * - ``top_watchdog_report``
+     - the same for a lane stuck in the lane report step (known issue)
+   * - ``top_repair_second``
+     - a lane stuck, and a second one in the lane test (MS) or deskew step (S4) of the repair training; the link
+       must end active on both spares; a third lane then fails the link, and while it is failed every stream
+       input must stay held off and, on MS, every new request must be answered with SLVERR within 256 cycles of
+       the response channel being free; then a new session
+   * - ``top_reset_traffic0``, ``top_reset_traffic1``
+     - die 0 or die 1 reset for 20 to 60 cycles at a random point of a cycle; no ready output may be high in
+       reset, every stream input, AW, W and AR must be offered in the first cycle after it and an APB read of ID
+       must start there, the other die must see a loss, and a new session must carry later traffic exactly
+   * - ``top_stuck_traffic``
+     - a used lane stuck while only the other direction carries traffic, then a lane stuck under full traffic;
+       detection within 2,048 cycles and active and repaired within 20,000, both printed
+
 Results
 -------
 
@@ -303,3 +389,10 @@ rate.
    * - cycles from a stuck lane to its detection (``top_idle_stuck``)
      - 1,140
      - 1,128
+   * - cycles from a stuck lane to its detection, idle direction and full traffic (``top_stuck_traffic``)
+     - 1,036 and 1,037
+     - 1,032 and 1,033
+   * - cycles from a stuck lane until active again and repaired, idle direction and full traffic
+       (``top_stuck_traffic``)
+     - 4,671 and 4,427
+     - 4,667 and 4,423
