@@ -300,15 +300,13 @@ tests reach each of them is not measured yet.
 Not yet covered
 ---------------
 
-- Line and branch coverage, formal proofs and the mutant run are not yet part of CI.
+- Line and branch coverage and formal proofs are not yet part of CI.
 - Upsets at the top level are single upsets of voted registers and single-bit errors in stored words. Double
   errors and transients in the next-state cores of the link state machine are injected only in the unit
   tests, and plain flops are not upset at the top level.
 - The synthesized netlist is not simulated.
-- The retry window upsets are checked for delivery and voting, but the mismatch counter they are meant to move
-  (``COUNT[21]``, ERR_STATUS bit 10) is not in the design yet, so ``top_tmr_window_*`` is a known issue.
-- Upsets in the receive and stream ingress buffers and in the retry receiver's voted state are injected only in
-  the unit tests (``flit_buffer``, ``stream``, ``retry_upset``), not at the top level.
+- Double errors in the receive buffers and in the AXI4 manager's arrays are injected only in the unit tests
+  (``flit_buffer``, ``stream``, ``axi_mgr_ecc``), not at the top level.
 - A double upset is injected only into the first replayed flit, and single upsets only into one word per replay.
 - The RAM upsets use the RAM model of the simulation build, so the macro build is not upset.
 - A die reset is tested once per die and test, at a random point of the traffic, but not during a training or

@@ -317,7 +317,7 @@ sources valid 80%, and on MS reads and writes with IDs 0 to 63 and 32 of each ou
        least its upsets and a copy never upset none, and no session may be cut
    * - ``top_tmr_window``
      - the same, and the counter of voted-register mismatches (``COUNT[21]``, ERR_STATUS bit 10) must count the
-       window upsets (known issue until the counter exists)
+       window upsets
    * - ``top_nak_wrap``
      - in each direction, the first transmissions of sequence 255 and of 0 corrupted, and the NAK and the replay
        from that flit checked; then a NAK lost on the wire and the second flit of the long replay that follows
@@ -327,7 +327,7 @@ sources valid 80%, and on MS reads and writes with IDs 0 to 63 and 32 of each ou
        watchdog counts when the retrain is requested; then a die reset and a lane stuck while the link trains
        after that loss; each time the link must be active with the lane out of both masks within 20,000 cycles
    * - ``top_watchdog_report``
-     - the same for a lane stuck in the lane report step (known issue)
+     - the same for a lane stuck in the lane report step
    * - ``top_repair_second``
      - a lane stuck, and a second one in the lane test (MS) or deskew step (S4) of the repair training; the link
        must end active on both spares; a third lane then fails the link, and while it is failed every stream
@@ -344,10 +344,7 @@ sources valid 80%, and on MS reads and writes with IDs 0 to 63 and 32 of each ou
 Results
 -------
 
-Every test passes on both simulators except ``top_credit_rtt_s4``, which measures a worst round trip of 65
-cycles and is listed as a known issue, and ``top_upset_ms`` and ``top_upset_s4``, which pass on the primary simulator and have
-not yet run on Verilator. The measured figures are the
-same on both. The burst rates count data beats, whatever their width, against one beat per cycle, and have
+Every test passes on both simulators, and the measured figures are the same on both. The burst rates count data beats, whatever their width, against one beat per cycle, and have
 no target. A 16-byte W beat carries a flag qword for its partial strobes, which explains the lower write rate
 of the 256-beat bursts. R beats that the far memory interleaves across IDs must travel in segments of one beat,
 because a segment carries one ID. Beside a full-rate stream such reads got about one seventh of the stream's
