@@ -139,6 +139,33 @@ back to its reset state while the rest of the die runs (for example the transmit
 counts, which would then exceed the credits). Three reset nets, one per copy, each from its own synchronizer,
 would close this, and are not built.
 
+Cost
+~~~~
+
+The table gives the flops of each build from ``make synth``, before the control state of the units was voted
+(only the link state machine, the retry window and the receive-buffer pointers were voted then) and after. The
+receive buffers grew from 64 to 128 entries between the two runs, which changed the SRAM macros and not the
+flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - flops before
+     - flops after
+     - area before, cells and macros (mm\ :sup:`2`)
+     - area after (mm\ :sup:`2`)
+   * - MS
+     - 40,873
+     - 73,089
+     - 7.41
+     - 11.07
+   * - S4
+     - 20,478
+     - 46,823
+     - 6.55
+     - 8.44
+
 Plain flops
 ~~~~~~~~~~~
 
@@ -243,7 +270,8 @@ Budgets
      - ``make test`` (top-level stuck-lane test)
    * - clock
      - 15.6 ns per cycle
-     - synthesis has not been run
+     - ``make synth``: met by the synthesis tool's estimate of the layout, missed by 2.5 ns (MS) and 1.4 ns
+       (S4) in timing of the netlist with an ideal clock, see the README
 
 Unit reference
 --------------
