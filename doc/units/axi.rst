@@ -799,7 +799,8 @@ issued. Per-ID order, RLAST and every response code are checked.
    * - Test
      - Phases
    * - ``axi_bridges``
-     - random traffic, limits, copying DMA, cut, failed, random traffic (seed 1)
+     - random traffic, limits, copying DMA, cut, failed, random traffic, offer
+       order, response rate (seed 1)
    * - ``axi_bridges_slow``
      - slow link, failed, cut, slow link, copying DMA (seed 7)
 
@@ -819,3 +820,12 @@ addresses must land after the orphaned one, and the orphaned burst must be
 finished with zero-strobe beats. The failed phase checks that every request
 accepted while ``fsm_failed`` is high completes with SLVERR before the link
 returns.
+
+The offer order phase holds the grants of the request link while a 16-beat
+write, with all of its data, and three single-beat reads are accepted. Once
+grants resume, a read grant must never be followed by another read grant while
+the write still has a segment to send, and at least two reads must be granted
+before the last write segment. The response rate phase holds RREADY and BREADY
+high through 200 random transactions. The subordinate must take a receive
+entry in every cycle in which one is offered, and at least 100 entries must
+have been taken in the cycle after another.

@@ -76,6 +76,7 @@ module ptd_axi_tb;
   logic req_entry_valid, req_entry_ready, rsp_entry_valid, rsp_entry_ready;
   int unsigned grant_rate = 70;
   int unsigned pop_rate = 80;
+  bit req_grant_stop = 1'b0;
   logic mgr_corrected, mgr_uncorrectable, mgr_loss;
 
   ptd_axi_sub u_sub (
@@ -206,7 +207,7 @@ module ptd_axi_tb;
       .entry_ready(req_entry_ready),
       .cut        (fsm_cut),
       .link_up    (fsm_link_up),
-      .grant_rate (grant_rate),
+      .grant_rate (req_grant_stop ? 0 : grant_rate),
       .pop_rate   (pop_rate)
   );
 
@@ -446,6 +447,7 @@ module ptd_axi_tb;
   // manager channel drivers
   int unsigned aw_wait = 0;
   bit bready_q, rready_q;
+  bit ready_hold = 1'b0;
   assign s_bready = bready_q;
   assign s_rready = rready_q;
 
@@ -533,8 +535,8 @@ module ptd_axi_tb;
           s_wlast  <= w_queue[0].w_sent == w_queue[0].len;
         end
       end
-      bready_q <= pick(rng_drv, 4) != 0;
-      rready_q <= pick(rng_drv, 4) != 0;
+      bready_q <= pick(rng_drv, 4) != 0 || ready_hold;
+      rready_q <= pick(rng_drv, 4) != 0 || ready_hold;
     end
   end
 
@@ -1109,6 +1111,93 @@ module ptd_axi_tb;
     $display("failed case done at cycle %0d", cycle);
   endtask
 
+  // request grants in order, for the offer rule
+  bit order_watch = 1'b0;
+  bit grant_kinds[$];
+
+  always @(posedge clk) begin
+    if (order_watch && req_grant && !fsm_cut) grant_kinds.push_back(req_offer.kind == KIND_READ);
+  end
+
+  task automatic run_order();
+    txn_c w;
+    txn_c r;
+    int unsigned last_write, reads_between;
+    req_grant_stop = 1'b1;
+    w = make_txn(1'b1, 5, 16);
+    w.burst = BURST_INCR;
+    w.size = 5;
+    w.len = 15;
+    w.addr = page_base(5);
+    w.data = new[16];
+    w.strb = new[16];
+    w.resp = new[16];
+    for (int i = 0; i < 16; i++) begin
+      for (int k = 0; k < word_count; k++) w.data[i][32*k+:32] = xorshift(rng_gen);
+      w.strb[i] = '1;
+      w.resp[i] = RESP_OKAY;
+    end
+    w.aw_delay = 0;
+    issue(w);
+    for (int k = 0; k < 3; k++) begin
+      r = make_txn(1'b0, 6 + k, 1);
+      issue(r);
+    end
+
+    // the whole burst waits in the subordinate before the first grant
+    while (w.w_sent < 16 || aw_queue.size() != 0 || ar_queue.size() != 0) @(posedge clk);
+    wait_cycles(10);
+    grant_kinds.delete();
+    order_watch = 1'b1;
+    req_grant_stop = 1'b0;
+    wait_quiet();
+    order_watch = 1'b0;
+
+    // a read grant is never followed by another read while the write holds a whole segment
+    last_write = 0;
+    foreach (grant_kinds[k]) if (!grant_kinds[k]) last_write = k;
+    reads_between = 0;
+    for (int k = 0; k < last_write; k++) begin
+      if (grant_kinds[k]) reads_between++;
+      if (k > 0 && grant_kinds[k] && grant_kinds[k-1])
+        fail($sformatf("read granted twice in a row with a whole write segment held, grant %0d", k));
+    end
+    if (grant_kinds.size() < 6 || reads_between < 2)
+      fail($sformatf("offer order not exercised: %0d grants, %0d reads before the last write segment",
+                     grant_kinds.size(), reads_between));
+    $display("order case done at cycle %0d, %0d grants", cycle, grant_kinds.size());
+  endtask
+
+  // every receive entry is taken at once while RREADY and BREADY stay high
+  bit rate_check = 1'b0;
+  int unsigned rate_streak = 0, rate_back_to_back = 0;
+
+  always @(posedge clk) begin
+    if (rate_check) begin
+      if (rsp_entry_valid && !rsp_entry_ready)
+        fail("response entry refused with RREADY and BREADY high");
+      if (rsp_entry_valid && rsp_entry_ready) begin
+        rate_streak++;
+        if (rate_streak > 1) rate_back_to_back++;
+      end else begin
+        rate_streak = 0;
+      end
+    end
+  end
+
+  task automatic run_rate();
+    ready_hold = 1'b1;
+    wait_cycles(4);
+    rate_check = 1'b1;
+    run_random(200);
+    rate_check = 1'b0;
+    ready_hold = 1'b0;
+    if (rate_back_to_back < 100)
+      fail($sformatf("only %0d back-to-back response entries", rate_back_to_back));
+    $display("rate case done at cycle %0d, %0d back-to-back response entries", cycle,
+             rate_back_to_back);
+  endtask
+
   `include "ptd_axi_tb_mgr.svh"
 
   string phases;
@@ -1143,6 +1232,8 @@ module ptd_axi_tb;
         "l": run_limits();
         "c": run_cut();
         "f": run_failed();
+        "o": run_order();
+        "t": run_rate();
         "e": run_mgr_runs();
         "m": run_mgr_upset();
         "x": run_mgr_ecc(1'b0);
