@@ -501,6 +501,11 @@ state and outputs must equal die A's. In the same way a second sideband engine
 received message and strobes must equal die A's and its
 ``sb_reg_mismatch`` must be low.
 
+In every test, each die may leave HELLO for LANE_TEST only after a HELLO
+request of the peer has been received since the die was last disabled or last
+entered LANE_TEST. Each die may raise a DESKEW_DONE request only after a good flit has
+arrived in LANE_REPORT or DESKEW of the same training.
+
 .. list-table::
    :header-rows: 1
 
@@ -521,7 +526,10 @@ received message and strobes must equal die A's and its
        loss cutting both sessions, then the enable bit cleared on one die
        while ACTIVE (both sessions cut, a new one trained), then the peer's
        first LINK_UP request of a retrain corrupted on the wire (ACTIVE waits
-       for the repeat)
+       for the repeat), then one die disabled until the other backs off and
+       enabled again (a new session), then good flits blocked on one die
+       through a retrain (no DESKEW_DONE request for 200 cycles in DESKEW, the
+       session resumed once they return)
      - detection after 1,025 and 1,024 cycles
    * - ``link_fail``
      - 15 good lanes, ``MAX_ATTEMPTS`` attempts and FAILED on both dies with one

@@ -532,6 +532,69 @@ module tb_link;
     if (b_crc_error) $display("%0d: die b got a bad crc", cycle_a);
   end
 
+  // step rules at each die's ports
+  logic a_peer_hello = 1'b0, b_peer_hello = 1'b0;
+  logic a_flit_ok = 1'b0, b_flit_ok = 1'b0;
+  logic a_deskew_req_last = 1'b0, b_deskew_req_last = 1'b0;
+  link_state_e a_step_last = LINK_DISABLED;
+  link_state_e b_step_last = LINK_DISABLED;
+  int unsigned n_hello_end_a = 0, n_hello_end_b = 0;
+  int unsigned n_deskew_req_a = 0, n_deskew_req_b = 0;
+
+  always @(posedge clk_a) begin
+    logic deskew_req;
+    deskew_req = a_req_valid && a_req_msg.mtype == SB_DESKEW_DONE;
+    if (!rst_a_n) begin
+      a_peer_hello = 1'b0;
+      a_flit_ok = 1'b0;
+    end else begin
+      if (a_state == LINK_LANE_TEST && a_step_last == LINK_HELLO) begin
+        check(a_peer_hello, "die a leaves HELLO after the peer's HELLO request");
+        n_hello_end_a++;
+        a_peer_hello = 1'b0;
+      end
+      if (a_state == LINK_DISABLED) a_peer_hello = 1'b0;
+      if (a_rx_valid && !a_rx_msg.answer && a_rx_msg.mtype == SB_HELLO && a_state != LINK_DISABLED)
+        a_peer_hello = 1'b1;
+
+      if (!(a_state inside {LINK_LANE_REPORT, LINK_DESKEW})) a_flit_ok = 1'b0;
+      if (deskew_req && !a_deskew_req_last) begin
+        check(a_flit_ok, "die a requests DESKEW_DONE after a good flit");
+        n_deskew_req_a++;
+      end
+      if (a_good_flit && a_state inside {LINK_LANE_REPORT, LINK_DESKEW}) a_flit_ok = 1'b1;
+    end
+    a_deskew_req_last = deskew_req;
+    a_step_last = a_state;
+  end
+
+  always @(posedge clk_b) begin
+    logic deskew_req;
+    deskew_req = b_req_valid && b_req_msg.mtype == SB_DESKEW_DONE;
+    if (!rst_b_n) begin
+      b_peer_hello = 1'b0;
+      b_flit_ok = 1'b0;
+    end else begin
+      if (b_state == LINK_LANE_TEST && b_step_last == LINK_HELLO) begin
+        check(b_peer_hello, "die b leaves HELLO after the peer's HELLO request");
+        n_hello_end_b++;
+        b_peer_hello = 1'b0;
+      end
+      if (b_state == LINK_DISABLED) b_peer_hello = 1'b0;
+      if (b_rx_valid && !b_rx_msg.answer && b_rx_msg.mtype == SB_HELLO && b_state != LINK_DISABLED)
+        b_peer_hello = 1'b1;
+
+      if (!(b_state inside {LINK_LANE_REPORT, LINK_DESKEW})) b_flit_ok = 1'b0;
+      if (deskew_req && !b_deskew_req_last) begin
+        check(b_flit_ok, "die b requests DESKEW_DONE after a good flit");
+        n_deskew_req_b++;
+      end
+      if (b_good_flit && b_state inside {LINK_LANE_REPORT, LINK_DESKEW}) b_flit_ok = 1'b1;
+    end
+    b_deskew_req_last = deskew_req;
+    b_step_last = b_state;
+  end
+
   task automatic wait_a(input int unsigned cycles);
     repeat (cycles) @(posedge clk_a);
   endtask
@@ -685,6 +748,8 @@ module tb_link;
   task automatic run_watchdog();
     int unsigned cycles;
     int flips_before;
+    int unsigned hello_end_before;
+    int unsigned deskew_req_before;
     train_from_reset("watchdog");
     wait_a(2000);
     clear_counts();
@@ -789,6 +854,49 @@ module tb_link;
     check(n_cut_a == 0 && n_cut_b == 0 && a_session && b_session, "session kept");
     check(n_up_a != 0 && n_up_b != 0 && n_resume_a == n_up_a && n_resume_b == n_up_b,
           "every ACTIVE entry resumes the session");
+
+    // die a disabled until die b backs off, so b answers a's HELLO before it sends its own
+    wait_a(1000);
+    clear_counts();
+    hello_end_before = n_hello_end_a;
+    @(negedge clk_a) enable_a = 1'b0;
+    cycles = 0;
+    while (b_state != LINK_BACKOFF && cycles < 2 * TRAIN_BUDGET) begin
+      @(posedge clk_a);
+      cycles++;
+    end
+    $display("watchdog: die b in BACKOFF %0d cycles after die a was disabled", cycles);
+    check(b_state == LINK_BACKOFF, "die b backs off while die a is disabled");
+    @(negedge clk_a) enable_a = 1'b1;
+    wait_both_active(2 * TRAIN_BUDGET, cycles);
+    wait_a(100);
+    check(a_link_up && b_link_up, "trained after die b's backoff");
+    check(n_hello_end_a > hello_end_before, "die a ended a HELLO step after the backoff");
+    check(n_cut_a == 1 && n_cut_b == 1 && n_resume_a == 0 && n_resume_b == 0,
+          "a new session after the backoff");
+
+    // good flits blocked on die a through a retrain, so its DESKEW_DONE request must wait
+    wait_a(1000);
+    clear_counts();
+    block_a = 1'b1;
+    pulse_retrain_a();
+    cycles = 0;
+    while (a_state != LINK_DESKEW && cycles < TRAIN_BUDGET) begin
+      @(posedge clk_a);
+      cycles++;
+    end
+    check(a_state == LINK_DESKEW, "die a reaches DESKEW with good flits blocked");
+    deskew_req_before = n_deskew_req_a;
+    wait_a(200);
+    check(a_state == LINK_DESKEW && n_deskew_req_a == deskew_req_before,
+          "no DESKEW_DONE request from die a without a good flit");
+    block_a = 1'b0;
+    wait_both_active(2 * TRAIN_BUDGET, cycles);
+    wait_a(100);
+    check(a_link_up && b_link_up, "trained once good flits returned");
+    check(n_deskew_req_a > deskew_req_before, "die a requested DESKEW_DONE after the block");
+    check(n_cut_a == 0 && n_cut_b == 0 && n_resume_a == n_up_a && n_resume_b == n_up_b,
+          "session resumed after the blocked retrain");
   endtask
 
   task automatic run_fail();
