@@ -503,7 +503,9 @@ in the middle of a flit.
 A monitor checks every transmitted word against the testbench model of the
 align, PRBS, lead, marker and scrambled streams, including the cycle in which
 ``lt_rt_ready`` rises. The receive check compares every beat and its index with
-the beats sent. The good mask must hold exactly the lanes without a fault. For
+the beats sent. The good mask must hold exactly the lanes without a fault. With
+``+noalign=N`` a further round ends after the lane test. In it, lane N carries
+PRBS words in place of the align words, so it can never lock and must fail. For
 a lane held at 0 while the beats are zero, the received bits of that lane must
 equal the testbench keystream and must not all be zero.
 
@@ -536,7 +538,8 @@ report a mismatch.
      - lane 5 held at 0
      - none
    * - ``lane_rx_two_bad``
-     - lane 0 held at 1, lane 12 with 2 % bit errors
+     - lane 0 held at 1, lane 12 with 2 % bit errors, then a lane test round
+       with lane 7 sending PRBS in place of the align pattern
      - 5 %
    * - ``lane_rx_bad_spare``
      - spare lanes 16 (held at 0) and 17 (bit errors)

@@ -130,6 +130,7 @@ module tb_lane;
   int bad_lane2 = -1;
   int zero_lane = -1;
   int prbs_zero_lane = -1;
+  int noalign_lane = -1;
   int unsigned early_leave = 0;
   int unsigned upsets = 0;
 
@@ -233,6 +234,8 @@ module tb_lane;
   logic train_noise = 1'b0;
   logic zero_stuck_on = 1'b0;
   logic prbs_stuck_on = 1'b0;
+  logic noalign_on = 1'b0;
+  logic [PRBS_W-1:0] noalign_prbs = 15'h1ACE;
 
   function automatic logic [LANE_W-1:0] add_noise(input logic [LANE_W-1:0] word,
                                                   input int unsigned ppm);
@@ -247,6 +250,8 @@ module tb_lane;
     lanes_t rx_words;
     if (phy_tx_valid) begin
       entry.words = phy_tx_data;
+      if (noalign_on && phy_tx_data[noalign_lane] == ALIGN_WORD)
+        {noalign_prbs, entry.words[noalign_lane]} = prbs_run(noalign_prbs);
       entry.stamp = cycle;
       phy_q.push_back(entry);
     end
@@ -532,7 +537,7 @@ module tb_lane;
     repeat (count) @(posedge clk);
   endtask
 
-  task automatic run_round(input int unsigned round);
+  task automatic run_round(input int unsigned round, input bit test_only = 1'b0);
     logic [PHY_LANES-1:0] expect_good;
     logic [PHY_LANES-1:0] good;
     int logical[PHY_LANES];
@@ -549,6 +554,12 @@ module tb_lane;
     if (bad_lane >= 0) expect_good[bad_lane] = 1'b0;
     if (bad_lane2 >= 0) expect_good[bad_lane2] = 1'b0;
     if (prbs_zero_lane >= 0) expect_good[prbs_zero_lane] = 1'b0;
+
+    // a lane that sends prbs in place of the align pattern cannot lock, so it fails the test
+    if (test_only) begin
+      expect_good[noalign_lane] = 1'b0;
+      noalign_on <= 1'b1;
+    end
 
     // align
     prbs_stuck_on <= 1'b0;
@@ -578,6 +589,12 @@ module tb_lane;
     $display("round %0d: lane test done after %0d cycles, good mask %b", round, waited, good);
     wait_cycles(1 + rnd_below(4));
     if (lr_fsm_good_mask !== good) fail("good mask not held");
+    if (test_only) begin
+      noalign_on <= 1'b0;
+      fsm_lt_mode <= LANE_TX_ALIGN;
+      fsm_lr_mode <= LANE_RX_ALIGN;
+      return;
+    end
 
     // link, receiver first as its own test finished
     train_noise <= 1'b0;
@@ -667,6 +684,7 @@ module tb_lane;
     void'($value$plusargs("bad2=%d", bad_lane2));
     void'($value$plusargs("zero=%d", zero_lane));
     void'($value$plusargs("prbs_zero=%d", prbs_zero_lane));
+    void'($value$plusargs("noalign=%d", noalign_lane));
     void'($value$plusargs("early_leave=%d", early_leave));
     void'($value$plusargs("upsets=%d", upsets));
     rng_state = 32'h2545_F491 ^ (seed * 32'h9E37_79B9);
@@ -693,12 +711,24 @@ module tb_lane;
       fsm_lr_mode <= LANE_RX_OFF;
       wait_cycles(20);
     end
+
+    // extra lane test round without the align pattern on one lane
+    if (noalign_lane >= 0 && errors == 0) begin
+      // align words of the last round can still wait in the phy model and would lock the lane
+      while (phy_q.size() != 0) @(posedge clk);
+      wait_cycles(10);
+      run_round(rounds, 1'b1);
+      fsm_lt_mode <= LANE_TX_OFF;
+      fsm_lr_mode <= LANE_RX_OFF;
+      wait_cycles(20);
+    end
     upset_on = 1'b0;
     wait_cycles(20);
 
     $display("checked %0d beats, %0d transmit words, %0d masks, %0d stuck-lane beats",
              beats_checked, tx_words_checked, masks_checked, stuck_beats_checked);
-    if (beats_checked < beats_per_round * rounds || masks_checked != rounds || boundary_checks != rounds)
+    if (beats_checked < beats_per_round * rounds || masks_checked != rounds + (noalign_lane >= 0) ||
+        boundary_checks != rounds)
       fail("too few checks");
     if (zero_lane >= 0 && (stuck_beats_checked < beats_per_round / 4 || stuck_beats_nonzero == 0))
       fail("stuck lane not seen through the scrambler");
