@@ -82,13 +82,13 @@ module ptd_axi_mgr_rsp
   ecc_t ecc_q, ecc_d;
   logic queue_en, packet_en, meta_en;
   logic [2:0] queue_mismatch, packet_mismatch, meta_mismatch, fetch_mismatch, ecc_mismatch;
-  logic [IDX_W:0] avail;
+  logic  [  IDX_W:0] avail;
 
-  meta_t look[LOOK];
-  logic [LOOK-1:0] in_run;
-  logic [SEG_LEN_W:0] run_len;
+  meta_t [DEPTH-1:0] ahead;
+  logic [LOOK-1:0] avail_above, in_run;
+  logic [MAX_SEG_BEATS-1:0] held_mask, held_edge, run_stop, run_break;
   logic [SEG_LEN_W-1:0] held;
-  logic run_end, run_last;
+  logic run_end;
   /* verilator lint_off UNUSEDSIGNAL */  // the chain mark is used only by run detection
   meta_t pop_meta, head_meta, tail_meta;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -115,48 +115,51 @@ module ptd_axi_mgr_rsp
   assign pop_take = pk_br_pop && !fsm_cut;
   assign avail = queue_q.visible - queue_q.commit;
 
+  // Rotate the entries by the bits of the commit pointer rather than index them with commit+j, so
+  // no adder sits ahead of the lookup.
+  always_comb begin
+    meta_t [DEPTH-1:0] turned;
+    ahead = meta_q;
+    for (int b = 0; b < IDX_W; b++) begin
+      for (int i = 0; i < DEPTH; i++) begin
+        turned[i] = ahead[(i+(1<<b))%DEPTH];
+      end
+      if (queue_q.commit[b]) ahead = turned;
+    end
+  end
+
+  assign head_meta = ahead[0];
+
   // run detection over the uncommitted head
   always_comb begin
+    logic start, chain;
     for (int j = 0; j < LOOK; j++) begin
-      logic [IDX_W-1:0] index;
-      index   = queue_q.commit[IDX_W-1:0] + IDX_W'(j);
-      look[j] = meta_q[index];
+      avail_above[j] = avail > (IDX_W + 1)'(j);
     end
-  end
-
-  assign head_meta = look[0];
-
-  always_comb begin
-    logic chain;
-    chain = avail != '0 && !head_meta.is_b;
-    in_run = '0;
-    in_run[0] = chain;
+    start = avail_above[0] && !head_meta.is_b;
+    chain = 1'b1;
+    in_run[0] = start;
     for (int j = 1; j < LOOK; j++) begin
-      chain = chain && (avail > (IDX_W + 1)'(j)) && look[j].chained;
-      in_run[j] = chain;
+      chain = chain && ahead[j].chained;
+      in_run[j] = start && avail_above[j] && chain;
     end
-    run_len = '0;
-    for (int j = LOOK - 1; j >= 0; j--) begin
-      if (!in_run[j]) run_len = (SEG_LEN_W + 1)'(j);
-    end
-    if (in_run[LOOK-1]) run_len = (SEG_LEN_W + 1)'(LOOK);
   end
 
-  // a run ends at RLAST or where the next held beat belongs to another burst
+  // A run ends at RLAST or where the next held beat belongs to another burst. Held beats are
+  // formed as a mask and counted, which keeps the run length out of the offer path.
   always_comb begin
-    run_last = 1'b0;
     for (int j = 0; j < MAX_SEG_BEATS; j++) begin
-      if (run_len == (SEG_LEN_W + 1)'(j + 1)) run_last = look[j].last;
-    end
-    run_end = 1'b0;
-    held = '0;
-    if (run_len != '0 && run_len <= (SEG_LEN_W + 1)'(MAX_SEG_BEATS)) begin
-      run_end = run_last || (avail > (IDX_W + 1)'(run_len));
+      run_stop[j]  = in_run[j] && !in_run[j+1] && ahead[j].last;
+      run_break[j] = in_run[j] && avail_above[j+1] && !ahead[j+1].chained;
       // Keep back the newest beat of a run that can still grow. A grant of every held beat would
       // leave the end mark without a beat to go on if the run then stops.
-      held = run_end ? SEG_LEN_W'(run_len) : SEG_LEN_W'(run_len - 1'b1);
-    end else if (run_len != '0) begin
-      held = SEG_LEN_W'(MAX_SEG_BEATS);
+      held_mask[j] = in_run[j+1] || run_stop[j] || run_break[j];
+    end
+    run_end = |{run_stop, run_break};
+    held_edge = held_mask & ~(held_mask >> 1);
+    held = '0;
+    for (int j = 0; j < MAX_SEG_BEATS; j++) begin
+      held = held | ({SEG_LEN_W{held_edge[j]}} & SEG_LEN_W'(j + 1));
     end
   end
 
@@ -176,12 +179,10 @@ module ptd_axi_mgr_rsp
       br_ta_offer.eop_held = run_end;
       br_ta_offer.sop = !(packet_q.open && packet_q.id == head_meta.id);
       br_ta_offer.kind = KIND_READ;
+      // a run broken before RLAST carries last=0 in an explicit flag
       for (int j = 0; j < MAX_SEG_BEATS; j++) begin
-        if (SEG_LEN_W'(j) < held) begin
-          // a run broken before RLAST carries last=0 in an explicit flag
-          br_ta_offer.flag_mask[j] = look[j].flagged ||
-              (SEG_LEN_W'(j + 1) == held && run_end && !look[j].last);
-        end
+        br_ta_offer.flag_mask[j] = (held_mask[j] && ahead[j].flagged) ||
+            (run_break[j] && !ahead[j].last);
       end
     end
   end
