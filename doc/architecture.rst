@@ -270,7 +270,7 @@ Budgets
      - ``make test`` (top-level stuck-lane test)
    * - clock
      - 15.6 ns per cycle
-     - ``make synth``: met by the synthesis tool's estimate of the layout, missed by 2.5 ns (MS) and 1.4 ns
+     - ``make synth``: met by the synthesis tool's estimate of the layout, missed by 1.5 ns (MS) and 1.4 ns
        (S4) in timing of the netlist with an ideal clock, see the README
 
 Unit reference
