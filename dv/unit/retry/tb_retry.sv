@@ -461,8 +461,11 @@ module tb_retry;
 
   function automatic logic [BEAT_W-1:0] flip_one(logic [BEAT_W-1:0] beat);
     logic [BEAT_W-1:0] result;
+    int unsigned position;
+    // the index is drawn once, because a compound assignment may evaluate it twice
+    position = $urandom % BEAT_W;
     result = beat;
-    result[$urandom%BEAT_W] ^= 1'b1;
+    result[position] ^= 1'b1;
     return result;
   endfunction
 
