@@ -70,9 +70,11 @@ verilator)
           { cat "$bin/cc.log"; echo "FAIL $name $sim (dpi compile)"; exit 1; }
         objs="$objs $obj"
       done
+      # small output files compiled at -O1 keep the top-level builds to a few minutes
       timeout 1800 verilator --binary --timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style \
-          --x-assign unique --x-initial unique -j 2 --top-module "$top" --Mdir "$bin/obj_dir" \
-          -f "$files" $def_args $objs ${link:+-LDFLAGS "$link"} -CFLAGS -O2 -o sim_bin >"$bin/build.log" 2>&1 ||
+          --x-assign unique --x-initial unique -j "$(nproc)" --output-split 3000 --output-split-cfuncs 3000 \
+          -MAKEFLAGS "OPT_SLOW=-O1 OPT_FAST=-O1 OPT_GLOBAL=-O1" --top-module "$top" --Mdir "$bin/obj_dir" \
+          -f "$files" $def_args $objs ${link:+-LDFLAGS "$link"} -o sim_bin >"$bin/build.log" 2>&1 ||
         { tail -n 30 "$bin/build.log"; rm -rf "$bin/obj_dir"; echo "FAIL $name $sim (build)"; exit 1; }
     fi
   ) 9>"$bin.lock" || exit 1
