@@ -248,9 +248,8 @@ below, relative to ``g_die[d].u_dut`` for both dies. Each ``ptd_tmr_reg`` path t
      - 187
 
 The cycles are those until the traffic has drained. Every unit took at least 45 upsets on each die, and every
-copy index of every unit was used. Both tests pass on the primary simulator. Their Verilator builds passed elaboration, with
-every forced path resolved, but the C++ compile did not finish within the build timeout, so they have not yet
-run on Verilator.
+copy index of every unit was used. Both tests pass on the primary simulator and fail on Verilator, where the
+mismatch counters count from reset before any upset (a known issue).
 
 Fault injection
 ---------------
