@@ -166,6 +166,11 @@ package ptd_pkg;
   localparam int unsigned VC_MS_STREAM0 = 2;
   localparam int unsigned VC_MS_STREAM1 = 3;
 
+  // payload code words, check bits above the data
+  localparam int unsigned BEAT_CODE_W = QWORDS_PER_BEAT * CODE_W;
+  typedef logic [CODE_W-1:0] qword_code_t;
+  typedef qword_code_t [QWORDS_PER_BEAT-1:0] beat_code_t;
+
   // transmit channel port, bridge to link core
   typedef struct packed {
     logic [SEG_LEN_W-1:0]     held;
@@ -178,8 +183,8 @@ package ptd_pkg;
   } txc_offer_t;
 
   typedef struct packed {
-    logic [BEAT_W-1:0]  data;
-    logic [QWORD_W-1:0] flag;
+    beat_code_t  data;
+    qword_code_t flag;
   } txc_beat_t;
 
   // transmit channel port, link core to bridge
@@ -189,18 +194,29 @@ package ptd_pkg;
     logic                 pop;
   } txc_ctrl_t;
 
-  // receive buffer entry, link core to bridge
+  // side fields of a receive buffer entry
   typedef struct packed {
-    logic [BEAT_W-1:0]     data;
-    logic [QWORD_W-1:0]    flag;
     logic                  sop;
     logic                  eop;
     logic [BYTE_CNT_W-1:0] last_bytes;
     logic                  kind;
     logic [AXI_ID_W-1:0]   id;
     logic                  abort;
-    logic                  data_bad;
-    logic                  tag_bad;
+  } rx_tag_t;
+
+  // check bits are those of the qword code over the zero-extended tag
+  typedef struct packed {
+    logic [ECC_W-1:0] check;
+    rx_tag_t          tag;
+  } rx_tag_code_t;
+
+  // receive buffer entry, link core to bridge
+  typedef struct packed {
+    beat_code_t   data;
+    qword_code_t  flag;
+    rx_tag_code_t tag;
+    logic         data_bad;
+    logic         tag_bad;
   } rx_entry_t;
 
   // segment chosen by the arbiter, handed to the packer

@@ -73,7 +73,7 @@ module ptd_link_core
   logic                                           rr_ta_credit_valid;
   logic          [        VC_W-1:0]               rr_ta_credit_vc;
   logic          [    CREDIT_W-1:0]               rr_ta_credit_count;
-  logic          [      BEAT_W-1:0]               rr_up_payload;
+  beat_code_t                                     rr_up_payload;
   logic                                           rr_up_valid;
   logic          [ FLIT_BEAT_W-1:0]               rr_up_beat_idx;
   logic                                           rr_fsm_good_flit;
@@ -92,7 +92,7 @@ module ptd_link_core
   logic                                           pk_rt_avail;
   logic                                           rt_pk_take;
   logic          [ FLIT_BEAT_W-1:0]               rt_pk_beat_idx;
-  logic          [      BEAT_W-1:0]               pk_rt_payload;
+  beat_code_t                                     pk_rt_payload;
   logic          [        VC_W-1:0]               cr_rt_vc;
   logic          [    CREDIT_W-1:0]               cr_rt_count;
   logic                                           rt_cr_sent;
@@ -145,6 +145,8 @@ module ptd_link_core
   logic                                           ta_reg_mismatch;
   logic                                           pk_reg_mismatch;
   logic                                           up_reg_mismatch;
+  logic                                           up_reg_corrected;
+  logic                                           up_fsm_loss;
   logic          [      NUM_VC-1:0]               vb_reg_mismatch;
   logic                                           any_mismatch;
   logic          [      NUM_VC-1:0]               vb_fsm_loss;
@@ -352,20 +354,22 @@ module ptd_link_core
   );
 
   ptd_flit_unpacker u_flit_unpacker (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .rr_up_payload  (rr_up_payload),
-      .rr_up_valid    (rr_up_valid),
-      .rr_up_beat_idx (rr_up_beat_idx),
-      .up_vb_write    (up_vb_write),
-      .up_vb_entry    (up_vb_entry),
-      .vb_up_freed    (vb_up_freed),
-      .cr_rt_vc       (cr_rt_vc),
-      .cr_rt_count    (cr_rt_count),
-      .rt_cr_sent     (rt_cr_sent),
-      .fsm_cut        (fsm_cut),
-      .fsm_link_up    (fsm_link_up),
-      .up_reg_mismatch(up_reg_mismatch)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rr_up_payload   (rr_up_payload),
+      .rr_up_valid     (rr_up_valid),
+      .rr_up_beat_idx  (rr_up_beat_idx),
+      .up_vb_write     (up_vb_write),
+      .up_vb_entry     (up_vb_entry),
+      .vb_up_freed     (vb_up_freed),
+      .cr_rt_vc        (cr_rt_vc),
+      .cr_rt_count     (cr_rt_count),
+      .rt_cr_sent      (rt_cr_sent),
+      .fsm_cut         (fsm_cut),
+      .fsm_link_up     (fsm_link_up),
+      .up_reg_corrected(up_reg_corrected),
+      .up_fsm_loss     (up_fsm_loss),
+      .up_reg_mismatch (up_reg_mismatch)
   );
 
   // receive buffers, the memory-mapped channels of MS discard at a cut
@@ -397,11 +401,12 @@ module ptd_link_core
 
   // events
   assign any_corrected = rt_reg_scrub_correct || rt_reg_replay_correct || (|vb_reg_corrected)
-      || br_reg_corrected;
-  assign any_uncorrectable = rt_reg_uncorrectable || (|vb_reg_uncorrectable) || br_reg_uncorrectable;
+      || up_reg_corrected || br_reg_corrected;
+  assign any_uncorrectable = rt_reg_uncorrectable || (|vb_reg_uncorrectable) || up_fsm_loss
+      || br_reg_uncorrectable;
 
-  // an uncorrectable memory-mapped entry or manager word cuts the session like a bad replay
-  assign any_fsm_loss = rt_fsm_loss || (|vb_fsm_loss) || br_fsm_loss;
+  // an uncorrectable word outside the stream receive buffers cuts the session like a bad replay
+  assign any_fsm_loss = rt_fsm_loss || (|vb_fsm_loss) || up_fsm_loss || br_fsm_loss;
 
   // upsets in voted registers outside the link state machine
   assign any_mismatch = lt_reg_mismatch || lr_reg_mismatch || sb_reg_mismatch || rt_reg_mismatch
@@ -430,7 +435,7 @@ module ptd_link_core
     ev_reg_count[CNT_TRAIN_ATTEMPT]  = fsm_reg_train_attempt;
     ev_reg_count[CNT_FLIT_SENT]      = rt_reg_flit_sent;
     ev_reg_count[CNT_FLIT_RECEIVED]  = rr_reg_flit_received;
-    ev_reg_count[CNT_BUFFER_CORRECT] = (|vb_reg_corrected) || br_reg_corrected;
+    ev_reg_count[CNT_BUFFER_CORRECT] = (|vb_reg_corrected) || up_reg_corrected || br_reg_corrected;
     ev_reg_count[CNT_UPSET]          = any_mismatch;
   end
 

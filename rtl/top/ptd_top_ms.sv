@@ -131,9 +131,6 @@ module ptd_top_ms (
 
   logic                                                              rst_sync_n;
   logic                [ptd_pkg::NUM_VC-1:0]                         stream_loss;
-  logic                                                              mgr_corrected;
-  logic                                                              mgr_uncorrectable;
-  logic                                                              mgr_loss;
   logic                                                              reset_mismatch;
   logic                [        BRIDGES-1:0]                         bridge_mismatch;
   ptd_pkg::txc_offer_t [ptd_pkg::NUM_VC-1:0]                         br_ta_offer;
@@ -148,8 +145,9 @@ module ptd_top_ms (
   logic                                                              fsm_link_up;
   logic                                                              fsm_failed;
   logic                [        STREAMS-1:0]                         keep_error;
-  logic                [        STREAMS-1:0]                         buffer_corrected;
-  logic                [        STREAMS-1:0]                         buffer_uncorrectable;
+  logic                [        BRIDGES-1:0]                         bridge_corrected;
+  logic                [        BRIDGES-1:0]                         bridge_uncorrectable;
+  logic                [        BRIDGES-1:0]                         bridge_loss;
 
   ptd_reset_sync u_reset_sync (
       .clk            (clk),
@@ -193,72 +191,81 @@ module ptd_top_ms (
       .fsm_link_up         (fsm_link_up),
       .fsm_failed          (fsm_failed),
       .br_reg_keep_error   (|keep_error),
-      .br_reg_corrected    ((|buffer_corrected) || mgr_corrected),
-      .br_reg_uncorrectable((|buffer_uncorrectable) || mgr_uncorrectable),
+      .br_reg_corrected    (|bridge_corrected),
+      .br_reg_uncorrectable(|bridge_uncorrectable),
       .br_reg_mismatch     (reset_mismatch || (|bridge_mismatch)),
       .br_reg_loss         (stream_loss),
-      .br_fsm_loss         (mgr_loss)
+      .br_fsm_loss         (|bridge_loss)
   );
 
   // the memory-mapped channels report their losses through the cut
   assign stream_loss[ptd_pkg::VC_MS_REQ] = 1'b0;
   assign stream_loss[ptd_pkg::VC_MS_RSP] = 1'b0;
 
+  // stream receive bridges only correct, their losses go by channel
+  assign bridge_uncorrectable[3] = 1'b0;
+  assign bridge_loss[3] = 1'b0;
+  assign bridge_uncorrectable[5] = 1'b0;
+  assign bridge_loss[5] = 1'b0;
+
   // requests leave on channel 0 and responses on channel 1
   ptd_axi_sub u_axi_sub (
-      .clk            (clk),
-      .rst_n          (rst_sync_n),
-      .s_axi_awid     (s_axi_awid),
-      .s_axi_awaddr   (s_axi_awaddr),
-      .s_axi_awlen    (s_axi_awlen),
-      .s_axi_awsize   (s_axi_awsize),
-      .s_axi_awburst  (s_axi_awburst),
-      .s_axi_awlock   (s_axi_awlock),
-      .s_axi_awcache  (s_axi_awcache),
-      .s_axi_awprot   (s_axi_awprot),
-      .s_axi_awqos    (s_axi_awqos),
-      .s_axi_awregion (s_axi_awregion),
-      .s_axi_awvalid  (s_axi_awvalid),
-      .s_axi_awready  (s_axi_awready),
-      .s_axi_wdata    (s_axi_wdata),
-      .s_axi_wstrb    (s_axi_wstrb),
-      .s_axi_wlast    (s_axi_wlast),
-      .s_axi_wvalid   (s_axi_wvalid),
-      .s_axi_wready   (s_axi_wready),
-      .s_axi_bid      (s_axi_bid),
-      .s_axi_bresp    (s_axi_bresp),
-      .s_axi_bvalid   (s_axi_bvalid),
-      .s_axi_bready   (s_axi_bready),
-      .s_axi_arid     (s_axi_arid),
-      .s_axi_araddr   (s_axi_araddr),
-      .s_axi_arlen    (s_axi_arlen),
-      .s_axi_arsize   (s_axi_arsize),
-      .s_axi_arburst  (s_axi_arburst),
-      .s_axi_arlock   (s_axi_arlock),
-      .s_axi_arcache  (s_axi_arcache),
-      .s_axi_arprot   (s_axi_arprot),
-      .s_axi_arqos    (s_axi_arqos),
-      .s_axi_arregion (s_axi_arregion),
-      .s_axi_arvalid  (s_axi_arvalid),
-      .s_axi_arready  (s_axi_arready),
-      .s_axi_rid      (s_axi_rid),
-      .s_axi_rdata    (s_axi_rdata),
-      .s_axi_rresp    (s_axi_rresp),
-      .s_axi_rlast    (s_axi_rlast),
-      .s_axi_rvalid   (s_axi_rvalid),
-      .s_axi_rready   (s_axi_rready),
-      .br_ta_offer    (br_ta_offer[0]),
-      .br_pk_beat     (br_pk_beat[0]),
-      .ta_br_grant    (ta_br_grant[0]),
-      .ta_br_grant_len(ta_br_grant_len[0]),
-      .pk_br_pop      (pk_br_pop[0]),
-      .vb_br_entry    (vb_br_entry[1]),
-      .vb_br_valid    (vb_br_valid[1]),
-      .br_vb_ready    (br_vb_ready[1]),
-      .fsm_cut        (fsm_cut),
-      .fsm_link_up    (fsm_link_up),
-      .fsm_failed     (fsm_failed),
-      .br_reg_mismatch(bridge_mismatch[0])
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .s_axi_awid          (s_axi_awid),
+      .s_axi_awaddr        (s_axi_awaddr),
+      .s_axi_awlen         (s_axi_awlen),
+      .s_axi_awsize        (s_axi_awsize),
+      .s_axi_awburst       (s_axi_awburst),
+      .s_axi_awlock        (s_axi_awlock),
+      .s_axi_awcache       (s_axi_awcache),
+      .s_axi_awprot        (s_axi_awprot),
+      .s_axi_awqos         (s_axi_awqos),
+      .s_axi_awregion      (s_axi_awregion),
+      .s_axi_awvalid       (s_axi_awvalid),
+      .s_axi_awready       (s_axi_awready),
+      .s_axi_wdata         (s_axi_wdata),
+      .s_axi_wstrb         (s_axi_wstrb),
+      .s_axi_wlast         (s_axi_wlast),
+      .s_axi_wvalid        (s_axi_wvalid),
+      .s_axi_wready        (s_axi_wready),
+      .s_axi_bid           (s_axi_bid),
+      .s_axi_bresp         (s_axi_bresp),
+      .s_axi_bvalid        (s_axi_bvalid),
+      .s_axi_bready        (s_axi_bready),
+      .s_axi_arid          (s_axi_arid),
+      .s_axi_araddr        (s_axi_araddr),
+      .s_axi_arlen         (s_axi_arlen),
+      .s_axi_arsize        (s_axi_arsize),
+      .s_axi_arburst       (s_axi_arburst),
+      .s_axi_arlock        (s_axi_arlock),
+      .s_axi_arcache       (s_axi_arcache),
+      .s_axi_arprot        (s_axi_arprot),
+      .s_axi_arqos         (s_axi_arqos),
+      .s_axi_arregion      (s_axi_arregion),
+      .s_axi_arvalid       (s_axi_arvalid),
+      .s_axi_arready       (s_axi_arready),
+      .s_axi_rid           (s_axi_rid),
+      .s_axi_rdata         (s_axi_rdata),
+      .s_axi_rresp         (s_axi_rresp),
+      .s_axi_rlast         (s_axi_rlast),
+      .s_axi_rvalid        (s_axi_rvalid),
+      .s_axi_rready        (s_axi_rready),
+      .br_ta_offer         (br_ta_offer[0]),
+      .br_pk_beat          (br_pk_beat[0]),
+      .ta_br_grant         (ta_br_grant[0]),
+      .ta_br_grant_len     (ta_br_grant_len[0]),
+      .pk_br_pop           (pk_br_pop[0]),
+      .vb_br_entry         (vb_br_entry[1]),
+      .vb_br_valid         (vb_br_valid[1]),
+      .br_vb_ready         (br_vb_ready[1]),
+      .fsm_cut             (fsm_cut),
+      .fsm_link_up         (fsm_link_up),
+      .fsm_failed          (fsm_failed),
+      .br_reg_corrected    (bridge_corrected[0]),
+      .br_reg_uncorrectable(bridge_uncorrectable[0]),
+      .br_fsm_loss         (bridge_loss[0]),
+      .br_reg_mismatch     (bridge_mismatch[0])
   );
 
   ptd_axi_mgr u_axi_mgr (
@@ -315,9 +322,9 @@ module ptd_top_ms (
       .fsm_link_up         (fsm_link_up),
       .fsm_failed          (fsm_failed),
       .br_reg_mismatch     (bridge_mismatch[1]),
-      .br_reg_corrected    (mgr_corrected),
-      .br_reg_uncorrectable(mgr_uncorrectable),
-      .br_fsm_loss         (mgr_loss)
+      .br_reg_corrected    (bridge_corrected[1]),
+      .br_reg_uncorrectable(bridge_uncorrectable[1]),
+      .br_fsm_loss         (bridge_loss[1])
   );
 
   ptd_axis_tx u_axis_tx0 (
@@ -336,25 +343,27 @@ module ptd_top_ms (
       .fsm_cut             (fsm_cut),
       .fsm_failed          (fsm_failed),
       .br_reg_keep_error   (keep_error[0]),
-      .br_reg_corrected    (buffer_corrected[0]),
-      .br_reg_uncorrectable(buffer_uncorrectable[0]),
+      .br_reg_corrected    (bridge_corrected[2]),
+      .br_reg_uncorrectable(bridge_uncorrectable[2]),
+      .br_fsm_loss         (bridge_loss[2]),
       .br_reg_mismatch     (bridge_mismatch[2])
   );
 
   ptd_axis_rx u_axis_rx0 (
-      .clk            (clk),
-      .rst_n          (rst_sync_n),
-      .vb_br_entry    (vb_br_entry[2]),
-      .vb_br_valid    (vb_br_valid[2]),
-      .br_vb_ready    (br_vb_ready[2]),
-      .m_axis_tdata   (m_axis0_tdata),
-      .m_axis_tkeep   (m_axis0_tkeep),
-      .m_axis_tlast   (m_axis0_tlast),
-      .m_axis_tuser   (m_axis0_tuser),
-      .m_axis_tvalid  (m_axis0_tvalid),
-      .m_axis_tready  (m_axis0_tready),
-      .br_reg_mismatch(bridge_mismatch[3]),
-      .br_reg_loss    (stream_loss[2])
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .vb_br_entry     (vb_br_entry[2]),
+      .vb_br_valid     (vb_br_valid[2]),
+      .br_vb_ready     (br_vb_ready[2]),
+      .m_axis_tdata    (m_axis0_tdata),
+      .m_axis_tkeep    (m_axis0_tkeep),
+      .m_axis_tlast    (m_axis0_tlast),
+      .m_axis_tuser    (m_axis0_tuser),
+      .m_axis_tvalid   (m_axis0_tvalid),
+      .m_axis_tready   (m_axis0_tready),
+      .br_reg_corrected(bridge_corrected[3]),
+      .br_reg_mismatch (bridge_mismatch[3]),
+      .br_reg_loss     (stream_loss[2])
   );
 
   ptd_axis_tx u_axis_tx1 (
@@ -373,25 +382,27 @@ module ptd_top_ms (
       .fsm_cut             (fsm_cut),
       .fsm_failed          (fsm_failed),
       .br_reg_keep_error   (keep_error[1]),
-      .br_reg_corrected    (buffer_corrected[1]),
-      .br_reg_uncorrectable(buffer_uncorrectable[1]),
+      .br_reg_corrected    (bridge_corrected[4]),
+      .br_reg_uncorrectable(bridge_uncorrectable[4]),
+      .br_fsm_loss         (bridge_loss[4]),
       .br_reg_mismatch     (bridge_mismatch[4])
   );
 
   ptd_axis_rx u_axis_rx1 (
-      .clk            (clk),
-      .rst_n          (rst_sync_n),
-      .vb_br_entry    (vb_br_entry[3]),
-      .vb_br_valid    (vb_br_valid[3]),
-      .br_vb_ready    (br_vb_ready[3]),
-      .m_axis_tdata   (m_axis1_tdata),
-      .m_axis_tkeep   (m_axis1_tkeep),
-      .m_axis_tlast   (m_axis1_tlast),
-      .m_axis_tuser   (m_axis1_tuser),
-      .m_axis_tvalid  (m_axis1_tvalid),
-      .m_axis_tready  (m_axis1_tready),
-      .br_reg_mismatch(bridge_mismatch[5]),
-      .br_reg_loss    (stream_loss[3])
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .vb_br_entry     (vb_br_entry[3]),
+      .vb_br_valid     (vb_br_valid[3]),
+      .br_vb_ready     (br_vb_ready[3]),
+      .m_axis_tdata    (m_axis1_tdata),
+      .m_axis_tkeep    (m_axis1_tkeep),
+      .m_axis_tlast    (m_axis1_tlast),
+      .m_axis_tuser    (m_axis1_tuser),
+      .m_axis_tvalid   (m_axis1_tvalid),
+      .m_axis_tready   (m_axis1_tready),
+      .br_reg_corrected(bridge_corrected[5]),
+      .br_reg_mismatch (bridge_mismatch[5]),
+      .br_reg_loss     (stream_loss[3])
   );
 
 endmodule

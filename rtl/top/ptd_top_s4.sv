@@ -87,8 +87,9 @@ module ptd_top_s4 (
   logic                                                              fsm_link_up;
   logic                                                              fsm_failed;
   logic                [        STREAMS-1:0]                         keep_error;
-  logic                [        STREAMS-1:0]                         buffer_corrected;
-  logic                [        STREAMS-1:0]                         buffer_uncorrectable;
+  logic                [        BRIDGES-1:0]                         bridge_corrected;
+  logic                [        BRIDGES-1:0]                         bridge_uncorrectable;
+  logic                [        BRIDGES-1:0]                         bridge_loss;
 
   ptd_reset_sync u_reset_sync (
       .clk            (clk),
@@ -132,12 +133,22 @@ module ptd_top_s4 (
       .fsm_link_up         (fsm_link_up),
       .fsm_failed          (fsm_failed),
       .br_reg_keep_error   (|keep_error),
-      .br_reg_corrected    (|buffer_corrected),
-      .br_reg_uncorrectable(|buffer_uncorrectable),
+      .br_reg_corrected    (|bridge_corrected),
+      .br_reg_uncorrectable(|bridge_uncorrectable),
       .br_reg_mismatch     (reset_mismatch || (|bridge_mismatch)),
       .br_reg_loss         (stream_loss),
-      .br_fsm_loss         (1'b0)
+      .br_fsm_loss         (|bridge_loss)
   );
+
+  // stream receive bridges only correct, their losses go by channel
+  assign bridge_uncorrectable[1] = 1'b0;
+  assign bridge_loss[1] = 1'b0;
+  assign bridge_uncorrectable[3] = 1'b0;
+  assign bridge_loss[3] = 1'b0;
+  assign bridge_uncorrectable[5] = 1'b0;
+  assign bridge_loss[5] = 1'b0;
+  assign bridge_uncorrectable[7] = 1'b0;
+  assign bridge_loss[7] = 1'b0;
 
   ptd_axis_tx u_axis_tx0 (
       .clk                 (clk),
@@ -155,25 +166,27 @@ module ptd_top_s4 (
       .fsm_cut             (fsm_cut),
       .fsm_failed          (fsm_failed),
       .br_reg_keep_error   (keep_error[0]),
-      .br_reg_corrected    (buffer_corrected[0]),
-      .br_reg_uncorrectable(buffer_uncorrectable[0]),
+      .br_reg_corrected    (bridge_corrected[0]),
+      .br_reg_uncorrectable(bridge_uncorrectable[0]),
+      .br_fsm_loss         (bridge_loss[0]),
       .br_reg_mismatch     (bridge_mismatch[0])
   );
 
   ptd_axis_rx u_axis_rx0 (
-      .clk            (clk),
-      .rst_n          (rst_sync_n),
-      .vb_br_entry    (vb_br_entry[0]),
-      .vb_br_valid    (vb_br_valid[0]),
-      .br_vb_ready    (br_vb_ready[0]),
-      .m_axis_tdata   (m_axis0_tdata),
-      .m_axis_tkeep   (m_axis0_tkeep),
-      .m_axis_tlast   (m_axis0_tlast),
-      .m_axis_tuser   (m_axis0_tuser),
-      .m_axis_tvalid  (m_axis0_tvalid),
-      .m_axis_tready  (m_axis0_tready),
-      .br_reg_mismatch(bridge_mismatch[1]),
-      .br_reg_loss    (stream_loss[0])
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .vb_br_entry     (vb_br_entry[0]),
+      .vb_br_valid     (vb_br_valid[0]),
+      .br_vb_ready     (br_vb_ready[0]),
+      .m_axis_tdata    (m_axis0_tdata),
+      .m_axis_tkeep    (m_axis0_tkeep),
+      .m_axis_tlast    (m_axis0_tlast),
+      .m_axis_tuser    (m_axis0_tuser),
+      .m_axis_tvalid   (m_axis0_tvalid),
+      .m_axis_tready   (m_axis0_tready),
+      .br_reg_corrected(bridge_corrected[1]),
+      .br_reg_mismatch (bridge_mismatch[1]),
+      .br_reg_loss     (stream_loss[0])
   );
 
   ptd_axis_tx u_axis_tx1 (
@@ -192,25 +205,27 @@ module ptd_top_s4 (
       .fsm_cut             (fsm_cut),
       .fsm_failed          (fsm_failed),
       .br_reg_keep_error   (keep_error[1]),
-      .br_reg_corrected    (buffer_corrected[1]),
-      .br_reg_uncorrectable(buffer_uncorrectable[1]),
+      .br_reg_corrected    (bridge_corrected[2]),
+      .br_reg_uncorrectable(bridge_uncorrectable[2]),
+      .br_fsm_loss         (bridge_loss[2]),
       .br_reg_mismatch     (bridge_mismatch[2])
   );
 
   ptd_axis_rx u_axis_rx1 (
-      .clk            (clk),
-      .rst_n          (rst_sync_n),
-      .vb_br_entry    (vb_br_entry[1]),
-      .vb_br_valid    (vb_br_valid[1]),
-      .br_vb_ready    (br_vb_ready[1]),
-      .m_axis_tdata   (m_axis1_tdata),
-      .m_axis_tkeep   (m_axis1_tkeep),
-      .m_axis_tlast   (m_axis1_tlast),
-      .m_axis_tuser   (m_axis1_tuser),
-      .m_axis_tvalid  (m_axis1_tvalid),
-      .m_axis_tready  (m_axis1_tready),
-      .br_reg_mismatch(bridge_mismatch[3]),
-      .br_reg_loss    (stream_loss[1])
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .vb_br_entry     (vb_br_entry[1]),
+      .vb_br_valid     (vb_br_valid[1]),
+      .br_vb_ready     (br_vb_ready[1]),
+      .m_axis_tdata    (m_axis1_tdata),
+      .m_axis_tkeep    (m_axis1_tkeep),
+      .m_axis_tlast    (m_axis1_tlast),
+      .m_axis_tuser    (m_axis1_tuser),
+      .m_axis_tvalid   (m_axis1_tvalid),
+      .m_axis_tready   (m_axis1_tready),
+      .br_reg_corrected(bridge_corrected[3]),
+      .br_reg_mismatch (bridge_mismatch[3]),
+      .br_reg_loss     (stream_loss[1])
   );
 
   ptd_axis_tx u_axis_tx2 (
@@ -229,25 +244,27 @@ module ptd_top_s4 (
       .fsm_cut             (fsm_cut),
       .fsm_failed          (fsm_failed),
       .br_reg_keep_error   (keep_error[2]),
-      .br_reg_corrected    (buffer_corrected[2]),
-      .br_reg_uncorrectable(buffer_uncorrectable[2]),
+      .br_reg_corrected    (bridge_corrected[4]),
+      .br_reg_uncorrectable(bridge_uncorrectable[4]),
+      .br_fsm_loss         (bridge_loss[4]),
       .br_reg_mismatch     (bridge_mismatch[4])
   );
 
   ptd_axis_rx u_axis_rx2 (
-      .clk            (clk),
-      .rst_n          (rst_sync_n),
-      .vb_br_entry    (vb_br_entry[2]),
-      .vb_br_valid    (vb_br_valid[2]),
-      .br_vb_ready    (br_vb_ready[2]),
-      .m_axis_tdata   (m_axis2_tdata),
-      .m_axis_tkeep   (m_axis2_tkeep),
-      .m_axis_tlast   (m_axis2_tlast),
-      .m_axis_tuser   (m_axis2_tuser),
-      .m_axis_tvalid  (m_axis2_tvalid),
-      .m_axis_tready  (m_axis2_tready),
-      .br_reg_mismatch(bridge_mismatch[5]),
-      .br_reg_loss    (stream_loss[2])
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .vb_br_entry     (vb_br_entry[2]),
+      .vb_br_valid     (vb_br_valid[2]),
+      .br_vb_ready     (br_vb_ready[2]),
+      .m_axis_tdata    (m_axis2_tdata),
+      .m_axis_tkeep    (m_axis2_tkeep),
+      .m_axis_tlast    (m_axis2_tlast),
+      .m_axis_tuser    (m_axis2_tuser),
+      .m_axis_tvalid   (m_axis2_tvalid),
+      .m_axis_tready   (m_axis2_tready),
+      .br_reg_corrected(bridge_corrected[5]),
+      .br_reg_mismatch (bridge_mismatch[5]),
+      .br_reg_loss     (stream_loss[2])
   );
 
   ptd_axis_tx u_axis_tx3 (
@@ -266,25 +283,27 @@ module ptd_top_s4 (
       .fsm_cut             (fsm_cut),
       .fsm_failed          (fsm_failed),
       .br_reg_keep_error   (keep_error[3]),
-      .br_reg_corrected    (buffer_corrected[3]),
-      .br_reg_uncorrectable(buffer_uncorrectable[3]),
+      .br_reg_corrected    (bridge_corrected[6]),
+      .br_reg_uncorrectable(bridge_uncorrectable[6]),
+      .br_fsm_loss         (bridge_loss[6]),
       .br_reg_mismatch     (bridge_mismatch[6])
   );
 
   ptd_axis_rx u_axis_rx3 (
-      .clk            (clk),
-      .rst_n          (rst_sync_n),
-      .vb_br_entry    (vb_br_entry[3]),
-      .vb_br_valid    (vb_br_valid[3]),
-      .br_vb_ready    (br_vb_ready[3]),
-      .m_axis_tdata   (m_axis3_tdata),
-      .m_axis_tkeep   (m_axis3_tkeep),
-      .m_axis_tlast   (m_axis3_tlast),
-      .m_axis_tuser   (m_axis3_tuser),
-      .m_axis_tvalid  (m_axis3_tvalid),
-      .m_axis_tready  (m_axis3_tready),
-      .br_reg_mismatch(bridge_mismatch[7]),
-      .br_reg_loss    (stream_loss[3])
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .vb_br_entry     (vb_br_entry[3]),
+      .vb_br_valid     (vb_br_valid[3]),
+      .br_vb_ready     (br_vb_ready[3]),
+      .m_axis_tdata    (m_axis3_tdata),
+      .m_axis_tkeep    (m_axis3_tkeep),
+      .m_axis_tlast    (m_axis3_tlast),
+      .m_axis_tuser    (m_axis3_tuser),
+      .m_axis_tvalid   (m_axis3_tvalid),
+      .m_axis_tready   (m_axis3_tready),
+      .br_reg_corrected(bridge_corrected[7]),
+      .br_reg_mismatch (bridge_mismatch[7]),
+      .br_reg_loss     (stream_loss[3])
   );
 
 endmodule

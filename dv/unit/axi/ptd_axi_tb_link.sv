@@ -53,6 +53,11 @@ module ptd_axi_tb_link
     return rng;
   endfunction
 
+  // the link carries code words unchanged, so only made-up fields are encoded
+  function automatic qword_code_t code_of(logic [QWORD_W-1:0] data);
+    return {ptd_secded_pkg::check_bits(data), data};
+  endfunction
+
   // arbiter rule: a whole segment only, up to the credits
   int unsigned seg_len;
   always_comb begin
@@ -120,20 +125,24 @@ module ptd_axi_tb_link
         if (pop) begin
           flight_t f;
           flag_qword_t implied;
+          rx_tag_t tag;
           bit seg_last;
           seg_last = segs[0].index == segs[0].len - 1;
           implied = '0;
           implied.strb = '1;
           implied.resp = RESP_OKAY;
           implied.last = segs[0].eop && seg_last;
+          tag = '0;
+          tag.sop = segs[0].sop && segs[0].index == 0;
+          tag.eop = segs[0].eop && seg_last;
+          tag.last_bytes = segs[0].last_bytes;
+          tag.kind = segs[0].kind;
+          tag.id = segs[0].id;
           f.entry = '0;
           f.entry.data = beat.data;
-          f.entry.flag = segs[0].flags ? beat.flag : implied;
-          f.entry.sop = segs[0].sop && segs[0].index == 0;
-          f.entry.eop = segs[0].eop && seg_last;
-          f.entry.last_bytes = segs[0].last_bytes;
-          f.entry.kind = segs[0].kind;
-          f.entry.id = segs[0].id;
+          f.entry.flag = segs[0].flags ? beat.flag : code_of(QWORD_W'(implied));
+          f.entry.tag.tag = tag;
+          f.entry.tag.check = ptd_secded_pkg::check_bits(QWORD_W'(tag));
           f.due = now + 1 + (next_rand() % LATENCY);
           if (f.due < last_due) f.due = last_due;
           last_due = f.due;
