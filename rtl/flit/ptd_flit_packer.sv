@@ -1,23 +1,23 @@
 module ptd_flit_packer
   import ptd_pkg::*;
 (
-    input  logic                        clk,
-    input  logic                        rst_n,
+    input  logic                         clk,
+    input  logic                         rst_n,
     // arbiter
-    input  seg_desc_t                   ta_pk_desc,
-    input  logic                        ta_pk_valid,
-    output logic                        pk_ta_ready,
+    input  seg_desc_t                    ta_pk_desc,
+    input  logic                         ta_pk_valid,
+    output logic                         pk_ta_ready,
     // bridges
-    input  txc_beat_t [     NUM_VC-1:0] br_pk_beat,
-    output logic      [     NUM_VC-1:0] pk_br_pop,
+    input  txc_beat_t  [     NUM_VC-1:0] br_pk_beat,
+    output logic       [     NUM_VC-1:0] pk_br_pop,
     // retry transmitter
-    output logic                        pk_rt_avail,
-    input  logic                        rt_pk_take,
-    input  logic      [FLIT_BEAT_W-1:0] rt_pk_beat_idx,
-    output logic      [     BEAT_W-1:0] pk_rt_payload,
+    output logic                         pk_rt_avail,
+    input  logic                         rt_pk_take,
+    input  logic       [FLIT_BEAT_W-1:0] rt_pk_beat_idx,
+    output beat_code_t                   pk_rt_payload,
     // control
-    input  logic                        fsm_cut,
-    output logic                        pk_reg_mismatch
+    input  logic                         fsm_cut,
+    output logic                         pk_reg_mismatch
 );
 
   localparam int unsigned RESIDUE_QWORDS = 14;
@@ -33,34 +33,35 @@ module ptd_flit_packer
     logic                 pad;
   } pack_state_t;
 
-  pack_state_t                                   state_q;
-  pack_state_t                                   state_d;
-  logic        [               2:0]              state_mismatch;
-  logic        [RESIDUE_QWORDS-1:0][QWORD_W-1:0] residue_q;
-  logic        [RESIDUE_QWORDS-1:0][QWORD_W-1:0] residue_d;
-  logic        [        FILL_W-1:0]              count_q;
-  logic        [        FILL_W-1:0]              count_d;
-  logic        [     SEG_LEN_W-1:0]              beats_left_q;
-  logic        [     SEG_LEN_W-1:0]              beats_left_d;
-  logic        [          VC_W-1:0]              seg_vc_q;
-  logic        [          VC_W-1:0]              seg_vc_d;
-  logic                                          seg_flags_q;
-  logic                                          seg_flags_d;
-  logic                                          pad_q;
-  logic                                          pad_d;
-  logic        [        FILL_W-1:0]              take_qwords;
-  logic        [        FILL_W-1:0]              consumed;
-  logic        [        FILL_W-1:0]              kept;
-  logic                                          space_ok;
-  logic                                          seg_start;
-  logic                                          seg_continue;
-  logic                                          produce;
-  logic        [          VC_W-1:0]              beat_vc;
-  logic                                          beat_flags;
-  txc_beat_t                                     beat;
-  seg_hdr_t                                      header;
-  logic        [  CHUNK_QWORDS-1:0][QWORD_W-1:0] chunk;
-  logic        [        FILL_W-1:0]              chunk_len;
+  pack_state_t                                  state_q;
+  pack_state_t                                  state_d;
+  logic        [               2:0]             state_mismatch;
+  logic        [RESIDUE_QWORDS-1:0][CODE_W-1:0] residue_q;
+  logic        [RESIDUE_QWORDS-1:0][CODE_W-1:0] residue_d;
+  logic        [        FILL_W-1:0]             count_q;
+  logic        [        FILL_W-1:0]             count_d;
+  logic        [     SEG_LEN_W-1:0]             beats_left_q;
+  logic        [     SEG_LEN_W-1:0]             beats_left_d;
+  logic        [          VC_W-1:0]             seg_vc_q;
+  logic        [          VC_W-1:0]             seg_vc_d;
+  logic                                         seg_flags_q;
+  logic                                         seg_flags_d;
+  logic                                         pad_q;
+  logic                                         pad_d;
+  logic        [        FILL_W-1:0]             take_qwords;
+  logic        [        FILL_W-1:0]             consumed;
+  logic        [        FILL_W-1:0]             kept;
+  logic                                         space_ok;
+  logic                                         seg_start;
+  logic                                         seg_continue;
+  logic                                         produce;
+  logic        [          VC_W-1:0]             beat_vc;
+  logic                                         beat_flags;
+  txc_beat_t                                    beat;
+  seg_hdr_t                                     header;
+  qword_code_t                                  header_code;
+  logic        [  CHUNK_QWORDS-1:0][CODE_W-1:0] chunk;
+  logic        [        FILL_W-1:0]             chunk_len;
 
   // qwords leaving towards the flit
   assign take_qwords = (rt_pk_beat_idx == FLIT_BEAT_W'(LAST_BEAT)) ? FILL_W'(QWORDS_PER_BEAT - 1)
@@ -108,19 +109,22 @@ module ptd_flit_packer
     header.id         = ta_pk_desc.id;
   end
 
+  // segment header code word
+  assign header_code = {ptd_secded_pkg::check_bits(header), header};
+
   // header, beat and flag qword
   always_comb begin
     chunk = '0;
     if (seg_start) begin
-      chunk[0] = header;
+      chunk[0] = header_code;
       for (int q = 0; q < QWORDS_PER_BEAT; q++) begin
-        chunk[q+1] = beat.data[q*QWORD_W+:QWORD_W];
+        chunk[q+1] = beat.data[q];
       end
       chunk[QWORDS_PER_BEAT+1] = beat.flag;
       chunk_len = FILL_W'(QWORDS_PER_BEAT + 1) + FILL_W'(beat_flags);
     end else begin
       for (int q = 0; q < QWORDS_PER_BEAT; q++) begin
-        chunk[q] = beat.data[q*QWORD_W+:QWORD_W];
+        chunk[q] = beat.data[q];
       end
       chunk[QWORDS_PER_BEAT] = beat.flag;
       chunk_len = FILL_W'(QWORDS_PER_BEAT) + FILL_W'(beat_flags);
@@ -206,12 +210,12 @@ module ptd_flit_packer
   assign seg_flags_q  = state_q.seg_flags;
   assign pad_q        = state_q.pad;
 
-  // payload from flops, zero past the residue
+  // payload from flops, the zero code past the residue
   always_comb begin
     pk_rt_payload = '0;
     for (int q = 0; q < QWORDS_PER_BEAT; q++) begin
       if (!pad_q && FILL_W'(q) < count_q) begin
-        pk_rt_payload[q*QWORD_W+:QWORD_W] = residue_q[q];
+        pk_rt_payload[q] = residue_q[q];
       end
     end
   end

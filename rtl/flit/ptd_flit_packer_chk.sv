@@ -11,7 +11,7 @@ module ptd_flit_packer_chk
     input logic                   rt_pk_take,
     input logic [FLIT_BEAT_W-1:0] rt_pk_beat_idx,
     input logic                   fsm_cut,
-    input logic [     BEAT_W-1:0] pk_rt_payload,
+    input logic [BEAT_CODE_W-1:0] pk_rt_payload,
     input logic [            3:0] count_q,
     input logic [            3:0] take_qwords,
     input logic [  SEG_LEN_W-1:0] beats_left_q,

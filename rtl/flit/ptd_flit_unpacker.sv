@@ -1,24 +1,26 @@
 module ptd_flit_unpacker
   import ptd_pkg::*;
 (
-    input  logic                                      clk,
-    input  logic                                      rst_n,
+    input  logic                                       clk,
+    input  logic                                       rst_n,
     // retry receiver
-    input  logic      [     BEAT_W-1:0]               rr_up_payload,
-    input  logic                                      rr_up_valid,
-    input  logic      [FLIT_BEAT_W-1:0]               rr_up_beat_idx,
+    input  beat_code_t                                 rr_up_payload,
+    input  logic                                       rr_up_valid,
+    input  logic       [FLIT_BEAT_W-1:0]               rr_up_beat_idx,
     // receive buffers
-    output logic      [     NUM_VC-1:0]               up_vb_write,
-    output rx_entry_t                                 up_vb_entry,
-    input  logic      [     NUM_VC-1:0][CREDIT_W-1:0] vb_up_freed,
+    output logic       [     NUM_VC-1:0]               up_vb_write,
+    output rx_entry_t                                  up_vb_entry,
+    input  logic       [     NUM_VC-1:0][CREDIT_W-1:0] vb_up_freed,
     // credit report for the transmit header
-    output logic      [       VC_W-1:0]               cr_rt_vc,
-    output logic      [   CREDIT_W-1:0]               cr_rt_count,
-    input  logic                                      rt_cr_sent,
+    output logic       [       VC_W-1:0]               cr_rt_vc,
+    output logic       [   CREDIT_W-1:0]               cr_rt_count,
+    input  logic                                       rt_cr_sent,
     // control
-    input  logic                                      fsm_cut,
-    input  logic                                      fsm_link_up,
-    output logic                                      up_reg_mismatch
+    input  logic                                       fsm_cut,
+    input  logic                                       fsm_link_up,
+    output logic                                       up_reg_corrected,
+    output logic                                       up_fsm_loss,
+    output logic                                       up_reg_mismatch
 );
 
   localparam int unsigned LAST_BEAT = BEATS_PER_FLIT - 1;
@@ -43,6 +45,7 @@ module ptd_flit_unpacker
   } open_seg_t;
 
   typedef struct packed {
+    logic                   halt;
     parse_e                 phase;
     logic [BEAT_SLOT_W-1:0] slot;
     logic [SEG_LEN_W-1:0]   beats_left;
@@ -53,16 +56,6 @@ module ptd_flit_unpacker
     logic                   valid;
     logic [FLIT_BEAT_W-1:0] beat_idx;
   } input_state_t;
-
-  // entry fields outside the payload qwords
-  typedef struct packed {
-    logic                  sop;
-    logic                  eop;
-    logic [BYTE_CNT_W-1:0] last_bytes;
-    logic                  kind;
-    logic [AXI_ID_W-1:0]   id;
-    logic                  abort_mark;
-  } entry_tag_t;
 
   // verilator lint_off UNUSEDSIGNAL // the valid and reserved bits are not kept
   function automatic open_seg_t open_fields(seg_hdr_t header);
@@ -80,19 +73,25 @@ module ptd_flit_unpacker
   // verilator lint_on UNUSEDSIGNAL
 
   localparam parse_state_t PARSE_RESET = '{
+      halt: 1'b0,
       phase: PARSE_HEADER,
       slot: '0,
       beats_left: '0,
       seg: '0
   };
 
-  logic         [         BEAT_W-1:0]              in_payload_q;
+  beat_code_t                                      in_payload_q;
   input_state_t                                    in_state_q;
   input_state_t                                    in_state_d;
   logic                                            in_valid_q;
   logic         [    FLIT_BEAT_W-1:0]              in_beat_idx_q;
   logic         [QWORDS_PER_BEAT-1:0]              lane_valid;
+  logic         [QWORDS_PER_BEAT-1:0][QWORD_W-1:0] lane_copy;
+  logic         [QWORDS_PER_BEAT-1:0]              lane_single;
+  logic         [QWORDS_PER_BEAT-1:0]              lane_double;
 
+  logic                                            halt_q;
+  logic                                            halt_d;
   parse_e                                          phase_q;
   parse_e                                          phase_d;
   logic         [    BEAT_SLOT_W-1:0]              slot_q;
@@ -103,23 +102,23 @@ module ptd_flit_unpacker
   open_seg_t                                       seg_d;
   parse_state_t                                    parse_q;
   parse_state_t                                    parse_d;
-  logic         [QWORDS_PER_BEAT-1:0][QWORD_W-1:0] assembly_q;
-  logic         [QWORDS_PER_BEAT-1:0][QWORD_W-1:0] assembly_d;
+  beat_code_t                                      assembly_q;
+  beat_code_t                                      assembly_d;
+  logic                                            header_corrected;
   logic                                            complete;
   // verilator lint_off UNUSEDSIGNAL // read by the bound checker
   logic         [                1:0]              complete_count;
   logic                                            header_bad;
   // verilator lint_on UNUSEDSIGNAL
-  // verilator lint_off UNUSEDSIGNAL // the damage flags are set only at the buffer read port
-  rx_entry_t                                       complete_entry;
-  // verilator lint_on UNUSEDSIGNAL
+  beat_code_t                                      complete_data;
+  qword_code_t                                     complete_flag;
+  rx_tag_t                                         complete_tag;
   logic         [           VC_W-1:0]              complete_vc;
   logic         [         NUM_VC-1:0]              write_q;
   logic         [         NUM_VC-1:0]              write_d;
-  entry_tag_t                                      tag_q;
-  entry_tag_t                                      tag_d;
-  logic         [         BEAT_W-1:0]              entry_data_q;
-  logic         [        QWORD_W-1:0]              entry_flag_q;
+  rx_tag_t                                         tag_q;
+  beat_code_t                                      entry_data_q;
+  qword_code_t                                     entry_flag_q;
   logic         [                2:0]              in_mismatch;
   logic         [                2:0]              parse_mismatch;
   logic         [                2:0]              write_mismatch;
@@ -161,69 +160,85 @@ module ptd_flit_unpacker
     end
   end
 
+  // decoded copies for the header and padding tests, the code words go on unchanged
+  for (genvar lane = 0; lane < QWORDS_PER_BEAT; lane++) begin : g_decode
+    ptd_secded_dec u_dec (
+        .code  (in_payload_q[lane]),
+        .data  (lane_copy[lane]),
+        .single(lane_single[lane]),
+        .double(lane_double[lane])
+    );
+  end
+
   // an entry needs four qwords after the previous one, so at most one completes per beat and it uses the
   // segment fields held at the start of the cycle
   always_comb begin
-    logic        [QWORD_W-1:0] qword;
-    flag_qword_t               implied;
-    phase_d                   = phase_q;
-    slot_d                    = slot_q;
-    beats_left_d              = beats_left_q;
-    seg_d                     = seg_q;
-    assembly_d                = assembly_q;
-    complete                  = 1'b0;
-    complete_count            = '0;
-    header_bad                = 1'b0;
-    complete_entry            = '0;
-    complete_vc               = seg_q.vc;
-    implied                   = '0;
-    implied.strb              = '1;
-    implied.resp              = RESP_OKAY;
-    implied.last              = seg_q.eop && beats_left_q == SEG_LEN_W'(1);
+    flag_qword_t implied;
+    halt_d                  = halt_q;
+    phase_d                 = phase_q;
+    slot_d                  = slot_q;
+    beats_left_d            = beats_left_q;
+    seg_d                   = seg_q;
+    assembly_d              = assembly_q;
+    header_corrected        = 1'b0;
+    complete                = 1'b0;
+    complete_count          = '0;
+    header_bad              = 1'b0;
+    complete_vc             = seg_q.vc;
+    complete_data           = '0;
+    implied                 = '0;
+    implied.strb            = '1;
+    implied.resp            = RESP_OKAY;
+    implied.last            = seg_q.eop && beats_left_q == SEG_LEN_W'(1);
+    complete_flag           = {ptd_secded_pkg::check_bits(implied), implied};
 
-    complete_entry.sop        = seg_q.sop && beats_left_q == seg_q.len;
-    complete_entry.eop        = seg_q.eop && beats_left_q == SEG_LEN_W'(1);
-    complete_entry.last_bytes = seg_q.last_bytes;
-    complete_entry.kind       = seg_q.kind;
-    complete_entry.id         = seg_q.id;
-    complete_entry.abort      = 1'b0;
-    complete_entry.flag       = implied;
+    complete_tag.sop        = seg_q.sop && beats_left_q == seg_q.len;
+    complete_tag.eop        = seg_q.eop && beats_left_q == SEG_LEN_W'(1);
+    complete_tag.last_bytes = seg_q.last_bytes;
+    complete_tag.kind       = seg_q.kind;
+    complete_tag.id         = seg_q.id;
+    complete_tag.abort      = 1'b0;
 
     for (int lane = 0; lane < QWORDS_PER_BEAT; lane++) begin
-      qword = in_payload_q[lane*QWORD_W+:QWORD_W];
-      if (lane_valid[lane]) begin
+      if (lane_valid[lane] && !halt_d) begin
         unique case (phase_d)
           PARSE_HEADER: begin
-            if (qword != '0) begin
-              seg_d        = open_fields(seg_hdr_t'(qword));
-              header_bad   = header_bad || seg_d.len == '0 || seg_d.len > SEG_LEN_W'(MAX_SEG_BEATS);
-              beats_left_d = seg_d.len;
-              slot_d       = '0;
-              phase_d      = PARSE_DATA;
+            // an uncorrectable header leaves the segment boundaries unknown, so parsing stops until the cut
+            if (lane_double[lane]) begin
+              halt_d = 1'b1;
+            end else begin
+              header_corrected = header_corrected || lane_single[lane];
+              if (lane_copy[lane] != '0) begin
+                seg_d = open_fields(seg_hdr_t'(lane_copy[lane]));
+                header_bad = header_bad || seg_d.len == '0 || seg_d.len > SEG_LEN_W'(MAX_SEG_BEATS);
+                beats_left_d = seg_d.len;
+                slot_d = '0;
+                phase_d = PARSE_DATA;
+              end
             end
           end
           PARSE_DATA: begin
-            assembly_d[slot_d] = qword;
+            assembly_d[slot_d] = in_payload_q[lane];
             if (slot_d == BEAT_SLOT_W'(QWORDS_PER_BEAT - 1)) begin
               if (seg_d.flags) begin
                 phase_d = PARSE_FLAG;
               end else begin
-                complete            = 1'b1;
-                complete_count      = complete_count + 2'd1;
-                beats_left_d        = beats_left_d - SEG_LEN_W'(1);
-                phase_d             = (beats_left_d == '0) ? PARSE_HEADER : PARSE_DATA;
-                complete_entry.data = assembly_d;
+                complete       = 1'b1;
+                complete_count = complete_count + 2'd1;
+                beats_left_d   = beats_left_d - SEG_LEN_W'(1);
+                phase_d        = (beats_left_d == '0) ? PARSE_HEADER : PARSE_DATA;
+                complete_data  = assembly_d;
               end
             end
             slot_d = slot_d + BEAT_SLOT_W'(1);
           end
           PARSE_FLAG: begin
-            complete            = 1'b1;
-            complete_count      = complete_count + 2'd1;
-            complete_entry.flag = qword;
-            complete_entry.data = assembly_d;
-            beats_left_d        = beats_left_d - SEG_LEN_W'(1);
-            phase_d             = (beats_left_d == '0) ? PARSE_HEADER : PARSE_DATA;
+            complete       = 1'b1;
+            complete_count = complete_count + 2'd1;
+            complete_flag  = in_payload_q[lane];
+            complete_data  = assembly_d;
+            beats_left_d   = beats_left_d - SEG_LEN_W'(1);
+            phase_d        = (beats_left_d == '0) ? PARSE_HEADER : PARSE_DATA;
           end
           default: phase_d = PARSE_HEADER;
         endcase
@@ -232,11 +247,13 @@ module ptd_flit_unpacker
   end
 
   always_comb begin
+    parse_d.halt       = halt_d;
     parse_d.phase      = phase_d;
     parse_d.slot       = slot_d;
     parse_d.beats_left = beats_left_d;
     parse_d.seg        = seg_d;
     if (fsm_cut) begin
+      parse_d.halt       = 1'b0;
       parse_d.phase      = PARSE_HEADER;
       parse_d.slot       = '0;
       parse_d.beats_left = '0;
@@ -256,6 +273,7 @@ module ptd_flit_unpacker
       .mismatch(parse_mismatch)
   );
 
+  assign halt_q       = parse_q.halt;
   assign seg_q        = parse_q.seg;
   assign phase_q      = parse_q.phase;
   assign slot_q       = parse_q.slot;
@@ -288,22 +306,13 @@ module ptd_flit_unpacker
       .mismatch(write_mismatch)
   );
 
-  always_comb begin
-    tag_d.sop        = complete_entry.sop;
-    tag_d.eop        = complete_entry.eop;
-    tag_d.last_bytes = complete_entry.last_bytes;
-    tag_d.kind       = complete_entry.kind;
-    tag_d.id         = complete_entry.id;
-    tag_d.abort_mark = complete_entry.abort;
-  end
-
   ptd_tmr_reg #(
-      .WIDTH($bits(entry_tag_t))
+      .WIDTH($bits(rx_tag_t))
   ) u_tag (
       .clk     (clk),
       .rst_n   (rst_n),
       .en      (complete),
-      .d       (tag_d),
+      .d       (complete_tag),
       .q       (tag_q),
       .mismatch(tag_mismatch)
   );
@@ -313,25 +322,34 @@ module ptd_flit_unpacker
       entry_data_q <= '0;
       entry_flag_q <= '0;
     end else if (complete) begin
-      entry_data_q <= complete_entry.data;
-      entry_flag_q <= complete_entry.flag;
+      entry_data_q <= complete_data;
+      entry_flag_q <= complete_flag;
     end
   end
 
+  // tag code from the voted tag
   always_comb begin
-    up_vb_entry            = '0;
-    up_vb_entry.data       = entry_data_q;
-    up_vb_entry.flag       = entry_flag_q;
-    up_vb_entry.sop        = tag_q.sop;
-    up_vb_entry.eop        = tag_q.eop;
-    up_vb_entry.last_bytes = tag_q.last_bytes;
-    up_vb_entry.kind       = tag_q.kind;
-    up_vb_entry.id         = tag_q.id;
-    up_vb_entry.abort      = tag_q.abort_mark;
+    up_vb_entry           = '0;
+    up_vb_entry.data      = entry_data_q;
+    up_vb_entry.flag      = entry_flag_q;
+    up_vb_entry.tag.check = ptd_secded_pkg::check_bits(QWORD_W'(tag_q));
+    up_vb_entry.tag.tag   = tag_q;
   end
 
   // the entry completing at the cut goes with the partial segment, so a buffer never sees a write in the cut cycle
   assign up_vb_write = write_q & {NUM_VC{!fsm_cut}};
+
+  // header decode events
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      up_reg_corrected <= 1'b0;
+    end else begin
+      up_reg_corrected <= header_corrected;
+    end
+  end
+
+  // the loss request holds until the cut
+  assign up_fsm_loss = halt_q;
 
   ptd_credit_report u_credit_report (
       .clk            (clk),

@@ -7,6 +7,7 @@ module ptd_flit_unpacker_chk
     input logic [FLIT_BEAT_W-1:0] rr_up_beat_idx,
     input logic [     NUM_VC-1:0] up_vb_write,
     input logic                   fsm_cut,
+    input logic                   up_fsm_loss,
     input logic [            1:0] complete_count,
     input logic                   header_bad
 );
@@ -22,6 +23,15 @@ module ptd_flit_unpacker_chk
   no_write_at_cut :
   assert property (@(posedge clk) disable iff (!rst_n) fsm_cut |-> up_vb_write == '0)
   else $error("unpacker: entry written in the cut cycle");
+
+  // an entry completed before the bad header may still be written in the first cycle of the request
+  no_write_after_loss :
+  assert property (@(posedge clk) disable iff (!rst_n) up_fsm_loss |=> up_vb_write == '0)
+  else $error("unpacker: entry written after an uncorrectable header");
+
+  loss_until_cut :
+  assert property (@(posedge clk) disable iff (!rst_n) up_fsm_loss && !fsm_cut |=> up_fsm_loss)
+  else $error("unpacker: loss request dropped before the cut");
 
   header_length :
   assert property (@(posedge clk) disable iff (!rst_n) !header_bad)
@@ -52,6 +62,7 @@ bind ptd_flit_unpacker ptd_flit_unpacker_chk u_chk (
     .rr_up_beat_idx(rr_up_beat_idx),
     .up_vb_write   (up_vb_write),
     .fsm_cut       (fsm_cut),
+    .up_fsm_loss   (up_fsm_loss),
     .complete_count(complete_count),
     .header_bad    (header_bad)
 );

@@ -21,16 +21,46 @@ module ptd_rx_vc_buffer
     output logic                     vb_reg_mismatch
 );
 
-  localparam int unsigned DATA_WORDS = BEAT_W / QWORD_W;
+  localparam int unsigned DATA_WORDS = QWORDS_PER_BEAT;
   localparam int unsigned FLAG_BITS = AXI_STRB_W + 3;
-  localparam int unsigned STREAM_SIDE_W = 3 + BYTE_CNT_W;
-  localparam int unsigned SIDE_W = STREAM ? STREAM_SIDE_W : STREAM_SIDE_W + 1 + AXI_ID_W + FLAG_BITS;
-  localparam int unsigned WORDS = DATA_WORDS + 1;
-  localparam int unsigned STORE_W = DATA_WORDS * CODE_W + SIDE_W + ECC_W;
+  localparam int unsigned FLAG_STORE_W = STREAM ? 0 : FLAG_BITS + ECC_W;
+  localparam int unsigned TAG_STORE_W = STREAM ? 3 + BYTE_CNT_W : 3 + AXI_ID_W;
+  localparam int unsigned FLAG_LSB = DATA_WORDS * CODE_W;
+  localparam int unsigned TAG_LSB = FLAG_LSB + FLAG_STORE_W;
+  localparam int unsigned STORE_W = TAG_LSB + TAG_STORE_W + ECC_W;
   localparam int unsigned PTR_W = RX_PTR_W + 1;
   localparam int unsigned OUT_DEPTH = 2;
   localparam int unsigned HELD_W = RX_PTR_W + 2;
   localparam logic [CREDIT_W-1:0] ADVERTISED = STREAM ? CREDIT_W'(RX_DEPTH - 1) : CREDIT_W'(RX_DEPTH);
+
+  // tag fields that a channel never varies are not stored and come back with these values
+  localparam rx_tag_t FIXED_TAG = '{
+      sop: 1'b0,
+      eop: 1'b0,
+      last_bytes: STREAM ? '0 : '1,
+      kind: 1'b0,
+      id: '0,
+      abort: 1'b0
+  };
+  localparam rx_tag_t STORED_TAG = '{
+      sop: 1'b1,
+      eop: 1'b1,
+      last_bytes: STREAM ? '1 : '0,
+      kind: !STREAM,
+      id: STREAM ? '0 : '1,
+      abort: STREAM
+  };
+  localparam logic [QWORD_W-1:0] FLAG_STORED = QWORD_W'({FLAG_BITS{1'b1}});
+
+  localparam rx_tag_t MARKER_TAG = '{
+      sop: 1'b0,
+      eop: 1'b1,
+      last_bytes: '0,
+      kind: 1'b0,
+      id: '0,
+      abort: 1'b1
+  };
+  localparam logic [ECC_W-1:0] MARKER_CHECK = ptd_secded_pkg::check_bits(QWORD_W'(MARKER_TAG));
 
   // output stage occupancy and cut state
   typedef struct packed {
@@ -40,44 +70,48 @@ module ptd_rx_vc_buffer
     logic [1:0] out_count;
   } control_t;
 
-  logic      [    PTR_W-1:0] wr_ptr_q;
-  logic      [    PTR_W-1:0] wr_ptr_d;
-  logic      [    PTR_W-1:0] rd_ptr_q;
-  logic      [    PTR_W-1:0] rd_ptr_d;
-  logic      [ CREDIT_W-1:0] freed_q;
-  logic      [ CREDIT_W-1:0] freed_d;
-  logic      [    PTR_W-1:0] ram_count;
-  logic                      open_q;
-  logic                      open_d;
-  logic                      withhold_q;
-  logic                      withhold_d;
-  logic                      inflight_q;
-  logic                      inflight_d;
-  logic      [          1:0] out_count_q;
-  logic      [          1:0] out_count_d;
-  control_t                  control_q;
-  control_t                  control_d;
-  rx_entry_t [OUT_DEPTH-1:0] out_q;
-  logic                      pop;
-  logic                      issue;
-  logic                      marker;
-  logic                      ram_wr_en;
-  // verilator lint_off UNUSEDSIGNAL // a stream buffer drops the flag qword, kind and id
-  rx_entry_t                 wr_entry;
+  logic      [     PTR_W-1:0] wr_ptr_q;
+  logic      [     PTR_W-1:0] wr_ptr_d;
+  logic      [     PTR_W-1:0] rd_ptr_q;
+  logic      [     PTR_W-1:0] rd_ptr_d;
+  logic      [  CREDIT_W-1:0] freed_q;
+  logic      [  CREDIT_W-1:0] freed_d;
+  logic      [     PTR_W-1:0] ram_count;
+  logic                       open_q;
+  logic                       open_d;
+  logic                       withhold_q;
+  logic                       withhold_d;
+  logic                       inflight_q;
+  logic                       inflight_d;
+  logic      [           1:0] out_count_q;
+  logic      [           1:0] out_count_d;
+  control_t                   control_q;
+  control_t                   control_d;
+  rx_entry_t [ OUT_DEPTH-1:0] out_q;
+  logic                       pop;
+  logic                       issue;
+  logic                       marker;
+  logic                       ram_wr_en;
+  // verilator lint_off UNUSEDSIGNAL // only the stored bits of the flag and the tag are kept
+  rx_entry_t                  wr_entry;
   // verilator lint_on UNUSEDSIGNAL
-  logic      [  STORE_W-1:0] wr_store;
-  logic      [  STORE_W-1:0] rd_store;
-  rx_entry_t                 rd_entry;
-  logic      [    WORDS-1:0] word_single;
-  logic      [    WORDS-1:0] word_double;
-  logic      [OUT_DEPTH-1:0] out_bad;
-  logic      [   HELD_W-1:0] held_after_cut;
-  logic      [   HELD_W-1:0] free_after_cut;
+  logic      [   STORE_W-1:0] wr_store;
+  logic      [   STORE_W-1:0] rd_store;
+  rx_entry_t                  rd_entry;
+  logic      [DATA_WORDS-1:0] data_single;
+  logic      [DATA_WORDS-1:0] data_double;
+  logic                       flag_single;
+  logic                       flag_double;
+  logic                       tag_single;
+  logic                       tag_double;
+  logic      [ OUT_DEPTH-1:0] out_bad;
+  logic      [    HELD_W-1:0] held_after_cut;
+  logic      [    HELD_W-1:0] free_after_cut;
 
-  logic      [          2:0] wr_ptr_mismatch;
-  logic      [          2:0] rd_ptr_mismatch;
-  logic      [          2:0] freed_mismatch;
-  logic      [          2:0] control_mismatch;
+  logic      [           2:0] wr_ptr_mismatch;
+  logic      [           2:0] rd_ptr_mismatch;
+  logic      [           2:0] freed_mismatch;
+  logic      [           2:0] control_mismatch;
 
   ptd_tmr_reg #(
       .WIDTH(PTR_W)
@@ -125,9 +159,9 @@ module ptd_rx_vc_buffer
   always_comb begin
     wr_entry = up_vb_entry;
     if (marker) begin
-      wr_entry       = '0;
-      wr_entry.eop   = 1'b1;
-      wr_entry.abort = 1'b1;
+      wr_entry           = '0;
+      wr_entry.tag.tag   = MARKER_TAG;
+      wr_entry.tag.check = MARKER_CHECK;
     end
   end
 
@@ -138,51 +172,43 @@ module ptd_rx_vc_buffer
     if (fsm_cut) begin
       open_d = 1'b0;
     end else if (up_vb_write) begin
-      open_d = !up_vb_entry.eop;
+      open_d = !up_vb_entry.tag.tag.eop;
     end
   end
 
-  // encode
-  logic [SIDE_W-1:0] wr_side;
-  logic [SIDE_W-1:0] rd_side;
+  // stored word: data codes, flag bits and check bits, tag bits, tag check bits on top
+  logic    [TAG_STORE_W-1:0] wr_tag_bits;
+  logic    [TAG_STORE_W-1:0] rd_tag_bits;
+  rx_tag_t                   rd_tag;
 
-  if (STREAM) begin : g_stream_side
-    assign wr_side = {wr_entry.sop, wr_entry.eop, wr_entry.abort, wr_entry.last_bytes};
+  if (STREAM) begin : g_stream_tag
+    assign wr_tag_bits = {
+      wr_entry.tag.tag.sop,
+      wr_entry.tag.tag.eop,
+      wr_entry.tag.tag.last_bytes,
+      wr_entry.tag.tag.abort
+    };
+    assign wr_store = {wr_entry.tag.check, wr_tag_bits, wr_entry.data};
     always_comb begin
-      rd_entry.kind = 1'b0;
-      rd_entry.id = '0;
-      rd_entry.flag = '0;
-      {rd_entry.sop, rd_entry.eop, rd_entry.abort, rd_entry.last_bytes} = rd_side;
+      rd_tag = FIXED_TAG;
+      {rd_tag.sop, rd_tag.eop, rd_tag.last_bytes, rd_tag.abort} = rd_tag_bits;
     end
-  end else begin : g_ms_side
-    assign wr_side = {
-      wr_entry.kind,
-      wr_entry.id,
+  end else begin : g_ms_tag
+    assign wr_tag_bits = {
+      wr_entry.tag.tag.sop, wr_entry.tag.tag.eop, wr_entry.tag.tag.kind, wr_entry.tag.tag.id
+    };
+    assign wr_store = {
+      wr_entry.tag.check,
+      wr_tag_bits,
+      wr_entry.flag[CODE_W-1:QWORD_W],
       wr_entry.flag[FLAG_BITS-1:0],
-      wr_entry.sop,
-      wr_entry.eop,
-      wr_entry.abort,
-      wr_entry.last_bytes
+      wr_entry.data
     };
     always_comb begin
-      rd_entry.flag = '0;
-      {rd_entry.kind, rd_entry.id, rd_entry.flag[FLAG_BITS-1:0], rd_entry.sop, rd_entry.eop, rd_entry.abort,
-       rd_entry.last_bytes} = rd_side;
+      rd_tag = FIXED_TAG;
+      {rd_tag.sop, rd_tag.eop, rd_tag.kind, rd_tag.id} = rd_tag_bits;
     end
   end
-
-  always_comb begin
-    logic [QWORD_W-1:0] wr_data;
-    for (int w = 0; w < DATA_WORDS; w++) begin
-      wr_data = wr_entry.data[w*QWORD_W+:QWORD_W];
-      wr_store[w*CODE_W+:CODE_W] = {ptd_secded_pkg::check_bits(wr_data), wr_data};
-    end
-    // unused side bits are zero and add nothing to the check bits, so they are not stored
-    wr_store[STORE_W-1:DATA_WORDS*CODE_W] = {
-      ptd_secded_pkg::check_bits(QWORD_W'(wr_side)), wr_side
-    };
-  end
-
 
   ptd_ram_2p #(
       .WORDS(RX_DEPTH),
@@ -211,47 +237,78 @@ module ptd_rx_vc_buffer
     end
   end
 
-  // decode
-  for (genvar w = 0; w < WORDS; w++) begin : g_decode
-    logic [ CODE_W-1:0] code;
-    logic [QWORD_W-1:0] data;
+  // decode copies for the damage flags, the codes go on unchanged
+  assign rd_tag_bits = rd_store[TAG_LSB+:TAG_STORE_W];
+
+  for (genvar w = 0; w < DATA_WORDS; w++) begin : g_data_decode
+    // verilator lint_off UNUSEDSIGNAL // only the error flags of a data word are used
+    logic [QWORD_W-1:0] copy;
+    // verilator lint_on UNUSEDSIGNAL
+    ptd_secded_dec u_dec (
+        .code  (rd_store[w*CODE_W+:CODE_W]),
+        .data  (copy),
+        .single(data_single[w]),
+        .double(data_double[w])
+    );
+    assign rd_entry.data[w] = rd_store[w*CODE_W+:CODE_W];
+  end
+
+  if (STREAM) begin : g_stream_flag
+    assign rd_entry.flag = '0;
+    assign flag_single   = 1'b0;
+    assign flag_double   = 1'b0;
+  end else begin : g_ms_flag
+    logic [QWORD_W-1:0] copy;
     logic               corrected;
     logic               failed;
-    if (w < DATA_WORDS) begin : g_data
-      assign code = rd_store[w*CODE_W+:CODE_W];
-    end else begin : g_side
-      assign code = {
-        rd_store[STORE_W-1-:ECC_W], {(QWORD_W - SIDE_W) {1'b0}}, rd_store[DATA_WORDS*CODE_W+:SIDE_W]
-      };
-    end
+    assign rd_entry.flag = {
+      rd_store[FLAG_LSB+FLAG_BITS+:ECC_W],
+      {(QWORD_W - FLAG_BITS) {1'b0}},
+      rd_store[FLAG_LSB+:FLAG_BITS]
+    };
     ptd_secded_dec u_dec (
-        .code  (code),
-        .data  (data),
+        .code  (rd_entry.flag),
+        .data  (copy),
         .single(corrected),
         .double(failed)
     );
-    if (w < DATA_WORDS) begin : g_data_out
-      assign rd_entry.data[w*QWORD_W+:QWORD_W] = data;
-      assign word_single[w] = corrected;
-      assign word_double[w] = failed;
-    end else begin : g_side_out
-      // a correction into the unstored zero bits is a miscorrected multiple error
-      assign rd_side = data[SIDE_W-1:0];
-      assign word_single[w] = corrected && data[QWORD_W-1:SIDE_W] == '0;
-      assign word_double[w] = failed || data[QWORD_W-1:SIDE_W] != '0;
-    end
+    // a correction into the unstored reserved bits is a miscorrected multiple error
+    assign flag_single = corrected && (copy & ~FLAG_STORED) == '0;
+    assign flag_double = failed || (copy & ~FLAG_STORED) != '0;
   end
 
-  assign rd_entry.data_bad = |word_double[DATA_WORDS-1:0];
-  assign rd_entry.tag_bad  = word_double[DATA_WORDS];
+  always_comb begin
+    rd_entry.tag.check = rd_store[STORE_W-1-:ECC_W];
+    rd_entry.tag.tag   = rd_tag;
+  end
+
+  // the same holds for the unstored tag bits
+  logic [QWORD_W-1:0] tag_copy;
+  logic               tag_decode_single;
+  logic               tag_decode_double;
+  logic               tag_flip_unstored;
+
+  ptd_secded_dec u_tag_dec (
+      .code  ({rd_entry.tag.check, QWORD_W'(rd_tag)}),
+      .data  (tag_copy),
+      .single(tag_decode_single),
+      .double(tag_decode_double)
+  );
+
+  assign tag_flip_unstored = ((tag_copy ^ QWORD_W'(rd_tag)) & ~QWORD_W'(STORED_TAG)) != '0;
+  assign tag_single = tag_decode_single && !tag_flip_unstored;
+  assign tag_double = tag_decode_double || tag_flip_unstored;
+
+  assign rd_entry.data_bad = |data_double || flag_double;
+  assign rd_entry.tag_bad = tag_double;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       vb_reg_corrected     <= 1'b0;
       vb_reg_uncorrectable <= 1'b0;
     end else begin
-      vb_reg_corrected     <= inflight_q && (|word_single);
-      vb_reg_uncorrectable <= inflight_q && (|word_double);
+      vb_reg_corrected     <= inflight_q && (|data_single || flag_single || tag_single);
+      vb_reg_uncorrectable <= inflight_q && (rd_entry.data_bad || rd_entry.tag_bad);
     end
   end
 

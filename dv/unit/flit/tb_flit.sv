@@ -3,6 +3,13 @@
 module tb_flit;
   import ptd_pkg::*;
 
+  import "DPI-C" function byte unsigned ref_check_bits(input longint unsigned data);
+  import "DPI-C" function int ref_decode(
+    input longint unsigned data,
+    input byte unsigned check,
+    output longint unsigned data_out
+  );
+
   localparam int unsigned CREDIT_DELAY = 36;
   localparam int unsigned MAX_CYCLES = 200000;
   localparam int unsigned STALL_LIMIT = 6000;
@@ -29,8 +36,8 @@ module tb_flit;
   logic                                        pk_rt_avail;
   logic                                        rt_pk_take;
   logic       [FLIT_BEAT_W-1:0]                rt_pk_beat_idx;
-  logic       [     BEAT_W-1:0]                pk_rt_payload;
-  logic       [     BEAT_W-1:0]                rr_up_payload;
+  beat_code_t                                  pk_rt_payload;
+  beat_code_t                                  rr_up_payload;
   logic                                        rr_up_valid;
   logic       [FLIT_BEAT_W-1:0]                rr_up_beat_idx;
   logic       [     NUM_VC-1:0]                up_vb_write;
@@ -51,6 +58,8 @@ module tb_flit;
   logic                                        ta_reg_mismatch;
   logic                                        pk_reg_mismatch;
   logic                                        up_reg_mismatch;
+  logic                                        up_reg_corrected;
+  logic                                        up_fsm_loss;
   logic       [     NUM_VC-1:0]                vb_reg_mismatch;
 
   ptd_tx_arbiter u_tx_arbiter (
@@ -87,20 +96,22 @@ module tb_flit;
   );
 
   ptd_flit_unpacker u_flit_unpacker (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .rr_up_payload  (rr_up_payload),
-      .rr_up_valid    (rr_up_valid),
-      .rr_up_beat_idx (rr_up_beat_idx),
-      .up_vb_write    (up_vb_write),
-      .up_vb_entry    (up_vb_entry),
-      .vb_up_freed    (vb_up_freed),
-      .cr_rt_vc       (cr_rt_vc),
-      .cr_rt_count    (cr_rt_count),
-      .rt_cr_sent     (rt_cr_sent),
-      .fsm_cut        (fsm_cut),
-      .fsm_link_up    (fsm_link_up),
-      .up_reg_mismatch(up_reg_mismatch)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rr_up_payload   (rr_up_payload),
+      .rr_up_valid     (rr_up_valid),
+      .rr_up_beat_idx  (rr_up_beat_idx),
+      .up_vb_write     (up_vb_write),
+      .up_vb_entry     (up_vb_entry),
+      .vb_up_freed     (vb_up_freed),
+      .cr_rt_vc        (cr_rt_vc),
+      .cr_rt_count     (cr_rt_count),
+      .rt_cr_sent      (rt_cr_sent),
+      .fsm_cut         (fsm_cut),
+      .fsm_link_up     (fsm_link_up),
+      .up_reg_corrected(up_reg_corrected),
+      .up_fsm_loss     (up_fsm_loss),
+      .up_reg_mismatch (up_reg_mismatch)
   );
 
   // channels 0 and 1 are memory-mapped, 2 and 3 are streams
@@ -129,28 +140,30 @@ module tb_flit;
   end
 
   // lockstep copy on the same inputs, never upset
-  logic      [  NUM_VC-1:0]                shadow_ta_br_grant;
-  logic      [  NUM_VC-1:0][SEG_LEN_W-1:0] shadow_ta_br_grant_len;
-  seg_desc_t                               shadow_ta_pk_desc;
-  logic                                    shadow_ta_pk_valid;
-  logic                                    shadow_pk_ta_ready;
-  logic      [  NUM_VC-1:0]                shadow_pk_br_pop;
-  logic                                    shadow_pk_rt_avail;
-  logic      [  BEAT_W-1:0]                shadow_pk_rt_payload;
-  logic      [  NUM_VC-1:0]                shadow_up_vb_write;
-  rx_entry_t                               shadow_up_vb_entry;
-  logic      [  NUM_VC-1:0][ CREDIT_W-1:0] shadow_vb_up_freed;
-  logic      [    VC_W-1:0]                shadow_cr_rt_vc;
-  logic      [CREDIT_W-1:0]                shadow_cr_rt_count;
-  rx_entry_t [  NUM_VC-1:0]                shadow_vb_br_entry;
-  logic      [  NUM_VC-1:0]                shadow_vb_br_valid;
-  logic      [  NUM_VC-1:0]                shadow_vb_reg_corrected;
-  logic      [  NUM_VC-1:0]                shadow_vb_reg_uncorrectable;
-  logic      [  NUM_VC-1:0]                shadow_vb_fsm_loss;
-  logic                                    shadow_ta_reg_mismatch;
-  logic                                    shadow_pk_reg_mismatch;
-  logic                                    shadow_up_reg_mismatch;
-  logic      [  NUM_VC-1:0]                shadow_vb_reg_mismatch;
+  logic       [  NUM_VC-1:0]                shadow_ta_br_grant;
+  logic       [  NUM_VC-1:0][SEG_LEN_W-1:0] shadow_ta_br_grant_len;
+  seg_desc_t                                shadow_ta_pk_desc;
+  logic                                     shadow_ta_pk_valid;
+  logic                                     shadow_pk_ta_ready;
+  logic       [  NUM_VC-1:0]                shadow_pk_br_pop;
+  logic                                     shadow_pk_rt_avail;
+  beat_code_t                               shadow_pk_rt_payload;
+  logic       [  NUM_VC-1:0]                shadow_up_vb_write;
+  rx_entry_t                                shadow_up_vb_entry;
+  logic       [  NUM_VC-1:0][ CREDIT_W-1:0] shadow_vb_up_freed;
+  logic       [    VC_W-1:0]                shadow_cr_rt_vc;
+  logic       [CREDIT_W-1:0]                shadow_cr_rt_count;
+  rx_entry_t  [  NUM_VC-1:0]                shadow_vb_br_entry;
+  logic       [  NUM_VC-1:0]                shadow_vb_br_valid;
+  logic       [  NUM_VC-1:0]                shadow_vb_reg_corrected;
+  logic       [  NUM_VC-1:0]                shadow_vb_reg_uncorrectable;
+  logic       [  NUM_VC-1:0]                shadow_vb_fsm_loss;
+  logic                                     shadow_ta_reg_mismatch;
+  logic                                     shadow_pk_reg_mismatch;
+  logic                                     shadow_up_reg_mismatch;
+  logic                                     shadow_up_reg_corrected;
+  logic                                     shadow_up_fsm_loss;
+  logic       [  NUM_VC-1:0]                shadow_vb_reg_mismatch;
 
   ptd_tx_arbiter u_shadow_tx_arbiter (
       .clk               (clk),
@@ -186,20 +199,22 @@ module tb_flit;
   );
 
   ptd_flit_unpacker u_shadow_flit_unpacker (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .rr_up_payload  (rr_up_payload),
-      .rr_up_valid    (rr_up_valid),
-      .rr_up_beat_idx (rr_up_beat_idx),
-      .up_vb_write    (shadow_up_vb_write),
-      .up_vb_entry    (shadow_up_vb_entry),
-      .vb_up_freed    (shadow_vb_up_freed),
-      .cr_rt_vc       (shadow_cr_rt_vc),
-      .cr_rt_count    (shadow_cr_rt_count),
-      .rt_cr_sent     (rt_cr_sent),
-      .fsm_cut        (fsm_cut),
-      .fsm_link_up    (fsm_link_up),
-      .up_reg_mismatch(shadow_up_reg_mismatch)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rr_up_payload   (rr_up_payload),
+      .rr_up_valid     (rr_up_valid),
+      .rr_up_beat_idx  (rr_up_beat_idx),
+      .up_vb_write     (shadow_up_vb_write),
+      .up_vb_entry     (shadow_up_vb_entry),
+      .vb_up_freed     (shadow_vb_up_freed),
+      .cr_rt_vc        (shadow_cr_rt_vc),
+      .cr_rt_count     (shadow_cr_rt_count),
+      .rt_cr_sent      (rt_cr_sent),
+      .fsm_cut         (fsm_cut),
+      .fsm_link_up     (fsm_link_up),
+      .up_reg_corrected(shadow_up_reg_corrected),
+      .up_fsm_loss     (shadow_up_fsm_loss),
+      .up_reg_mismatch (shadow_up_reg_mismatch)
   );
 
   for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_shadow_buffer
@@ -301,23 +316,30 @@ module tb_flit;
     end
   end
 
-  // lockstep compare of every unit output, and the mismatch pulses
+  // lockstep compare of every unit output, and the mismatch pulses; payload flips reach only the payload
+  // and the decoder events, and an uncorrectable header ends the compare
+  bit lockstep_on = 1'b1;
+  bit payload_on = 1'b0;
+
   function automatic string lockstep_difference();
     if (ta_br_grant !== shadow_ta_br_grant || ta_br_grant_len !== shadow_ta_br_grant_len)
       return "grant";
     if (ta_pk_desc !== shadow_ta_pk_desc || ta_pk_valid !== shadow_ta_pk_valid) return "descriptor";
     if (pk_ta_ready !== shadow_pk_ta_ready || pk_br_pop !== shadow_pk_br_pop)
       return "packer handshake";
-    if (pk_rt_avail !== shadow_pk_rt_avail || pk_rt_payload !== shadow_pk_rt_payload)
+    if (pk_rt_avail !== shadow_pk_rt_avail || (!payload_on && pk_rt_payload !== shadow_pk_rt_payload))
       return "payload";
-    if (up_vb_write !== shadow_up_vb_write || up_vb_entry !== shadow_up_vb_entry)
+    if (up_vb_write !== shadow_up_vb_write || up_vb_entry.tag !== shadow_up_vb_entry.tag
+        || (!payload_on && up_vb_entry !== shadow_up_vb_entry))
       return "buffer write";
     if (cr_rt_vc !== shadow_cr_rt_vc || cr_rt_count !== shadow_cr_rt_count) return "credit report";
     if (vb_up_freed !== shadow_vb_up_freed) return "freed counter";
-    if (vb_br_entry !== shadow_vb_br_entry || vb_br_valid !== shadow_vb_br_valid)
+    if ((!payload_on && vb_br_entry !== shadow_vb_br_entry) || vb_br_valid !== shadow_vb_br_valid)
       return "buffer output";
-    if (vb_reg_corrected !== shadow_vb_reg_corrected
-        || vb_reg_uncorrectable !== shadow_vb_reg_uncorrectable || vb_fsm_loss !== shadow_vb_fsm_loss)
+    if ((!payload_on && (vb_reg_corrected !== shadow_vb_reg_corrected
+        || up_reg_corrected !== shadow_up_reg_corrected))
+        || vb_reg_uncorrectable !== shadow_vb_reg_uncorrectable || vb_fsm_loss !== shadow_vb_fsm_loss
+        || up_fsm_loss !== shadow_up_fsm_loss)
       return "decoder events";
     if (shadow_ta_reg_mismatch || shadow_pk_reg_mismatch || shadow_up_reg_mismatch
         || shadow_vb_reg_mismatch != '0)
@@ -327,7 +349,7 @@ module tb_flit;
 
   always @(posedge clk) begin
     string difference;
-    if (rst_n) begin
+    if (rst_n && lockstep_on) begin
       difference = lockstep_difference();
       if (difference != "") fail($sformatf("lockstep: %s differs", difference));
       lockstep_checks++;
@@ -362,27 +384,326 @@ module tb_flit;
     end
   endtask
 
+  // payload flips, one code word at a time on each side so that every flip is seen once
+  localparam int unsigned PAYLOAD_TARGETS = 5 + 2 * NUM_VC;
+  localparam int unsigned PAYLOAD_TIMEOUT = 5000;
+  localparam int unsigned FLAG_BITS = AXI_STRB_W + 3;
+
+  typedef enum int {
+    TARGET_RESIDUE,
+    TARGET_INPUT,
+    TARGET_ASSEMBLY,
+    TARGET_ENTRY_DATA,
+    TARGET_ENTRY_FLAG,
+    TARGET_RAM,
+    TARGET_OUTPUT = TARGET_RAM + NUM_VC
+  } payload_target_e;
+
+  logic        [(14 * CODE_W)-1:0] tb_residue_word;
+  beat_code_t                      tb_beat_word;
+  qword_code_t                     tb_qword_word;
+  rx_entry_t   [              1:0] tb_output_word;
+  int unsigned                     payload_pct = 0;
+  int unsigned                     payload_hits            [PAYLOAD_TARGETS];
+  int unsigned                     transmit_flips = 0;
+  int unsigned                     transmit_events = 0;
+  int unsigned                     receive_flips = 0;
+  int unsigned                     receive_events = 0;
+  int unsigned                     transmit_since = 0;
+  int unsigned                     receive_since = 0;
+  bit                              transmit_pending = 1'b0;
+  bit                              receive_pending = 1'b0;
+  bit                              wait_design = 1'b0;
+  bit                              wait_output = 1'b0;
+  bit                              output_stalled          [         NUM_VC];
+  int unsigned                     singles_seen = 0;
+  int unsigned                     header_checks = 0;
+  int unsigned                     output_singles = 0;
+  int unsigned                     packer_singles = 0;
+  int unsigned                     flip_position;
+
+  // parse phase encodings of the unpacker
+  localparam int unsigned PHASE_DATA = 1;
+  localparam int unsigned PHASE_FLAG = 2;
+
+  // a flag qword keeps only its strobe, response and last bits in a memory-mapped buffer
+  function automatic int unsigned stored_bit();
+    int unsigned position;
+    position = $urandom_range(FLAG_BITS + ECC_W - 1);
+    return (position < FLAG_BITS) ? position : QWORD_W + position - FLAG_BITS;
+  endfunction
+
+  function automatic int unsigned live_words(int vc);
+    case (vc)
+      0: return 8'(g_buffer[0].u_rx_vc_buffer.wr_ptr_q - g_buffer[0].u_rx_vc_buffer.rd_ptr_q);
+      1: return 8'(g_buffer[1].u_rx_vc_buffer.wr_ptr_q - g_buffer[1].u_rx_vc_buffer.rd_ptr_q);
+      2: return 8'(g_buffer[2].u_rx_vc_buffer.wr_ptr_q - g_buffer[2].u_rx_vc_buffer.rd_ptr_q);
+      default: return 8'(g_buffer[3].u_rx_vc_buffer.wr_ptr_q - g_buffer[3].u_rx_vc_buffer.rd_ptr_q);
+    endcase
+  endfunction
+
+  function automatic int unsigned ram_address(int vc, int unsigned offset);
+    case (vc)
+      0: return (g_buffer[0].u_rx_vc_buffer.rd_ptr_q + offset) % RX_DEPTH;
+      1: return (g_buffer[1].u_rx_vc_buffer.rd_ptr_q + offset) % RX_DEPTH;
+      2: return (g_buffer[2].u_rx_vc_buffer.rd_ptr_q + offset) % RX_DEPTH;
+      default: return (g_buffer[3].u_rx_vc_buffer.rd_ptr_q + offset) % RX_DEPTH;
+    endcase
+  endfunction
+
+  function automatic int unsigned output_count(int vc);
+    case (vc)
+      0: return g_buffer[0].u_rx_vc_buffer.out_count_q;
+      1: return g_buffer[1].u_rx_vc_buffer.out_count_q;
+      2: return g_buffer[2].u_rx_vc_buffer.out_count_q;
+      default: return g_buffer[3].u_rx_vc_buffer.out_count_q;
+    endcase
+  endfunction
+
+  // RAM words are written directly, as a macro holds no force point
+  task automatic flip_ram(int vc, int unsigned address);
+    int unsigned position;
+    case (vc)
+      0: begin
+        position = $urandom_range($bits(g_buffer[0].u_rx_vc_buffer.u_ram.g_model.memory_q[0]) - 1);
+        g_buffer[0].u_rx_vc_buffer.u_ram.g_model.memory_q[address][position] =
+            ~g_buffer[0].u_rx_vc_buffer.u_ram.g_model.memory_q[address][position];
+      end
+      1: begin
+        position = $urandom_range($bits(g_buffer[1].u_rx_vc_buffer.u_ram.g_model.memory_q[0]) - 1);
+        g_buffer[1].u_rx_vc_buffer.u_ram.g_model.memory_q[address][position] =
+            ~g_buffer[1].u_rx_vc_buffer.u_ram.g_model.memory_q[address][position];
+      end
+      2: begin
+        position = $urandom_range($bits(g_buffer[2].u_rx_vc_buffer.u_ram.g_model.memory_q[0]) - 1);
+        g_buffer[2].u_rx_vc_buffer.u_ram.g_model.memory_q[address][position] =
+            ~g_buffer[2].u_rx_vc_buffer.u_ram.g_model.memory_q[address][position];
+      end
+      default: begin
+        position = $urandom_range($bits(g_buffer[3].u_rx_vc_buffer.u_ram.g_model.memory_q[0]) - 1);
+        g_buffer[3].u_rx_vc_buffer.u_ram.g_model.memory_q[address][position] =
+            ~g_buffer[3].u_rx_vc_buffer.u_ram.g_model.memory_q[address][position];
+      end
+    endcase
+  endtask
+
+  // one bit of a live output stage entry: a data code, the tag code, or the flag code of a memory-mapped one
+  // the index is drawn before the assignment, which a simulator may otherwise evaluate twice
+  function automatic rx_entry_t flip_entry(int vc, rx_entry_t entry);
+    int unsigned field;
+    int unsigned position;
+    field = $urandom_range(is_stream(vc) ? QWORDS_PER_BEAT : QWORDS_PER_BEAT + 1);
+    if (field < QWORDS_PER_BEAT) begin
+      position = $urandom_range(CODE_W - 1);
+      entry.data[field][position] = ~entry.data[field][position];
+    end else if (field == QWORDS_PER_BEAT) begin
+      position = $urandom_range($bits(rx_tag_code_t) - 1);
+      entry.tag[position] = ~entry.tag[position];
+    end else begin
+      position = $urandom_range(CODE_W - 1);
+      entry.flag[position] = ~entry.flag[position];
+    end
+    return entry;
+  endfunction
+
+  // the head is left alone while it waits to be taken, because its checker requires it to hold steady
+  task automatic flip_output(int vc, output bit done);
+    int unsigned index;
+    index = $urandom_range(output_count(vc) - 1);
+    done  = !(index == 0 && output_stalled[vc]);
+    if (!done) return;
+    case (vc)
+      0: begin
+        tb_output_word        = g_buffer[0].u_rx_vc_buffer.out_q;
+        tb_output_word[index] = flip_entry(0, tb_output_word[index]);
+        force g_buffer[0].u_rx_vc_buffer.out_q = tb_output_word;
+        #1 release g_buffer[0].u_rx_vc_buffer.out_q;
+      end
+      1: begin
+        tb_output_word        = g_buffer[1].u_rx_vc_buffer.out_q;
+        tb_output_word[index] = flip_entry(1, tb_output_word[index]);
+        force g_buffer[1].u_rx_vc_buffer.out_q = tb_output_word;
+        #1 release g_buffer[1].u_rx_vc_buffer.out_q;
+      end
+      2: begin
+        tb_output_word        = g_buffer[2].u_rx_vc_buffer.out_q;
+        tb_output_word[index] = flip_entry(2, tb_output_word[index]);
+        force g_buffer[2].u_rx_vc_buffer.out_q = tb_output_word;
+        #1 release g_buffer[2].u_rx_vc_buffer.out_q;
+      end
+      default: begin
+        tb_output_word        = g_buffer[3].u_rx_vc_buffer.out_q;
+        tb_output_word[index] = flip_entry(3, tb_output_word[index]);
+        force g_buffer[3].u_rx_vc_buffer.out_q = tb_output_word;
+        #1 release g_buffer[3].u_rx_vc_buffer.out_q;
+      end
+    endcase
+  endtask
+
+  // returns 1 when the chosen register or word held a live code word and took the flip
+  task automatic flip_payload(payload_target_e target, output bit done);
+    int unsigned lanes;
+    int unsigned slot;
+    int vc;
+    done = 1'b0;
+    if (target == TARGET_RESIDUE) begin
+      if (transmit_pending || u_flit_packer.count_q == 0) return;
+      slot = $urandom_range(u_flit_packer.count_q - 1);
+      tb_residue_word = u_flit_packer.residue_q;
+      flip_position = slot * CODE_W + $urandom_range(CODE_W - 1);
+      tb_residue_word[flip_position] = ~tb_residue_word[flip_position];
+      force u_flit_packer.residue_q = tb_residue_word;
+      #1 release u_flit_packer.residue_q;
+      done = 1'b1;
+      return;
+    end
+    if (receive_pending) return;
+    case (target)
+      TARGET_INPUT: begin
+        if (!u_flit_unpacker.in_valid_q) return;
+        lanes = (u_flit_unpacker.in_beat_idx_q == BEATS_PER_FLIT - 1) ? QWORDS_PER_BEAT - 1 : QWORDS_PER_BEAT;
+        slot = $urandom_range(lanes - 1);
+        tb_beat_word = u_flit_unpacker.in_payload_q;
+        flip_position = stored_bit();
+        tb_beat_word[slot][flip_position] = ~tb_beat_word[slot][flip_position];
+        force u_flit_unpacker.in_payload_q = tb_beat_word;
+        #1 release u_flit_unpacker.in_payload_q;
+        done = 1'b1;
+      end
+      TARGET_ASSEMBLY: begin
+        if (int'(u_flit_unpacker.phase_q) == PHASE_FLAG) lanes = QWORDS_PER_BEAT;
+        else if (int'(u_flit_unpacker.phase_q) == PHASE_DATA) lanes = u_flit_unpacker.slot_q;
+        else lanes = 0;
+        if (lanes == 0) return;
+        slot = $urandom_range(lanes - 1);
+        tb_beat_word = u_flit_unpacker.assembly_q;
+        flip_position = $urandom_range(CODE_W - 1);
+        tb_beat_word[slot][flip_position] = ~tb_beat_word[slot][flip_position];
+        force u_flit_unpacker.assembly_q = tb_beat_word;
+        #1 release u_flit_unpacker.assembly_q;
+        done = 1'b1;
+      end
+      TARGET_ENTRY_DATA: begin
+        if (u_flit_unpacker.write_q == '0) return;
+        tb_beat_word = u_flit_unpacker.entry_data_q;
+        slot = $urandom_range(QWORDS_PER_BEAT - 1);
+        flip_position = $urandom_range(CODE_W - 1);
+        tb_beat_word[slot][flip_position] = ~tb_beat_word[slot][flip_position];
+        force u_flit_unpacker.entry_data_q = tb_beat_word;
+        #1 release u_flit_unpacker.entry_data_q;
+        done = 1'b1;
+      end
+      TARGET_ENTRY_FLAG: begin
+        if (u_flit_unpacker.write_q[1:0] == '0) return;
+        tb_qword_word = u_flit_unpacker.entry_flag_q;
+        flip_position = stored_bit();
+        tb_qword_word[flip_position] = ~tb_qword_word[flip_position];
+        force u_flit_unpacker.entry_flag_q = tb_qword_word;
+        #1 release u_flit_unpacker.entry_flag_q;
+        done = 1'b1;
+      end
+      default: begin
+        if (target < TARGET_OUTPUT) begin
+          vc = target - TARGET_RAM;
+          if (live_words(vc) == 0) return;
+          flip_ram(vc, ram_address(vc, $urandom_range(live_words(vc) - 1)));
+        end else begin
+          vc = target - TARGET_OUTPUT;
+          if (output_count(vc) == 0) return;
+          flip_output(vc, done);
+          return;
+        end
+        done = 1'b1;
+      end
+    endcase
+  endtask
+
+  always @(posedge clk) begin
+    payload_target_e target;
+    bit              done;
+    #3;
+    if (payload_on && rst_n && chance(payload_pct) == 1) begin
+      target = payload_target_e'($urandom_range(PAYLOAD_TARGETS - 1));
+      flip_payload(target, done);
+      if (done) begin
+        payload_hits[target]++;
+        if (target == TARGET_RESIDUE) begin
+          transmit_flips++;
+          transmit_pending = 1'b1;
+          transmit_since   = cycle;
+        end else begin
+          receive_flips++;
+          receive_pending = 1'b1;
+          receive_since   = cycle;
+          wait_design     = target < TARGET_OUTPUT;
+          wait_output     = 1'b1;
+        end
+      end
+    end
+    for (int vc = 0; vc < NUM_VC; vc++) output_stalled[vc] = vb_br_valid[vc] && !br_vb_ready[vc];
+  end
+
+  // each flip must come back as exactly one corrected word, where the design or the bridge decodes it;
+  // sampled after the models of the edge and before the next flip
+  always @(posedge clk) begin
+    int unsigned events;
+    #2;
+    if (rst_n && payload_on) begin
+      if (packer_singles != 0) begin
+        if (!transmit_pending || packer_singles > 1)
+          fail("single error from the packer without a flip");
+        transmit_events += packer_singles;
+        transmit_pending = 1'b0;
+        packer_singles   = 0;
+      end
+      // a header is corrected in the unpacker alone, any other word in a buffer and again at the bridge,
+      // because the buffer passes its codes on unchanged
+      events = int'(up_reg_corrected);
+      for (int vc = 0; vc < NUM_VC; vc++) events += int'(vb_reg_corrected[vc]);
+      if (events != 0) begin
+        if (!wait_design || events > 1) fail($sformatf("%0d corrections without a flip", events));
+        wait_design = 1'b0;
+        if (up_reg_corrected) wait_output = 1'b0;
+      end
+      events = output_singles - singles_seen;
+      singles_seen = output_singles;
+      if (events != 0) begin
+        if (!wait_output || wait_design || events > 1)
+          fail($sformatf("%0d single errors delivered without a flip", events));
+        wait_output = 1'b0;
+      end
+      if (receive_pending && !wait_design && !wait_output) begin
+        receive_events++;
+        receive_pending = 1'b0;
+      end
+      if (transmit_pending && cycle - transmit_since > PAYLOAD_TIMEOUT)
+        fail("packer flip never left");
+      if (receive_pending && cycle - receive_since > PAYLOAD_TIMEOUT)
+        fail("receive flip never corrected");
+    end
+  end
+
   // bridge models
-  int unsigned                  packet_beats            [NUM_VC];
-  int unsigned                  packet_granted          [NUM_VC];
-  int unsigned                  packet_arrived          [NUM_VC];
-  bit                           packet_active           [NUM_VC];
-  logic        [  AXI_ID_W-1:0] packet_id               [NUM_VC];
-  logic                         packet_kind             [NUM_VC];
-  logic        [BYTE_CNT_W-1:0] packet_last_bytes       [NUM_VC];
-  txc_beat_t                    packet_beat             [NUM_VC] [$];
-  bit                           packet_flag             [NUM_VC] [$];
-  txc_beat_t                    committed               [NUM_VC] [$];
+  int unsigned                  packet_beats              [NUM_VC];
+  int unsigned                  packet_granted            [NUM_VC];
+  int unsigned                  packet_arrived            [NUM_VC];
+  bit                           packet_active             [NUM_VC];
+  logic        [  AXI_ID_W-1:0] packet_id                 [NUM_VC];
+  logic                         packet_kind               [NUM_VC];
+  logic        [BYTE_CNT_W-1:0] packet_last_bytes         [NUM_VC];
+  txc_beat_t                    packet_beat               [NUM_VC] [$];
+  bit                           packet_flag               [NUM_VC] [$];
+  txc_beat_t                    committed                 [NUM_VC] [$];
 
   // scoreboard
-  rx_entry_t                    expected                [NUM_VC] [$];
-  int unsigned                  written                 [NUM_VC];
-  int unsigned                  received                [NUM_VC];
-  int unsigned                  checked                 [NUM_VC];
-  int unsigned                  aborts_seen             [NUM_VC];
-  bit                           last_eop                [NUM_VC];
-  logic        [  CREDIT_W-1:0] freed_model             [NUM_VC];
-  bit                           withhold_model          [NUM_VC];
+  rx_entry_t                    expected                  [NUM_VC] [$];
+  int unsigned                  written                   [NUM_VC];
+  int unsigned                  received                  [NUM_VC];
+  int unsigned                  checked                   [NUM_VC];
+  int unsigned                  aborts_seen               [NUM_VC];
+  bit                           last_eop                  [NUM_VC];
+  logic        [  CREDIT_W-1:0] freed_model               [NUM_VC];
+  bit                           withhold_model            [NUM_VC];
   int unsigned                  last_progress = 0;
   int unsigned                  withheld_cuts = 0;
 
@@ -390,13 +711,14 @@ module tb_flit;
   int unsigned                  flit_pos = 0;
   bit                           flit_data = 1'b0;
   bit                           flit_idle_choice = 1'b0;
-  logic        [   QWORD_W-1:0] flit_words              [     $];
-  logic        [   QWORD_W-1:0] flight                  [     $];
+  logic        [   QWORD_W-1:0] flit_words                [     $];
+  logic        [   QWORD_W-1:0] flight                    [     $];
   int unsigned                  data_flits = 0;
   int unsigned                  idle_flits = 0;
 
   // retry receiver model
   int unsigned                  feed_beat = 0;
+  bit                           header_double_sent = 1'b0;
 
   // credit return path
   typedef struct {
@@ -437,6 +759,19 @@ module tb_flit;
     return {$urandom, $urandom};
   endfunction
 
+  function automatic qword_code_t encode(logic [QWORD_W-1:0] data);
+    return {ref_check_bits(data), data};
+  endfunction
+
+  // 0 clean, 1 corrected, 2 uncorrectable
+  function automatic int decode(qword_code_t code, output logic [QWORD_W-1:0] data);
+    longint unsigned corrected_data;
+    int              status;
+    status = ref_decode(code[QWORD_W-1:0], code[CODE_W-1:QWORD_W], corrected_data);
+    data   = corrected_data;
+    return status;
+  endfunction
+
   function automatic flag_qword_t implied_flag(bit last);
     flag_qword_t flag;
     flag      = '0;
@@ -467,28 +802,29 @@ module tb_flit;
     packet_active[vc]     = 1'b1;
     packet_id[vc]         = is_stream(vc) ? '0 : AXI_ID_W'($urandom);
     packet_kind[vc]       = is_stream(vc) ? 1'b0 : 1'($urandom);
-    packet_last_bytes[vc] = BYTE_CNT_W'($urandom);
+    packet_last_bytes[vc] = is_stream(vc) ? BYTE_CNT_W'($urandom) : '1;
     packet_beat[vc].delete();
     packet_flag[vc].delete();
     for (int unsigned b = 0; b < beats; b++) begin
-      for (int q = 0; q < QWORDS_PER_BEAT; q++) beat.data[q*QWORD_W+:QWORD_W] = random_qword();
+      for (int q = 0; q < QWORDS_PER_BEAT; q++) beat.data[q] = encode(random_qword());
       needs_flag = !is_stream(vc) && chance(flag_pct);
       flag = implied_flag(b == beats - 1);
       if (needs_flag) begin
         flag.strb = AXI_STRB_W'({$urandom, $urandom});
         flag.resp = 2'($urandom);
       end
-      beat.flag = flag;
+      beat.flag = encode(flag);
       packet_beat[vc].push_back(beat);
       packet_flag[vc].push_back(needs_flag);
-      entry            = '0;
-      entry.data       = beat.data;
-      entry.flag       = is_stream(vc) ? '0 : flag;
-      entry.sop        = b == 0;
-      entry.eop        = b == beats - 1;
-      entry.last_bytes = packet_last_bytes[vc];
-      entry.kind       = packet_kind[vc];
-      entry.id         = packet_id[vc];
+      entry                    = '0;
+      entry.data               = beat.data;
+      entry.flag               = is_stream(vc) ? '0 : beat.flag;
+      entry.tag.tag.sop        = b == 0;
+      entry.tag.tag.eop        = b == beats - 1;
+      entry.tag.tag.last_bytes = packet_last_bytes[vc];
+      entry.tag.tag.kind       = packet_kind[vc];
+      entry.tag.tag.id         = packet_id[vc];
+      entry.tag.check          = ref_check_bits(QWORD_W'(entry.tag.tag));
       expected[vc].push_back(entry);
     end
   endtask
@@ -513,14 +849,31 @@ module tb_flit;
     return offer;
   endfunction
 
+  // the bridge decodes at its pins, so the entry is compared after decoding and its single errors counted
   function automatic bit same_entry(int vc, rx_entry_t got, rx_entry_t want);
-    bit same;
-    same = got.data == want.data && got.sop == want.sop && got.eop == want.eop && got.abort == want.abort
-        && !got.data_bad && !got.tag_bad;
-    if (want.eop && !want.abort) same = same && got.last_bytes == want.last_bytes;
+    logic    [QWORD_W-1:0] got_data;
+    rx_tag_t               got_tag;
+    rx_tag_t               want_tag;
+    int                    status;
+    bit                    same;
+    same = !got.data_bad && !got.tag_bad;
+    for (int q = 0; q < QWORDS_PER_BEAT; q++) begin
+      status = decode(got.data[q], got_data);
+      output_singles += int'(status == 1);
+      same = same && status != 2 && got_data == want.data[q][QWORD_W-1:0];
+    end
+    status = decode({got.tag.check, QWORD_W'(got.tag.tag)}, got_data);
+    output_singles += int'(status == 1);
+    got_tag = rx_tag_t'(got_data[$bits(rx_tag_t)-1:0]);
+    want_tag = want.tag.tag;
+    same = same && status != 2 && got_data[QWORD_W-1:$bits(rx_tag_t)] == '0 && got_tag.sop ==
+        want_tag.sop && got_tag.eop == want_tag.eop && got_tag.abort == want_tag.abort;
+    if (want_tag.eop && !want_tag.abort) same = same && got_tag.last_bytes == want_tag.last_bytes;
     if (!is_stream(vc)) begin
-      same = same && got.flag[AXI_STRB_W+2:0] == want.flag[AXI_STRB_W+2:0] && got.kind == want.kind
-             && got.id == want.id;
+      status = decode(got.flag, got_data);
+      output_singles += int'(status == 1);
+      same = same && status != 2 && got_data == want.flag[QWORD_W-1:0] && got_tag.kind == want_tag.kind
+             && got_tag.id == want_tag.id;
     end
     return same;
   endfunction
@@ -539,8 +892,12 @@ module tb_flit;
         end
       end
 
-      // no stored word is damaged here, so no buffer may ask for a cut
+      // no stored word takes a double error here, so no buffer may ask for a cut
       if (vb_fsm_loss != '0) fail($sformatf("loss request %b without a damaged word", vb_fsm_loss));
+      if (up_fsm_loss && !header_double_sent)
+        fail("unpacker loss request without a damaged header");
+      if (!payload_on && (up_reg_corrected || vb_reg_corrected != '0))
+        fail("correction reported without a flipped bit");
 
       // receive buffer readers
       for (int vc = 0; vc < NUM_VC; vc++) begin
@@ -555,20 +912,20 @@ module tb_flit;
                    "vc %0d: entry %0d differs: got data %h sop %b eop %b abort %b lb %0d, want %h %b %b %b %0d",
                    vc,
                    received[vc],
-                   vb_br_entry[vc].data[63:0],
-                   vb_br_entry[vc].sop,
-                   vb_br_entry[vc].eop,
-                   vb_br_entry[vc].abort,
-                   vb_br_entry[vc].last_bytes,
-                   expected[vc][0].data[63:0],
-                   expected[vc][0].sop,
-                   expected[vc][0].eop,
-                   expected[vc][0].abort,
-                   expected[vc][0].last_bytes
+                   vb_br_entry[vc].data[0][QWORD_W-1:0],
+                   vb_br_entry[vc].tag.tag.sop,
+                   vb_br_entry[vc].tag.tag.eop,
+                   vb_br_entry[vc].tag.tag.abort,
+                   vb_br_entry[vc].tag.tag.last_bytes,
+                   expected[vc][0].data[0][QWORD_W-1:0],
+                   expected[vc][0].tag.tag.sop,
+                   expected[vc][0].tag.tag.eop,
+                   expected[vc][0].tag.tag.abort,
+                   expected[vc][0].tag.tag.last_bytes
                    ));
             end
-            if (vb_br_entry[vc].abort) aborts_seen[vc]++;
-            last_eop[vc] = expected[vc][0].eop;
+            if (expected[vc][0].tag.tag.abort) aborts_seen[vc]++;
+            last_eop[vc] = expected[vc][0].tag.tag.eop;
             void'(expected[vc].pop_front());
             checked[vc]++;
           end
@@ -595,13 +952,14 @@ module tb_flit;
             fail($sformatf("vc %0d: more entries written than sent", vc));
             keep = expected[vc].size();
           end
-          open = (keep > 0) ? !expected[vc][keep-1].eop : !last_eop[vc];
+          open = (keep > 0) ? !expected[vc][keep-1].tag.tag.eop : !last_eop[vc];
           while (expected[vc].size() > keep) void'(expected[vc].pop_back());
           held = keep;
           if (is_stream(vc) && open) begin
-            marker       = '0;
-            marker.eop   = 1'b1;
-            marker.abort = 1'b1;
+            marker               = '0;
+            marker.tag.tag.eop   = 1'b1;
+            marker.tag.tag.abort = 1'b1;
+            marker.tag.check     = ref_check_bits(QWORD_W'(marker.tag.tag));
             expected[vc].push_back(marker);
             held++;
           end
@@ -648,11 +1006,16 @@ module tb_flit;
           end
         end
 
-        // retry transmitter: payload of the flit in progress
+        // retry transmitter: payload of the flit in progress, decoded as in its CRC step
         if (rt_pk_take) begin
           for (int q = 0; q < QWORDS_PER_BEAT; q++) begin
             if (flit_pos < BEATS_PER_FLIT - 1 || q < QWORDS_PER_BEAT - 1) begin
-              flit_words.push_back(pk_rt_payload[q*QWORD_W+:QWORD_W]);
+              logic [QWORD_W-1:0] word;
+              int                 status;
+              status = decode(pk_rt_payload[q], word);
+              if (status == 2) fail("uncorrectable qword from the packer");
+              if (status == 1) packer_singles++;
+              flit_words.push_back(word);
             end
           end
         end
@@ -760,12 +1123,10 @@ module tb_flit;
         ))) begin
       rr_up_valid = 1'b1;
       rr_up_beat_idx = FLIT_BEAT_W'(feed_beat);
-      rr_up_payload = {
-        $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
-      };
       for (int q = 0; q < QWORDS_PER_BEAT; q++) begin
+        rr_up_payload[q] = {$urandom, $urandom, $urandom};
         if (feed_beat < BEATS_PER_FLIT - 1 || q < QWORDS_PER_BEAT - 1)
-          rr_up_payload[q*QWORD_W+:QWORD_W] = flight[q];
+          rr_up_payload[q] = encode(flight[q]);
       end
     end
     fsm_link_up = link_up;
@@ -807,6 +1168,84 @@ module tb_flit;
     end while (pending != 0 && errors == 0);
   endtask
 
+  // flips under traffic, then a header with two flipped bits
+  task automatic payload_phases();
+    int unsigned waited;
+    $display("phase: payload flips");
+    idle_pct  = 10;
+    stall_pct = 20;
+    gap_pct   = 10;
+    flag_pct  = 30;
+    for (int round = 0; round < 6; round++) begin
+      #2 reg_ta_max_seg = (round % 3 == 1) ? 4'd3 : SEG_LEN_W'(MAX_SEG_BEATS);
+      if (round % 2 == 0) set_traffic(0, 0);
+      else set_traffic(100, 35);
+      repeat (3000) @(posedge clk);
+    end
+    payload_pct = 0;
+    waited = 0;
+    while ((transmit_pending || receive_pending) && waited < PAYLOAD_TIMEOUT) begin
+      @(posedge clk);
+      waited++;
+    end
+    wait_drained();
+    repeat (4) @(posedge clk);
+
+    $display("phase: uncorrectable segment header");
+    set_traffic(100, 100);
+    repeat (200) @(posedge clk);
+    do begin
+      @(posedge clk);
+      #3;
+    end while (!(u_flit_unpacker.in_valid_q && int'(u_flit_unpacker.phase_q) == 0 &&
+                 u_flit_unpacker.in_payload_q[0][QWORD_W-1:0] != '0));
+    header_double_sent = 1'b1;
+    lockstep_on = 1'b0;
+    tb_beat_word = u_flit_unpacker.in_payload_q;
+    tb_beat_word[0][2] = ~tb_beat_word[0][2];
+    tb_beat_word[0][41] = ~tb_beat_word[0][41];
+    force u_flit_unpacker.in_payload_q = tb_beat_word;
+    #1 release u_flit_unpacker.in_payload_q;
+    @(posedge clk);
+    #2;
+    header_checks++;
+    if (!up_fsm_loss) fail("no loss request after an uncorrectable header");
+    for (int wait_cycle = 0; wait_cycle < 20; wait_cycle++) begin
+      @(posedge clk);
+      #2;
+      header_checks++;
+      if (!up_fsm_loss) fail("loss request dropped before the cut");
+      header_checks++;
+      if (up_vb_write != '0) fail("entry written after an uncorrectable header");
+    end
+    cut_session();
+    #2;
+    header_checks++;
+    if (up_fsm_loss) fail("loss request held after the cut");
+    header_double_sent = 1'b0;
+    set_traffic(0, 0);
+    repeat (3000) @(posedge clk);
+  endtask
+
+  task automatic check_payload_flips();
+    int unsigned missed;
+    missed = 0;
+    for (int target = 0; target < PAYLOAD_TARGETS; target++) begin
+      $display("payload target %0d: %0d flips", target, payload_hits[target]);
+      missed += int'(payload_hits[target] < 3);
+    end
+    $display("packer: %0d flips, %0d single errors at the retry transmitter", transmit_flips,
+             transmit_events);
+    $display("receive side: %0d flips, %0d corrections", receive_flips, receive_events);
+    $display("uncorrectable header: %0d checks", header_checks);
+    if (missed != 0) fail("a payload register or array was hit fewer than three times");
+    if (transmit_flips + receive_flips < 300) fail("too few payload flips");
+    if (transmit_flips != transmit_events) fail("packer flips and single errors differ");
+    if (receive_flips != receive_events) fail("receive flips and corrections differ");
+    if (transmit_pending || receive_pending) fail("a flip was still pending at the end");
+    if (header_checks == 0) fail("uncorrectable header case not checked");
+  endtask
+
   initial begin
     int unsigned seed;
     real         efficiency;
@@ -817,6 +1256,10 @@ module tb_flit;
     if ($test$plusargs("upset")) begin
       upset_on  = 1'b1;
       upset_pct = 20;
+    end
+    if ($test$plusargs("payload")) begin
+      payload_on  = 1'b1;
+      payload_pct = 30;
     end
     fsm_cut            = 1'b0;
     fsm_link_up        = 1'b0;
@@ -841,97 +1284,101 @@ module tb_flit;
     rst_n   = 1'b1;
     link_up = 1'b1;
 
-    // mixed traffic, random rates, idle flits, gaps and lost reports
-    $display("phase: mixed traffic");
-    idle_pct  = 10;
-    stall_pct = 20;
-    gap_pct   = 20;
-    drop_pct  = 3;
-    set_traffic(0, 0);
-    repeat (3000) @(posedge clk);
-    #2 reg_ta_max_seg = 4'd3;
-    set_traffic(0, 0);
-    repeat (2000) @(posedge clk);
-    #2 reg_ta_max_seg = 4'd0;
-    repeat (1000) @(posedge clk);
-    #2 reg_ta_max_seg = 4'd15;
-    set_traffic(0, 0);
-    repeat (3000) @(posedge clk);
+    if (payload_on) begin
+      payload_phases();
+    end else begin
+      // mixed traffic, random rates, idle flits, gaps and lost reports
+      $display("phase: mixed traffic");
+      idle_pct  = 10;
+      stall_pct = 20;
+      gap_pct   = 20;
+      drop_pct  = 3;
+      set_traffic(0, 0);
+      repeat (3000) @(posedge clk);
+      #2 reg_ta_max_seg = 4'd3;
+      set_traffic(0, 0);
+      repeat (2000) @(posedge clk);
+      #2 reg_ta_max_seg = 4'd0;
+      repeat (1000) @(posedge clk);
+      #2 reg_ta_max_seg = 4'd15;
+      set_traffic(0, 0);
+      repeat (3000) @(posedge clk);
 
-    // every channel busy, no idle flits, no gaps
-    $display("phase: efficiency");
-    idle_pct  = 0;
-    stall_pct = 0;
-    gap_pct   = 0;
-    drop_pct  = 0;
-    flag_pct  = 0;
-    set_traffic(100, 100);
-    repeat (500) @(posedge clk);
-    measure = 1'b1;
-    repeat (4000) @(posedge clk);
-    measure = 1'b0;
-    efficiency = real'(measure_beats) / real'(measure_cycles);
-    $display("window: %0d idle flits, %0d padding qwords", measure_idle, measure_pad);
-    $display("payload efficiency: %0d beats in %0d cycles, %0.3f beats per cycle", measure_beats,
-             measure_cycles, efficiency);
-    if (efficiency < 0.85) fail("payload efficiency below 0.85 beats per cycle");
+      // every channel busy, no idle flits, no gaps
+      $display("phase: efficiency");
+      idle_pct  = 0;
+      stall_pct = 0;
+      gap_pct   = 0;
+      drop_pct  = 0;
+      flag_pct  = 0;
+      set_traffic(100, 100);
+      repeat (500) @(posedge clk);
+      measure = 1'b1;
+      repeat (4000) @(posedge clk);
+      measure = 1'b0;
+      efficiency = real'(measure_beats) / real'(measure_cycles);
+      $display("window: %0d idle flits, %0d padding qwords", measure_idle, measure_pad);
+      $display("payload efficiency: %0d beats in %0d cycles, %0.3f beats per cycle", measure_beats,
+               measure_cycles, efficiency);
+      if (efficiency < 0.85) fail("payload efficiency below 0.85 beats per cycle");
 
-    flag_pct = 15;
+      flag_pct = 15;
 
-    // design review case R1: two channels free credits in the same cycles
-    $display("phase: two busy channels");
-    for (int vc = 0; vc < NUM_VC; vc++) reports_before[vc] = reports_sent[vc];
-    generate_on[0] = 1'b0;
-    generate_on[1] = 1'b0;
-    repeat (3000) @(posedge clk);
-    for (int vc = 2; vc < NUM_VC; vc++) begin
-      $display("vc %0d: %0d reports in the phase", vc, reports_sent[vc] - reports_before[vc]);
-      if (reports_sent[vc] - reports_before[vc] < 100)
-        fail($sformatf("vc %0d: too few credit reports", vc));
+      // design review case R1: two channels free credits in the same cycles
+      $display("phase: two busy channels");
+      for (int vc = 0; vc < NUM_VC; vc++) reports_before[vc] = reports_sent[vc];
+      generate_on[0] = 1'b0;
+      generate_on[1] = 1'b0;
+      repeat (3000) @(posedge clk);
+      for (int vc = 2; vc < NUM_VC; vc++) begin
+        $display("vc %0d: %0d reports in the phase", vc, reports_sent[vc] - reports_before[vc]);
+        if (reports_sent[vc] - reports_before[vc] < 100)
+          fail($sformatf("vc %0d: too few credit reports", vc));
+      end
+
+      // cut in the middle of traffic
+      $display("phase: cut mid-stream");
+      idle_pct  = 10;
+      stall_pct = 20;
+      gap_pct   = 10;
+      set_traffic(0, 0);
+      repeat (1500) @(posedge clk);
+      cut_session();
+      repeat (3000) @(posedge clk);
+
+      // cut with a full stream buffer
+      $display("phase: cut with a full stream buffer");
+      set_traffic(100, 100);
+      ready_pct[2]    = 0;
+      long_packets[2] = 1'b1;
+      repeat (1500) @(posedge clk);
+      cut_session();
+      repeat (200) @(posedge clk);
+      ready_pct[2]    = 100;
+      long_packets[2] = 1'b0;
+      repeat (3000) @(posedge clk);
+
+      // two cuts with a stalled sink: the reserve must be back before the second one
+      $display("phase: two cuts with a stalled sink");
+      cuts_before     = withheld_cuts;
+      ready_pct[2]    = 0;
+      long_packets[2] = 1'b1;
+      repeat (1500) @(posedge clk);
+      cut_session();
+      for (int round = 0; round < 3; round++) begin
+        #2 ready_pct[2] = 100;
+        @(posedge clk);
+        #2 ready_pct[2] = 0;
+        repeat (20) @(posedge clk);
+      end
+      repeat (1500) @(posedge clk);
+      cut_session();
+      repeat (200) @(posedge clk);
+      if (withheld_cuts - cuts_before < 2) fail("the second cut did not find a full stream buffer");
+      ready_pct[2]    = 100;
+      long_packets[2] = 1'b0;
+      repeat (3000) @(posedge clk);
     end
-
-    // cut in the middle of traffic
-    $display("phase: cut mid-stream");
-    idle_pct  = 10;
-    stall_pct = 20;
-    gap_pct   = 10;
-    set_traffic(0, 0);
-    repeat (1500) @(posedge clk);
-    cut_session();
-    repeat (3000) @(posedge clk);
-
-    // cut with a full stream buffer
-    $display("phase: cut with a full stream buffer");
-    set_traffic(100, 100);
-    ready_pct[2]    = 0;
-    long_packets[2] = 1'b1;
-    repeat (1500) @(posedge clk);
-    cut_session();
-    repeat (200) @(posedge clk);
-    ready_pct[2]    = 100;
-    long_packets[2] = 1'b0;
-    repeat (3000) @(posedge clk);
-
-    // two cuts with a stalled sink: the reserve must be back before the second one
-    $display("phase: two cuts with a stalled sink");
-    cuts_before     = withheld_cuts;
-    ready_pct[2]    = 0;
-    long_packets[2] = 1'b1;
-    repeat (1500) @(posedge clk);
-    cut_session();
-    for (int round = 0; round < 3; round++) begin
-      #2 ready_pct[2] = 100;
-      @(posedge clk);
-      #2 ready_pct[2] = 0;
-      repeat (20) @(posedge clk);
-    end
-    repeat (1500) @(posedge clk);
-    cut_session();
-    repeat (200) @(posedge clk);
-    if (withheld_cuts - cuts_before < 2) fail("the second cut did not find a full stream buffer");
-    ready_pct[2]    = 100;
-    long_packets[2] = 1'b0;
-    repeat (3000) @(posedge clk);
 
     wait_drained();
     upset_on = 1'b0;
@@ -941,9 +1388,15 @@ module tb_flit;
       $display("vc %0d: %0d entries checked, %0d abort markers", vc, checked[vc], aborts_seen[vc]);
       if (checked[vc] < 2000) fail($sformatf("vc %0d: too few entries checked", vc));
     end
-    if (aborts_seen[2] + aborts_seen[3] == 0) fail("no abort marker seen");
-    $display("%0d cuts found a full stream buffer", withheld_cuts);
-    if (withheld_cuts == 0) fail("no cut found a full stream buffer");
+    if (payload_on) begin
+      check_payload_flips();
+    end else begin
+      if (aborts_seen[2] + aborts_seen[3] == 0) fail("no abort marker seen");
+      $display("%0d cuts found a full stream buffer", withheld_cuts);
+      if (withheld_cuts == 0) fail("no cut found a full stream buffer");
+      if (output_singles + packer_singles != 0)
+        fail("single errors delivered without a flipped bit");
+    end
     $display("%0d DATA flits, %0d IDLE flits", data_flits, idle_flits);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");

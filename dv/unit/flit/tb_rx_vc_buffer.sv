@@ -3,8 +3,30 @@
 module tb_rx_vc_buffer;
   import ptd_pkg::*;
 
+  import "DPI-C" function byte unsigned ref_check_bits(input longint unsigned data);
+  import "DPI-C" function int ref_decode(
+    input longint unsigned data,
+    input byte unsigned check,
+    output longint unsigned data_out
+  );
+
   localparam int unsigned BUFFERS = 2;
   localparam int unsigned DATA_CODE_W = 4 * CODE_W;
+  localparam int unsigned FLAG_BITS = AXI_STRB_W + 3;
+
+  // stored word layout above the data codes
+  localparam int unsigned STREAM_TAG_LSB = DATA_CODE_W;
+  localparam int unsigned MS_FLAG_LSB = DATA_CODE_W;
+  localparam int unsigned MS_FLAG_CHECK_LSB = MS_FLAG_LSB + FLAG_BITS;
+  localparam int unsigned MS_TAG_LSB = MS_FLAG_CHECK_LSB + ECC_W;
+  localparam int unsigned MS_TAG_CHECK_LSB = MS_TAG_LSB + 9;
+  localparam int unsigned STREAM_TAG_CHECK_LSB = STREAM_TAG_LSB + 8;
+
+  typedef enum int {
+    CODE_CLEAN,
+    CODE_CORRECTED,
+    CODE_FAILED
+  } code_status_e;
 
   // a double error leaves the damaged part of an entry undefined
   typedef enum int {
@@ -83,6 +105,7 @@ module tb_rx_vc_buffer;
   int unsigned                       held                [    BUFFERS];
   int unsigned                       checked             [    BUFFERS];
   int unsigned                       corrected_count     [    BUFFERS];
+  int unsigned                       output_singles      [    BUFFERS];
   int unsigned                       uncorrectable_count [    BUFFERS];
   int unsigned                       pops                [    BUFFERS];
   logic        [       CREDIT_W-1:0] freed_model         [    BUFFERS];
@@ -96,46 +119,70 @@ module tb_rx_vc_buffer;
     errors++;
   endtask
 
+  function automatic qword_code_t encode(logic [QWORD_W-1:0] data);
+    return {ref_check_bits(data), data};
+  endfunction
+
+  function automatic code_status_e decode(qword_code_t code, output logic [QWORD_W-1:0] data);
+    longint unsigned corrected_data;
+    int              status;
+    status = ref_decode(code[QWORD_W-1:0], code[CODE_W-1:QWORD_W], corrected_data);
+    data   = corrected_data;
+    return code_status_e'(status);
+  endfunction
+
+  // memory-mapped entries carry whole beats, so last_bytes is all ones there
   function automatic rx_entry_t random_entry(int buffer);
-    rx_entry_t entry;
-    for (int w = 0; w < BEAT_W / 32; w++) entry.data[w*32+:32] = $urandom;
-    entry.flag       = '0;
-    entry.sop        = 1'($urandom);
-    entry.eop        = 1'($urandom);
-    entry.last_bytes = BYTE_CNT_W'($urandom);
-    entry.abort      = 1'b0;
-    entry.data_bad   = 1'b0;
-    entry.tag_bad    = 1'b0;
-    entry.kind       = 1'b0;
-    entry.id         = '0;
+    rx_entry_t   entry;
+    rx_tag_t     tag;
+    flag_qword_t flag;
+    for (int q = 0; q < QWORDS_PER_BEAT; q++) entry.data[q] = encode({$urandom, $urandom});
+    tag            = '0;
+    tag.sop        = 1'($urandom);
+    tag.eop        = 1'($urandom);
+    tag.last_bytes = BYTE_CNT_W'($urandom);
+    entry.flag     = '0;
     if (buffer == 1) begin
-      entry.flag[AXI_STRB_W+2:0] = {$urandom, $urandom};
-      entry.kind                 = 1'($urandom);
-      entry.id                   = AXI_ID_W'($urandom);
+      flag                = '0;
+      flag[FLAG_BITS-1:0] = {$urandom, $urandom};
+      entry.flag          = encode(flag);
+      tag.last_bytes      = '1;
+      tag.kind            = 1'($urandom);
+      tag.id              = AXI_ID_W'($urandom);
     end
+    entry.tag.tag   = tag;
+    entry.tag.check = ref_check_bits(QWORD_W'(tag));
+    entry.data_bad  = 1'b0;
+    entry.tag_bad   = 1'b0;
     return entry;
   endfunction
 
-  function automatic bit same_entry(rx_entry_t got, rx_entry_t want, compare_e mode);
-    rx_entry_t got_masked;
-    rx_entry_t want_masked;
-    got_masked  = got;
-    want_masked = want;
-    if (mode == COMPARE_NO_DATA) begin
-      got_masked.data  = '0;
-      want_masked.data = '0;
+  // codes leave as stored, so the entry is compared after decoding, and single errors are counted here
+  function automatic bit same_entry(int buffer, rx_entry_t got, rx_entry_t want, compare_e mode);
+    logic         [QWORD_W-1:0] got_data;
+    logic         [QWORD_W-1:0] want_data;
+    code_status_e               status;
+    bit                         same;
+    same = got.data_bad == want.data_bad && got.tag_bad == want.tag_bad;
+    if (mode != COMPARE_NO_DATA) begin
+      for (int q = 0; q < QWORDS_PER_BEAT; q++) begin
+        status = decode(got.data[q], got_data);
+        output_singles[buffer] += int'(status == CODE_CORRECTED);
+        same = same && status != CODE_FAILED && got_data == want.data[q][QWORD_W-1:0];
+      end
+      if (buffer == 1) begin
+        status = decode(got.flag, got_data);
+        output_singles[buffer] += int'(status == CODE_CORRECTED);
+        same = same && status != CODE_FAILED && got_data == want.flag[QWORD_W-1:0];
+      end
     end
-    if (mode == COMPARE_NO_SIDE) begin
-      got_masked           = '0;
-      want_masked          = '0;
-      got_masked.data      = got.data;
-      want_masked.data     = want.data;
-      got_masked.data_bad  = got.data_bad;
-      want_masked.data_bad = want.data_bad;
-      got_masked.tag_bad   = got.tag_bad;
-      want_masked.tag_bad  = want.tag_bad;
+    if (mode != COMPARE_NO_SIDE) begin
+      status    = decode({got.tag.check, QWORD_W'(got.tag.tag)}, got_data);
+      want_data = QWORD_W'(want.tag.tag);
+      output_singles[buffer] += int'(status == CODE_CORRECTED);
+      same = same && status != CODE_FAILED && got_data == want_data;
     end
-    return got_masked == want_masked;
+    return same;
   endfunction
 
   function automatic int unsigned depth(int buffer);
@@ -159,14 +206,14 @@ module tb_rx_vc_buffer;
             fail($sformatf("buffer %0d: entry with none expected", b));
           end else begin
             checks++;
-            if (!same_entry(read_entry[b], expected[b][0], compare_mode[b][0])) begin
+            if (!same_entry(b, read_entry[b], expected[b][0], compare_mode[b][0])) begin
               fail($sformatf(
                    "buffer %0d: entry differs, got %h bad %b%b want %h bad %b%b",
                    b,
-                   read_entry[b].data[63:0],
+                   read_entry[b].data[0][QWORD_W-1:0],
                    read_entry[b].data_bad,
                    read_entry[b].tag_bad,
-                   expected[b][0].data[63:0],
+                   expected[b][0].data[0][QWORD_W-1:0],
                    expected[b][0].data_bad,
                    expected[b][0].tag_bad
                    ));
@@ -199,7 +246,7 @@ module tb_rx_vc_buffer;
       if (held[b] < depth(b) && $urandom_range(99) < write_pct && !(b == 0 && stream_quiet)) begin
         write[b]       = 1'b1;
         write_entry[b] = random_entry(b);
-        last_eop[b]    = write_entry[b].eop;
+        last_eop[b]    = write_entry[b].tag.tag.eop;
         expected[b].push_back(write_entry[b]);
         compare_mode[b].push_back(COMPARE_ALL);
       end
@@ -253,7 +300,6 @@ module tb_rx_vc_buffer;
     int unsigned seed;
     int unsigned first;
     int unsigned start_cycle;
-    int unsigned side_bit;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     write          = '0;
@@ -305,6 +351,7 @@ module tb_rx_vc_buffer;
     for (int b = 0; b < BUFFERS; b++) begin
       corrected_count[b]     = 0;
       uncorrectable_count[b] = 0;
+      output_singles[b]      = 0;
     end
     ready_pct = 0;
     first     = written[0];
@@ -313,39 +360,44 @@ module tb_rx_vc_buffer;
     #3 write_pct = 0;
     repeat (20) @(posedge clk);
     if (written[0] - first < 8) fail("too few entries written for the error phase");
-    side_bit = DATA_CODE_W + 1;
-    for (int b = 0; b < BUFFERS; b++) begin
-      first = written[b] - held[b];
-      flip(b, first + 3, 17, 17);
-      flip(b, first + 4, side_bit, side_bit);
-      flip(b, first + 5, DATA_CODE_W + ((b == 0) ? 8 : 50) + 2,
-           DATA_CODE_W + ((b == 0) ? 8 : 50) + 2);
-    end
+    first = written[0] - held[0];
+    flip(0, first + 3, 17, 17);
+    flip(0, first + 4, STREAM_TAG_LSB + 1, STREAM_TAG_LSB + 1);
+    flip(0, first + 5, STREAM_TAG_CHECK_LSB + 2, STREAM_TAG_CHECK_LSB + 2);
+    first = written[1] - held[1];
+    flip(1, first + 3, 17, 17);
+    flip(1, first + 4, MS_FLAG_LSB + 1, MS_FLAG_LSB + 1);
+    flip(1, first + 5, MS_TAG_LSB + 3, MS_TAG_LSB + 3);
+    flip(1, first + 6, MS_FLAG_CHECK_LSB + 4, MS_FLAG_CHECK_LSB + 4);
+    flip(1, first + 7, MS_TAG_CHECK_LSB + 6, MS_TAG_CHECK_LSB + 6);
 
     // stream double errors are delivered with their flag: data in entry 6, side field in entry 7
     first = written[0] - held[0];
     flip(0, first + 6, CODE_W + 5, CODE_W + 40);
     expected[0][6].data_bad = 1'b1;
     compare_mode[0][6]      = COMPARE_NO_DATA;
-    flip(0, first + 7, DATA_CODE_W + 1, DATA_CODE_W + 3);
+    flip(0, first + 7, STREAM_TAG_LSB + 1, STREAM_TAG_LSB + 3);
     expected[0][7].tag_bad = 1'b1;
     compare_mode[0][7]     = COMPARE_NO_SIDE;
     ready_pct              = 100;
     wait_empty();
     repeat (4) @(posedge clk);
     for (int b = 0; b < BUFFERS; b++) begin
-      $display("buffer %0d: %0d corrected, %0d uncorrectable", b, corrected_count[b],
-               uncorrectable_count[b]);
+      $display("buffer %0d: %0d corrected, %0d uncorrectable, %0d single errors delivered", b,
+               corrected_count[b], uncorrectable_count[b], output_singles[b]);
       checks++;
-      if (corrected_count[b] != 3 || uncorrectable_count[b] != ((b == 0) ? 2 : 0))
+      if (corrected_count[b] != ((b == 0) ? 3 : 5) || uncorrectable_count[b] != ((b == 0) ? 2 : 0))
         fail("error counts differ from the injected errors");
+      checks++;
+      if (output_singles[b] != corrected_count[b])
+        fail("delivered codes do not carry exactly the injected single errors");
       checks++;
       if (loss_cycles[b] != 0) fail("loss request without a memory-mapped double error");
     end
 
     // memory-mapped double errors: the entry waits at the head, the loss request holds until the cut
     stream_quiet = 1'b1;
-    for (int round = 0; round < 2; round++) begin
+    for (int round = 0; round < 3; round++) begin
       uncorrectable_count[1] = 0;
       ready_pct              = 0;
       first                  = written[1];
@@ -357,9 +409,12 @@ module tb_rx_vc_buffer;
       if (round == 0) begin
         flip(1, first + 3, CODE_W + 5, CODE_W + 40);
         expected[1][3].data_bad = 1'b1;
-      end else begin
-        flip(1, first + 3, DATA_CODE_W + 50, DATA_CODE_W + 7);
+      end else if (round == 1) begin
+        flip(1, first + 3, MS_TAG_LSB + 2, MS_TAG_CHECK_LSB + 5);
         expected[1][3].tag_bad = 1'b1;
+      end else begin
+        flip(1, first + 3, MS_FLAG_LSB + 9, MS_FLAG_LSB + 30);
+        expected[1][3].data_bad = 1'b1;
       end
 
       // good head with the bad entry behind it
@@ -402,9 +457,10 @@ module tb_rx_vc_buffer;
       freed_model[1] = CREDIT_W'(RX_DEPTH);
       if (!last_eop[0]) begin
         rx_entry_t marker;
-        marker       = '0;
-        marker.eop   = 1'b1;
-        marker.abort = 1'b1;
+        marker               = '0;
+        marker.tag.tag.eop   = 1'b1;
+        marker.tag.tag.abort = 1'b1;
+        marker.tag.check     = ref_check_bits(QWORD_W'(marker.tag.tag));
         expected[0].push_back(marker);
         compare_mode[0].push_back(COMPARE_ALL);
         held[0]++;
