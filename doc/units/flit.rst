@@ -107,8 +107,14 @@ by the beat's flag qword from ``br_pk_beat`` when the segment's ``flags`` bit
 is set. Beats are popped from the committed queue of the segment's channel
 with ``pk_br_pop``, one per cycle.
 
+Every qword is held and sent as a (72,64) code word (``qword_code_t``). Beats
+and flag qwords arrive from the bridges as code words and are moved
+unchanged, and the packer has no decoder. The segment header is the only
+qword made here. It is encoded from the descriptor at the head of the
+arbiter's voted queue in the cycle it enters the residue.
+
 In every cycle that has room and a beat to send, the packer appends one chunk
-to a residue buffer of 14 qwords.
+to a residue buffer of 14 code words.
 A chunk is the next beat with its flag qword, and for the first beat of a
 segment also the segment header, so it holds 4, 5 or 6 qwords. A new
 descriptor is taken (``pk_ta_ready``) in the cycle its first chunk is
@@ -139,8 +145,9 @@ Padding
 ~~~~~~~
 
 If a take finds fewer qwords than it needs, the segment has ended and no
-descriptor was ready in time. The missing qwords are sent as zero, and every
-later beat of the same flit is all zero, even if a descriptor arrives in the
+descriptor was ready in time. The missing qwords are sent as the zero code
+word (all 72 bits zero, which is the code of a zero qword), and every later
+beat of the same flit is all zero, even if a descriptor arrives in the
 meantime. The next segment then starts at qword 0 of a later flit.
 
 Unpacker
@@ -149,9 +156,12 @@ Unpacker
 Parsing
 ~~~~~~~
 
-``rr_up_payload`` is registered first. In the next cycle the valid qwords of
-the beat (4, or qwords 0 to 2 of beat 3) pass through four copies of the
-parse step, in qword order. The parser has three phases.
+``rr_up_payload`` arrives as four code words and is registered first. In the
+next cycle the valid qwords of the beat (4, or qwords 0 to 2 of beat 3) pass
+through four copies of the parse step, in qword order. Each of the four code
+words is decoded into a copy in parallel, and the header phase works on the
+corrected copy. Data and flag qwords are passed on as the received code
+words. The parser has three phases.
 
 .. list-table:: Unpacker parse phases
    :header-rows: 1
@@ -160,8 +170,10 @@ parse step, in qword order. The parser has three phases.
    * - Phase
      - Action on a qword
    * - header
-     - A zero qword is padding and is skipped. Any other qword is taken as
-       a segment header, which sets the remaining beat count to ``len``.
+     - A qword whose copy is zero is padding and is skipped. Any other
+       qword is taken as a segment header, which sets the remaining beat
+       count to ``len``. An uncorrectable qword stops the parser (see
+       below).
    * - data
      - The qword goes into the next of four assembly slots. After the fourth
        the entry is complete if ``flags`` is clear, otherwise the flag phase
@@ -185,18 +197,24 @@ Its fields are set as follows.
    * - Field
      - Value
    * - ``data``
-     - the four assembled qwords
+     - the four assembled code words
    * - ``flag``
-     - the received flag qword, or when ``flags`` is clear the implied one
-       (``strb`` all ones, ``resp`` OKAY, ``last`` = segment ``eop`` and
-       last beat of the segment)
-   * - ``sop``
+     - the received flag code word, or when ``flags`` is clear the code of
+       the implied flag qword (``strb`` all ones, ``resp`` OKAY, ``last`` =
+       segment ``eop`` and last beat of the segment), encoded from the voted
+       segment state
+   * - ``tag.tag.sop``
      - segment ``sop`` and first beat of the segment
-   * - ``eop``
+   * - ``tag.tag.eop``
      - segment ``eop`` and last beat of the segment
-   * - ``last_bytes``, ``kind``, ``id``
+   * - ``tag.tag.last_bytes``, ``kind``, ``id``
      - from the segment header
-   * - ``abort``
+   * - ``tag.tag.abort``
+     - 0
+   * - ``tag.check``
+     - check bits of the zero-extended tag, encoded from the voted tag
+       register ``u_tag`` after it
+   * - ``data_bad``, ``tag_bad``
      - 0
 
 The entry is registered, and ``up_vb_write`` is one-hot on the segment's
@@ -204,6 +222,34 @@ channel in the following cycle. A received beat therefore reaches the buffer
 write port two cycles after it is presented. The write is suppressed in the
 cycle of ``fsm_cut``, so an entry that completes just before the cut is
 dropped along with the partial segment.
+
+Header errors
+~~~~~~~~~~~~~
+
+A single error in a qword parsed in the header phase (a header or padding)
+is corrected in the copy, and ``up_reg_corrected`` pulses one cycle later.
+It pulses once per beat, however many qwords of the beat were corrected.
+
+A double error in such a qword leaves the segment boundaries unknown. The
+parser stops at that qword and sets the halt bit of its voted state. Qwords
+before it in the same beat are still parsed, so an entry that they complete
+is written in the next cycle. While the halt bit is set no qword is parsed,
+no entry is written and ``up_fsm_loss`` is high. The link core ORs the
+request into the session loss, and the cut clears the halt bit. Errors in
+data and flag qwords are not seen here, because their code words go on to
+the receive buffers.
+
+.. list-table:: Unpacker decoder outputs
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Port
+     - Meaning
+   * - ``up_reg_corrected``
+     - one-cycle pulse for a beat in which a parsed qword was corrected
+   * - ``up_fsm_loss``
+     - level from the first cycle after an uncorrectable parsed qword until
+       the cut
 
 Credit report
 ~~~~~~~~~~~~~
@@ -252,30 +298,36 @@ bits of the two pointers differ, so a read and a write in the same cycle
 always go to different words. An entry written in cycle ``t`` is read in
 cycle ``t + 1`` at the earliest. The checker asserts the rule.
 
-Every entry is SECDED protected in 64-bit words with the common code. The
-data beat is four code words. The remaining fields form one side word whose
-unused upper bits are zero. Zero bits add nothing to the check bits, so only
-the used bits and the 8 check bits are stored, and the decoder sees the zeros
-restored. A single error that the decoder places in one of these unstored bits
-can only come from a multiple error, and it is reported as uncorrectable.
+The buffer stores the code words of an entry as the unpacker delivers them
+and has no encoder. Data qword ``q`` occupies word bits [72q +: 72], and the
+eight check bits of the tag are the top eight bits of the word. Between them
+lie the stored bits of the flag code and of the tag. Fields that a channel
+never varies are not stored. They are restored on read with the values
+below, so an entry that arrives with other values reads back as
+uncorrectable. The abort marker of a stream buffer is written with a
+constant tag code.
 
 .. list-table:: Stored entry
    :header-rows: 1
    :widths: 20 50 15
 
    * - Buffer
-     - Side word fields
+     - Stored fields above the data codes, from the bottom
      - RAM width
    * - stream
-     - ``sop``, ``eop``, ``abort``, ``last_bytes``
+     - tag ``abort``, ``last_bytes``, ``eop``, ``sop``, tag check bits.
+       Not stored: the flag code, tag ``kind`` and ``id`` (restored as 0)
      - 128 x 304
    * - request and response (MS)
-     - the above, ``kind``, ``id`` and flag bits [34:0] (``strb``, ``resp``,
-       ``last``)
-     - 128 x 346
+     - flag bits [34:0] (``strb``, ``resp``, ``last``), flag check bits,
+       tag ``id``, ``kind``, ``eop``, ``sop``, tag check bits. Not stored:
+       flag bits [63:35] (restored as 0), tag ``last_bytes`` (restored as
+       all ones, as the memory-mapped bridges send whole beats) and
+       ``abort`` (restored as 0)
+     - 128 x 348
 
-A stream buffer outputs ``flag``, ``kind`` and ``id`` as zero. An MS buffer
-outputs the reserved flag bits [63:35] as zero.
+Both widths keep the macro count of the buffers that stored decoded fields
+(304 and 346 bits). A stream buffer outputs ``flag`` as the zero code word.
 
 Output stage
 ~~~~~~~~~~~~
@@ -283,24 +335,28 @@ Output stage
 The buffer reads ahead into a two-entry output stage whose head drives
 ``vb_br_entry`` and ``vb_br_valid`` (first word falls through). A RAM read
 is issued whenever the RAM holds an entry and the output stage, counting the
-read already in flight and this cycle's pop, has room. Read data is decoded
-in the cycle after the read and written into the output stage, so the path
-from the RAM output through the decoder ends at a register. An entry written
+read already in flight and this cycle's pop, has room. In the cycle after
+the read the code words go into the output stage unchanged, and copies are
+decoded in parallel for the damage flags and the events. The path from the
+RAM output through a decoder ends at the flag and event registers. The
+bridge decodes the codes at its pins. An entry written
 in cycle ``t`` is valid at the output in cycle ``t + 3`` at the earliest, and
 a full buffer delivers one entry per cycle while ``br_vb_ready`` stays high.
 
 ``vb_reg_corrected`` pulses for one cycle, one cycle after the decode, for
-every entry in which at least one word was corrected, and
+every entry in which at least one code word has a single error, and
 ``vb_reg_uncorrectable`` in the same way for an entry with an uncorrectable
-word.
+word. A single error that the decoder places in an unstored bit can only come
+from a multiple error and counts as uncorrectable. The entry still carries
+the single error to the bridge, whose decoder corrects it again.
 
 Uncorrectable entries
 ~~~~~~~~~~~~~~~~~~~~~
 
-The decoder marks each entry that it writes into the output stage with two
-flags of ``rx_entry_t``. ``data_bad`` is set when one of the four data words
-is uncorrectable, and ``tag_bad`` when the side word is. On an MS buffer the
-flag bits are part of the side word, so a bad flag field sets ``tag_bad``.
+The decoders mark each entry that goes into the output stage with two flags
+of ``rx_entry_t``. ``data_bad`` is set when one of the four data code words
+or the flag code word (MS only) is uncorrectable, and ``tag_bad`` when the
+tag code word is. The code words themselves are not changed.
 
 A stream buffer delivers a flagged entry like any other, and the receive
 bridge applies the rules of the stream unit.
@@ -342,8 +398,9 @@ Session cut
        empty their own ingress at the cut.
    * - unpacker
      - The input register, the partial segment and the entry completing in
-       the cut cycle are dropped. The parser restarts in the header phase.
-       The credit report restarts its header count and rotation.
+       the cut cycle are dropped. The parser restarts in the header phase and
+       its halt bit clears, which drops ``up_fsm_loss``. The credit report
+       restarts its header count and rotation.
    * - stream buffer
      - Every entry written stays. If the last entry written has ``eop``
        clear, an abort marker (``abort`` = 1, ``eop`` = 1, all other fields
@@ -423,7 +480,7 @@ upper half unused.
      - 128 x 304 (38,912)
      - 9 x ``RM_IHPSG13_2P_256x32`` and 1 x ``RM_IHPSG13_2P_256x16``
    * - request and response (MS)
-     - 128 x 346 (44,288)
+     - 128 x 348 (44,544)
      - 11 x ``RM_IHPSG13_2P_256x32``
 
 An S4 die therefore uses 40 macros for its receive buffers and an MS die 42.
@@ -466,8 +523,9 @@ which pulses for one cycle for every upset copy.
      - 3
      - input valid and beat index
    * - ``u_flit_unpacker.u_parse``
-     - 29
-     - parse phase, assembly slot (flag-qword position), beats left, and
+     - 30
+     - halt bit (loss request), parse phase, assembly slot (flag-qword
+       position), beats left, and
        ``vc``, ``sop``, ``eop``, ``len``, ``last_bytes``, ``flags``,
        ``kind`` and ``id`` of the open segment
    * - ``u_flit_unpacker.u_write``
@@ -492,9 +550,12 @@ which pulses for one cycle for every upset copy.
      - 5
      - open packet, withheld release, read in flight, output stage count
 
-The unit holds 338 voted bits (1,014 flops), of which 116 are in the four
-receive buffers. The flops below stay plain. The payload registers will
-carry the (72,64) code end to end, and the decoder events only feed
+The unit holds 339 voted bits (1,017 flops), of which 116 are in the four
+receive buffers. The flops below stay plain. The payload registers hold
+(72,64) code words, and an upset in one is corrected by the next decoder on
+the path. The damage flags of the output stage are set only from a decoder,
+and an upset there either asks for a loss that is not needed or passes a
+bad entry that the bridge's own decoder finds. The event pulses only feed
 counters.
 
 .. list-table:: Plain flops
@@ -505,23 +566,82 @@ counters.
      - Bits
      - Contents
    * - packer ``residue_q``
-     - 896
-     - payload qwords waiting for the flit (headers, beats, flag qwords)
+     - 1,008
+     - 14 code words waiting for the flit (headers, beats, flag qwords)
    * - unpacker ``in_payload_q``
-     - 256
-     - received payload beat
+     - 288
+     - received beat, four code words
    * - unpacker ``assembly_q``
-     - 256
-     - partial beat being assembled
+     - 288
+     - partial beat being assembled, four code words
    * - unpacker ``entry_data_q``, ``entry_flag_q``
-     - 320
-     - data and flag qword of the completed entry
+     - 360
+     - data and flag code words of the completed entry
+   * - unpacker ``up_reg_corrected``
+     - 1
+     - header correction pulse
    * - buffer ``out_q``
-     - 2 x 337
-     - decoded output stage entries with their damage flags
+     - 2 x 385
+     - output stage entries (data, flag and tag code words) with their
+       damage flags
    * - buffer ``vb_reg_corrected``, ``vb_reg_uncorrectable``
      - 2
      - decoder event pulses for the counters
+
+Payload code
+~~~~~~~~~~~~
+
+Payload crosses the unit as (72,64) code words and is never decoded and
+re-encoded on the way. Decoders work on copies beside the code words, and
+the words made inside the unit are encoded from voted state where they are
+made.
+
+.. list-table:: Code words in the unit
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Block
+     - Made, passed and decoded
+   * - packer
+     - Passes beat and flag codes from ``br_pk_beat`` to ``pk_rt_payload``.
+       Encodes each segment header from the voted descriptor. Padding is
+       the zero code word.
+   * - unpacker
+     - Passes data and flag codes from ``rr_up_payload`` to
+       ``up_vb_entry``. Decodes copies of every valid qword and parses
+       headers and padding from the corrected copy. Encodes the implied flag
+       qword from the voted segment state and the tag check bits from the
+       voted tag register.
+   * - receive buffer
+     - Stores data, flag and tag codes as written and passes them to
+       ``vb_br_entry`` unchanged. Decodes copies on read for
+       ``data_bad``, ``tag_bad`` and the events.
+
+.. list-table:: Error handling
+   :header-rows: 1
+   :widths: 25 35 40
+
+   * - Where found
+     - Single error
+     - Double error
+   * - unpacker, header or padding qword
+     - corrected in the copy, ``up_reg_corrected``
+     - parser halted, ``up_fsm_loss`` until the cut
+   * - receive buffer, data or flag code
+     - ``vb_reg_corrected``, code passed on for the bridge to correct
+     - ``data_bad`` and ``vb_reg_uncorrectable``
+   * - receive buffer, tag code
+     - ``vb_reg_corrected``, code passed on
+     - ``tag_bad`` and ``vb_reg_uncorrectable``
+
+A flagged entry then follows the rules of the section on uncorrectable
+entries. A code word that leaves the packer with an error is decoded by the
+retry transmitter, and one that leaves the output stage by the bridge.
+
+Note that the header decoder lies in series with the four parse steps of the
+unpacker, because a header must be parsed from its corrected value. The
+input register and the parse state are both registers, so the path starts
+at a flop.
 
 Assertions
 ----------
@@ -566,22 +686,28 @@ Each block has a bound checker (``ptd_<module>_chk``).
 Verification
 ------------
 
-Four tests drive the unit, and all pass on both simulators.
+Five tests drive the unit, and all pass on both simulators. The benches
+encode and decode with the C reference code of the ``secded`` test
+(``dv/unit/common/secded_dpi.c``) over DPI and never with the design's
+functions.
 
 ``flit`` (and ``flit_seed11`` with another seed) connects the arbiter and the
 packer through a retry transmitter model to the unpacker and four buffers
 (channels 0 and 1 MS, 2 and 3 stream). Four bridge models offer random
 packets of 1 to 24 beats with held counts that grow at random rates and an
-ingress limit of 16 beats. The MS channels set flag masks, and every packet
-has a random ``last_bytes``. The transmitter model starts a DATA flit whenever
+ingress limit of 16 beats. The MS channels set flag masks, every stream
+packet has a random ``last_bytes`` and every MS packet has whole beats.
+The bridge models encode every qword. The transmitter model starts a DATA flit whenever
 ``pk_rt_avail`` is high, with random IDLE flits and random stalls between
-beats 0 and 1 of a flit. The payload reaches the
-unpacker with random invalid cycles, and the credit report of every header
+beats 0 and 1 of a flit. It decodes every qword it takes, as the retry
+transmitter does, and requires it clean. The payload is encoded again and
+reaches the unpacker with random invalid cycles, and the credit report of every header
 returns to the arbiter 36 cycles later, with 3 % of reports lost in the first
-phase. A scoreboard written from the packet model checks every entry read
-from the buffers in order, with both damage flags clear, and the freed
-counters against their own model in every cycle. No buffer may raise a loss
-request. The phases cover mixed traffic with maximum segments of 8, 3 and
+phase. A scoreboard written from the packet model decodes every entry read
+from the buffers, as a bridge does, and checks it in order with both damage
+flags clear and no code word in error. It checks the freed counters against
+their own model in every cycle. No buffer and no unpacker may raise a loss
+request or report a correction. The phases cover mixed traffic with maximum segments of 8, 3 and
 the clamped values 1 and 8, a throughput window with every channel busy, two
 stream channels freeing entries in the same cycles (R1), a cut in the middle
 of traffic and a cut with a full stream buffer. In every header the test
@@ -589,10 +715,13 @@ requires each dirty channel to be reported within five headers.
 
 ``flit_buffer`` drives a stream and an MS buffer directly with random traffic,
 fills both to their advertised depth and reads them back one entry per cycle,
-and flips stored RAM bits to check correction and detection in the data words,
-the side word and the check bits. Double errors in a data word and in the side
-word of the stream buffer must be delivered with ``data_bad`` or ``tag_bad``
-set. In the MS buffer the same double errors are placed behind a good entry,
+and flips stored RAM bits to check correction and detection in the data
+codes, the flag code, the tag code and their check bits. Each single error
+must be counted once and leave in the delivered code word, where the bench
+corrects it. Double errors in a data code and in the tag code of the stream
+buffer must be delivered with ``data_bad`` or ``tag_bad`` set. In the MS
+buffer double errors in a data code, the tag code and the flag code (one per
+round) are placed behind a good entry,
 and the test checks that the loss request rises while the good head is
 presented, that the flagged head is then held with ``vb_br_valid`` low and the
 request high for 20 cycles, and that a cut empties the buffer, drops the
@@ -610,6 +739,46 @@ of one copy of a random voted register is flipped with ``TB_UPSET``. The
 test counts the mismatch pulses of each block and requires them to equal
 the upsets injected into it, and it requires every copy of every register
 below to be hit. The scoreboard of the ``flit`` test runs unchanged.
+
+``flit_payload_upset`` runs the ``flit`` bench with ``+payload`` for 18,000
+cycles of traffic with 30 % flag qwords and changing rates. In each cycle,
+with a probability of 30 %, one bit of a live code word in a random payload
+register or RAM word below is flipped. Only one flip at a time is pending on
+each side of the retry model, so every flip must come back exactly once: a
+packer flip as one single error in the retry transmitter model, a header
+flip as one ``up_reg_corrected`` pulse, any other unpacker or RAM flip as
+one ``vb_reg_corrected`` pulse and then one single error at the bench's
+bridge decoder, and an output stage flip as one single error there. The
+scoreboard must stay exact, and every target must be hit at least three
+times. A flip into a qword that can be a flag qword uses only the stored
+flag bits ([34:0] and the check bits). The head of an output stage is not
+flipped while it waits to be taken, because the buffer checker requires it
+to hold steady. The test then flips two bits of the first qword of a beat
+parsed in the header phase and requires ``up_fsm_loss`` in the next cycle,
+held with no entry written for 20 cycles until the cut, and low after it.
+Traffic and the scoreboard go on after the cut.
+
+.. list-table:: Payload upset paths in ``tb_flit``
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Path
+     - Live words
+   * - ``u_flit_packer.residue_q``
+     - below ``count_q``
+   * - ``u_flit_unpacker.in_payload_q``
+     - valid lanes while ``in_valid_q``
+   * - ``u_flit_unpacker.assembly_q``
+     - filled slots in the data and flag phases
+   * - ``u_flit_unpacker.entry_data_q``, ``entry_flag_q``
+     - while ``write_q`` is set (flag only for MS channels)
+   * - ``g_buffer[0..3].u_rx_vc_buffer.u_ram.g_model.memory_q[address]``
+     - from ``rd_ptr_q`` up to ``wr_ptr_q``, written directly
+   * - ``g_buffer[0..3].u_rx_vc_buffer.out_q``
+     - below ``out_count_q``
+
+Registers are flipped with ``force`` and ``release`` of the whole vector.
+RAM words are written directly, as the other RAM fault tests do.
 
 .. list-table:: Upset paths in ``tb_flit``
    :header-rows: 1
@@ -644,17 +813,26 @@ below to be hit. The scoreboard of the ``flit`` test runs unchanged.
      - about 350 each
    * - back-to-back read of a full buffer
      - 40 entries in 40 cycles
-   * - injected single errors (3 per buffer)
-     - 3 corrected in each buffer
-   * - stream double errors (data word, side word)
+   * - injected single errors (3 in the stream buffer, 5 in the MS buffer)
+     - 3 and 5 corrected, each delivered once in its code word
+   * - stream double errors (data code, tag code)
      - 2 uncorrectable reported, entries delivered with ``data_bad`` and
        ``tag_bad``
-   * - MS double errors (data word, side word, one per round)
+   * - MS double errors (data code, tag code, flag code, one per round)
      - 1 uncorrectable reported per round, the entry held, loss request
        high until the cut, no flagged entry delivered
    * - ``flit_buffer``, single-copy upsets
      - 800 upsets and 800 mismatch pulses, no entry lost or repeated,
        freed counters exact
    * - ``flit_upset``, single-copy upsets
-     - 6,490 upsets in 32,361 cycles, as many mismatch pulses per block,
-       every copy of all 27 registers hit, no lockstep difference
+     - 6,489 and 6,426 upsets in about 32,350 cycles, as many mismatch
+       pulses per block, every copy of all 27 registers hit, no lockstep
+       difference
+   * - ``flit_payload_upset``, packer flips
+     - 390 and 431 flips, as many single errors at the retry model
+   * - ``flit_payload_upset``, unpacker and buffer flips
+     - 1,147 and 1,242 flips, each corrected once where expected, every
+       one of the 13 targets hit at least 47 times
+   * - ``flit_payload_upset``, uncorrectable header
+     - loss request in the next cycle and held to the cut, no entry written
+       (42 checks)

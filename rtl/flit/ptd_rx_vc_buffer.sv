@@ -282,7 +282,7 @@ module ptd_rx_vc_buffer
     rd_entry.tag.tag   = rd_tag;
   end
 
-  // the same holds for the unstored tag bits
+  // so is a correction into an unstored tag bit
   logic [QWORD_W-1:0] tag_copy;
   logic               tag_decode_single;
   logic               tag_decode_double;
