@@ -484,8 +484,7 @@ A message is 64 bits sent bit 0 first. Bits 63:56 are a CRC-8 over bits 0 to 55 
      - LANE_REPORT: the sender's receive good-lane mask
    * - 27:24
      - cause
-     - RETRAIN and LOSS: the reason (1 watchdog, 2 register, 3 uncorrectable replay or MS receive entry, 4 link
-       failed)
+     - RETRAIN and LOSS: the reason (1 watchdog, 2 register, 3 uncorrectable word, 4 link failed)
    * - 31:28
      - attempt
      - the sender's training attempt number
@@ -551,9 +550,11 @@ Loss and sessions
 -----------------
 
 A session runs from the end of the LINK_UP step to the next cut. Within a session sequence numbers, credits and
-packet positions carry over retrains, so a retrain loses nothing. A session is cut by an uncorrectable replay, by
-an uncorrectable entry in a request or response buffer of MS, by a failed link, by a LOSS message, by a HELLO that
-holds no session (the peer was reset or cut its session) and by a reset of this die. The side that detects a loss
+packet positions carry over retrains, so a retrain loses nothing. A session is cut by an uncorrectable word
+outside the stream receive buffers, by a failed link, by a LOSS message, by a HELLO that holds no session (the
+peer was reset or cut its session) and by a reset of this die. Uncorrectable words that cut are those of a flit
+being sent, new or replayed, of a stream ingress buffer, of a segment header being parsed, of a request or
+response buffer of MS and of an array of either AXI4 bridge. The side that detects a loss
 stops sending DATA flits at once, sends LOSS and trains with a HELLO that holds no session. No flit of either
 session is accepted while the link is down, and both sides start the new session's sequence numbers, acknowledges
 and credits at LINK_UP.

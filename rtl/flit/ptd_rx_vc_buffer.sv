@@ -70,6 +70,11 @@ module ptd_rx_vc_buffer
     logic [1:0] out_count;
   } control_t;
 
+  typedef struct packed {
+    logic data;
+    logic tag;
+  } bad_t;
+
   logic      [     PTR_W-1:0] wr_ptr_q;
   logic      [     PTR_W-1:0] wr_ptr_d;
   logic      [     PTR_W-1:0] rd_ptr_q;
@@ -105,6 +110,8 @@ module ptd_rx_vc_buffer
   logic                       tag_single;
   logic                       tag_double;
   logic      [ OUT_DEPTH-1:0] out_bad;
+  bad_t      [ OUT_DEPTH-1:0] bad_q;
+  bad_t      [ OUT_DEPTH-1:0] bad_d;
   logic      [    HELD_W-1:0] held_after_cut;
   logic      [    HELD_W-1:0] free_after_cut;
 
@@ -112,6 +119,7 @@ module ptd_rx_vc_buffer
   logic      [           2:0] rd_ptr_mismatch;
   logic      [           2:0] freed_mismatch;
   logic      [           2:0] control_mismatch;
+  logic      [           2:0] bad_mismatch;
 
   ptd_tmr_reg #(
       .WIDTH(PTR_W)
@@ -148,7 +156,6 @@ module ptd_rx_vc_buffer
   );
 
   assign ram_count   = wr_ptr_q - rd_ptr_q;
-  assign vb_br_entry = out_q[0];
   assign vb_up_freed = freed_q;
   assign pop         = vb_br_valid && br_vb_ready;
 
@@ -339,9 +346,41 @@ module ptd_rx_vc_buffer
     end
   end
 
+  // the bad marks steer drops and cuts, so they are voted beside the coded entry
+  always_comb begin
+    bad_d = bad_q;
+    if (pop) begin
+      bad_d[0] = bad_q[1];
+    end
+    if (inflight_q) begin
+      if (out_count_q == 2'd0 || (out_count_q == 2'd1 && pop)) begin
+        bad_d[0] = '{data: rd_entry.data_bad, tag: rd_entry.tag_bad};
+      end else begin
+        bad_d[1] = '{data: rd_entry.data_bad, tag: rd_entry.tag_bad};
+      end
+    end
+  end
+
+  ptd_tmr_reg #(
+      .WIDTH($bits(bad_q))
+  ) u_bad (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (1'b1),
+      .d       (bad_d),
+      .q       (bad_q),
+      .mismatch(bad_mismatch)
+  );
+
+  always_comb begin
+    vb_br_entry          = out_q[0];
+    vb_br_entry.data_bad = bad_q[0].data;
+    vb_br_entry.tag_bad  = bad_q[0].tag;
+  end
+
   // a memory-mapped buffer holds a bad entry at its head and asks for the cut, which discards it
   for (genvar e = 0; e < OUT_DEPTH; e++) begin : g_out_bad
-    assign out_bad[e] = out_count_q > 2'(e) && (out_q[e].data_bad || out_q[e].tag_bad);
+    assign out_bad[e] = out_count_q > 2'(e) && (bad_q[e].data || bad_q[e].tag);
   end
 
   assign vb_br_valid = out_count_q != '0 && (STREAM || !out_bad[0]);
@@ -394,11 +433,11 @@ module ptd_rx_vc_buffer
       .mismatch(control_mismatch)
   );
 
-  assign open_q          = control_q.open;
-  assign withhold_q      = control_q.withhold;
-  assign inflight_q      = control_q.inflight;
-  assign out_count_q     = control_q.out_count;
+  assign open_q = control_q.open;
+  assign withhold_q = control_q.withhold;
+  assign inflight_q = control_q.inflight;
+  assign out_count_q = control_q.out_count;
 
-  assign vb_reg_mismatch = |{wr_ptr_mismatch, rd_ptr_mismatch, freed_mismatch, control_mismatch};
+  assign vb_reg_mismatch = |{wr_ptr_mismatch, rd_ptr_mismatch, freed_mismatch, control_mismatch, bad_mismatch};
 
 endmodule

@@ -252,7 +252,7 @@ module tb_flit;
   int unsigned errors = 0;
 
   // upsets in one copy of a voted register
-  localparam int unsigned UPSET_REGISTERS = 27;
+  localparam int unsigned UPSET_REGISTERS = 31;
   localparam int unsigned UNITS = 3 + NUM_VC;
 
   logic        [`TB_UPSET_MAX_W-1:0] tb_upset_word;
@@ -268,7 +268,7 @@ module tb_flit;
     if (register < 5) return 0;
     if (register < 6) return 1;
     if (register < 11) return 2;
-    return 3 + (register - 11) / 4;
+    return 3 + (register - 11) / 5;
   endfunction
 
   task automatic upset(int unsigned register, int unsigned copy, int unsigned position);
@@ -288,18 +288,22 @@ module tb_flit;
       12: `TB_UPSET(g_buffer[0].u_rx_vc_buffer.u_rd_ptr, copy, position)
       13: `TB_UPSET(g_buffer[0].u_rx_vc_buffer.u_freed, copy, position)
       14: `TB_UPSET(g_buffer[0].u_rx_vc_buffer.u_control, copy, position)
-      15: `TB_UPSET(g_buffer[1].u_rx_vc_buffer.u_wr_ptr, copy, position)
-      16: `TB_UPSET(g_buffer[1].u_rx_vc_buffer.u_rd_ptr, copy, position)
-      17: `TB_UPSET(g_buffer[1].u_rx_vc_buffer.u_freed, copy, position)
-      18: `TB_UPSET(g_buffer[1].u_rx_vc_buffer.u_control, copy, position)
-      19: `TB_UPSET(g_buffer[2].u_rx_vc_buffer.u_wr_ptr, copy, position)
-      20: `TB_UPSET(g_buffer[2].u_rx_vc_buffer.u_rd_ptr, copy, position)
-      21: `TB_UPSET(g_buffer[2].u_rx_vc_buffer.u_freed, copy, position)
-      22: `TB_UPSET(g_buffer[2].u_rx_vc_buffer.u_control, copy, position)
-      23: `TB_UPSET(g_buffer[3].u_rx_vc_buffer.u_wr_ptr, copy, position)
-      24: `TB_UPSET(g_buffer[3].u_rx_vc_buffer.u_rd_ptr, copy, position)
-      25: `TB_UPSET(g_buffer[3].u_rx_vc_buffer.u_freed, copy, position)
-      default: `TB_UPSET(g_buffer[3].u_rx_vc_buffer.u_control, copy, position)
+      15: `TB_UPSET(g_buffer[0].u_rx_vc_buffer.u_bad, copy, position)
+      16: `TB_UPSET(g_buffer[1].u_rx_vc_buffer.u_wr_ptr, copy, position)
+      17: `TB_UPSET(g_buffer[1].u_rx_vc_buffer.u_rd_ptr, copy, position)
+      18: `TB_UPSET(g_buffer[1].u_rx_vc_buffer.u_freed, copy, position)
+      19: `TB_UPSET(g_buffer[1].u_rx_vc_buffer.u_control, copy, position)
+      20: `TB_UPSET(g_buffer[1].u_rx_vc_buffer.u_bad, copy, position)
+      21: `TB_UPSET(g_buffer[2].u_rx_vc_buffer.u_wr_ptr, copy, position)
+      22: `TB_UPSET(g_buffer[2].u_rx_vc_buffer.u_rd_ptr, copy, position)
+      23: `TB_UPSET(g_buffer[2].u_rx_vc_buffer.u_freed, copy, position)
+      24: `TB_UPSET(g_buffer[2].u_rx_vc_buffer.u_control, copy, position)
+      25: `TB_UPSET(g_buffer[2].u_rx_vc_buffer.u_bad, copy, position)
+      26: `TB_UPSET(g_buffer[3].u_rx_vc_buffer.u_wr_ptr, copy, position)
+      27: `TB_UPSET(g_buffer[3].u_rx_vc_buffer.u_rd_ptr, copy, position)
+      28: `TB_UPSET(g_buffer[3].u_rx_vc_buffer.u_freed, copy, position)
+      29: `TB_UPSET(g_buffer[3].u_rx_vc_buffer.u_control, copy, position)
+      default: `TB_UPSET(g_buffer[3].u_rx_vc_buffer.u_bad, copy, position)
     endcase
   endtask
 

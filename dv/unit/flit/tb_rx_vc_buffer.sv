@@ -109,7 +109,7 @@ module tb_rx_vc_buffer;
   int unsigned                       uncorrectable_count [    BUFFERS];
   int unsigned                       pops                [    BUFFERS];
   logic        [       CREDIT_W-1:0] freed_model         [    BUFFERS];
-  int unsigned                       upset_hits          [BUFFERS * 4] [3];
+  int unsigned                       upset_hits          [BUFFERS * 5] [3];
   int unsigned                       upsets_injected     [    BUFFERS];
   int unsigned                       mismatch_pulses     [    BUFFERS];
   logic        [`TB_UPSET_MAX_W-1:0] tb_upset_word;
@@ -278,13 +278,15 @@ module tb_rx_vc_buffer;
       1: `TB_UPSET(u_stream.u_rd_ptr, copy, position)
       2: `TB_UPSET(u_stream.u_freed, copy, position)
       3: `TB_UPSET(u_stream.u_control, copy, position)
-      4: `TB_UPSET(u_mapped.u_wr_ptr, copy, position)
-      5: `TB_UPSET(u_mapped.u_rd_ptr, copy, position)
-      6: `TB_UPSET(u_mapped.u_freed, copy, position)
-      default: `TB_UPSET(u_mapped.u_control, copy, position)
+      4: `TB_UPSET(u_stream.u_bad, copy, position)
+      5: `TB_UPSET(u_mapped.u_wr_ptr, copy, position)
+      6: `TB_UPSET(u_mapped.u_rd_ptr, copy, position)
+      7: `TB_UPSET(u_mapped.u_freed, copy, position)
+      8: `TB_UPSET(u_mapped.u_control, copy, position)
+      default: `TB_UPSET(u_mapped.u_bad, copy, position)
     endcase
     upset_hits[register][copy]++;
-    upsets_injected[register/4]++;
+    upsets_injected[register/5]++;
     upsets++;
   endtask
 
@@ -318,7 +320,7 @@ module tb_rx_vc_buffer;
     ready_pct = 50;
     repeat (800) begin
       repeat (5) @(posedge clk);
-      #3 upset($urandom_range(BUFFERS * 4 - 1), $urandom_range(2), $urandom);
+      #3 upset($urandom_range(BUFFERS * 5 - 1), $urandom_range(2), $urandom);
     end
     write_pct = 90;
     ready_pct = 20;
@@ -490,7 +492,7 @@ module tb_rx_vc_buffer;
                mismatch_pulses[b]);
       if (upsets_injected[b] != mismatch_pulses[b]) fail("mismatch pulses differ from the upsets");
     end
-    for (int register = 0; register < BUFFERS * 4; register++) begin
+    for (int register = 0; register < BUFFERS * 5; register++) begin
       for (int copy = 0; copy < 3; copy++) begin
         if (upset_hits[register][copy] == 0) fail("a register copy was never upset");
       end
