@@ -11,6 +11,7 @@ module ptd_axis_rx_chk
     input logic                  m_axis_tuser,
     input logic                  m_axis_tvalid,
     input logic                  m_axis_tready,
+    input logic                  br_reg_corrected,
     input logic                  out_valid_q,
     input logic                  skid_valid_q
 );
@@ -44,6 +45,12 @@ module ptd_axis_rx_chk
   assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid && m_axis_tuser |-> m_axis_tlast)
   else $error("ptd_axis_rx: error flag on a beat that is not last");
 
+  // a correction is counted with the beat that leaves
+  assert property (@(posedge clk) disable iff (!rst_n) br_reg_corrected |-> $past(
+      m_axis_tvalid && m_axis_tready
+  ))
+  else $error("ptd_axis_rx: correction counted without an output beat");
+
   // skid buffer
   assert property (@(posedge clk) disable iff (!rst_n) skid_valid_q |-> out_valid_q)
   else $error("ptd_axis_rx: skid entry with an empty output register");
@@ -60,16 +67,17 @@ module ptd_axis_rx_chk
 endmodule
 
 bind ptd_axis_rx ptd_axis_rx_chk u_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .vb_br_valid  (vb_br_valid),
-    .br_vb_ready  (br_vb_ready),
-    .m_axis_tdata (m_axis_tdata),
-    .m_axis_tkeep (m_axis_tkeep),
-    .m_axis_tlast (m_axis_tlast),
-    .m_axis_tuser (m_axis_tuser),
-    .m_axis_tvalid(m_axis_tvalid),
-    .m_axis_tready(m_axis_tready),
-    .out_valid_q  (out_valid_q),
-    .skid_valid_q (skid_valid_q)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .vb_br_valid     (vb_br_valid),
+    .br_vb_ready     (br_vb_ready),
+    .m_axis_tdata    (m_axis_tdata),
+    .m_axis_tkeep    (m_axis_tkeep),
+    .m_axis_tlast    (m_axis_tlast),
+    .m_axis_tuser    (m_axis_tuser),
+    .m_axis_tvalid   (m_axis_tvalid),
+    .m_axis_tready   (m_axis_tready),
+    .br_reg_corrected(br_reg_corrected),
+    .out_valid_q     (out_valid_q),
+    .skid_valid_q    (skid_valid_q)
 );

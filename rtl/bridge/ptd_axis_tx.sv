@@ -23,14 +23,15 @@ module ptd_axis_tx
     output logic                        br_reg_keep_error,
     output logic                        br_reg_corrected,
     output logic                        br_reg_uncorrectable,
+    output logic                        br_fsm_loss,
     output logic                        br_reg_mismatch
 );
 
   localparam int unsigned ADDR_W = $clog2(DEPTH);
   localparam int unsigned PTR_W = ADDR_W + 1;
-  localparam int unsigned CODE_BEAT_W = QWORDS_PER_BEAT * CODE_W;
   localparam int unsigned RAM_HALVES = 2;
-  localparam int unsigned HALF_W = CODE_BEAT_W / RAM_HALVES;
+  localparam int unsigned HALF_QWORDS = QWORDS_PER_BEAT / RAM_HALVES;
+  localparam int unsigned HALF_W = HALF_QWORDS * CODE_W;
   localparam int unsigned WINDOW = MAX_SEG_BEATS;
   localparam int unsigned WINDOW_W = $clog2(WINDOW);
 
@@ -62,67 +63,69 @@ module ptd_axis_tx
   } ecc_event_t;
 
   // input side
-  logic                                 in_accept;
-  logic                                 in_store;
-  logic                                 in_packet_next;
-  logic                                 in_keep_ok;
-  logic           [     BYTE_CNT_W-1:0] in_high_byte;
-  input_state_t                         input_q;
-  input_state_t                         input_next;
+  logic                                                 in_accept;
+  logic                                                 in_store;
+  logic                                                 in_packet_next;
+  logic                                                 in_keep_ok;
+  logic           [     BYTE_CNT_W-1:0]                 in_high_byte;
+  input_state_t                                         input_q;
+  input_state_t                                         input_next;
 
   // buffer pointers
-  pointer_state_t                       pointer_q;
-  pointer_state_t                       pointer_next;
-  ptr_t                                 write_ptr_next;
-  ptr_t                                 pop_ptr_next;
-  ptr_t                                 fill_next;
-  ptr_t                                 grant_ptr_next;
+  pointer_state_t                                       pointer_q;
+  pointer_state_t                                       pointer_next;
+  ptr_t                                                 write_ptr_next;
+  ptr_t                                                 pop_ptr_next;
+  ptr_t                                                 fill_next;
+  ptr_t                                                 grant_ptr_next;
 
-  // per-beat flags
-  logic           [          DEPTH-1:0] beat_last_q;
-  logic           [          DEPTH-1:0] beat_last_next;
-  logic           [     BYTE_CNT_W-1:0] beat_bytes_q      [DEPTH];
+  // per-beat side fields
+  logic           [          DEPTH-1:0]                 beat_last_q;
+  logic           [          DEPTH-1:0]                 beat_last_next;
+  logic           [          DEPTH-1:0][BYTE_CNT_W-1:0] beat_bytes_q;
+  logic           [          DEPTH-1:0][BYTE_CNT_W-1:0] beat_bytes_next;
 
   // ram
-  logic           [    CODE_BEAT_W-1:0] ram_wr_code;
-  logic           [    CODE_BEAT_W-1:0] ram_rd_code;
-  logic                                 ram_rd_en;
-  fetch_state_t                         fetch_q;
-  fetch_state_t                         fetch_next;
+  beat_code_t                                           in_code;
+  beat_code_t                                           ram_rd_code;
+  logic                                                 ram_rd_en;
+  fetch_state_t                                         fetch_q;
+  fetch_state_t                                         fetch_next;
 
-  // decode
-  logic           [         BEAT_W-1:0] dec_data;
-  logic           [QWORDS_PER_BEAT-1:0] dec_single;
-  logic           [QWORDS_PER_BEAT-1:0] dec_double;
-  // verilator lint_off UNUSEDSIGNAL // ecc events have no port yet
+  // read check
+  // verilator lint_off UNUSEDSIGNAL // only the error flags are used
+  logic           [QWORDS_PER_BEAT-1:0][   QWORD_W-1:0] check_data;
   // verilator lint_on UNUSEDSIGNAL
+  logic           [QWORDS_PER_BEAT-1:0]                 check_single;
+  logic           [QWORDS_PER_BEAT-1:0]                 check_double;
 
   // output stage
-  logic           [         BEAT_W-1:0] stage_head_q;
-  logic           [         BEAT_W-1:0] stage_tail_q;
-  logic           [                1:0] stage_room;
-  logic                                 stage_push;
-  logic                                 stage_load_head;
-  logic                                 stage_load_tail;
+  beat_code_t                                           stage_head_q;
+  beat_code_t                                           stage_tail_q;
+  logic           [                1:0]                 stage_room;
+  logic                                                 stage_push;
+  logic                                                 stage_load_head;
+  logic                                                 stage_load_tail;
 
   // offer
-  ptr_t                                 offer_avail;
-  logic           [         WINDOW-1:0] offer_last;
-  logic                                 offer_found;
-  logic           [       WINDOW_W-1:0] offer_pos;
-  logic           [         ADDR_W-1:0] offer_eop_addr;
-  logic                                 offer_mid_q;
-  logic                                 grant_ends_packet;
-  ecc_event_t                           ecc_event_q;
-  ecc_event_t                           ecc_event_next;
+  ptr_t                                                 offer_avail;
+  logic           [         WINDOW-1:0]                 offer_last;
+  logic                                                 offer_found;
+  logic           [       WINDOW_W-1:0]                 offer_pos;
+  logic           [         ADDR_W-1:0]                 offer_eop_addr;
+  logic                                                 offer_mid_q;
+  logic                                                 grant_ends_packet;
+  ecc_event_t                                           ecc_event_q;
+  ecc_event_t                                           ecc_event_next;
 
   // voter mismatches
-  logic           [                2:0] input_mismatch;
-  logic           [                2:0] pointer_mismatch;
-  logic           [                2:0] last_mismatch;
-  logic           [                2:0] fetch_mismatch;
-  logic           [                2:0] event_mismatch;
-  logic           [                2:0] offer_mismatch;
+  logic           [                2:0]                 input_mismatch;
+  logic           [                2:0]                 pointer_mismatch;
+  logic           [                2:0]                 last_mismatch;
+  logic           [                2:0]                 bytes_mismatch;
+  logic           [                2:0]                 fetch_mismatch;
+  logic           [                2:0]                 event_mismatch;
+  logic           [                2:0]                 offer_mismatch;
 
   // keep rule and kept bytes
   always_comb begin
@@ -201,10 +204,12 @@ module ptd_axis_tx
       .mismatch(pointer_mismatch)
   );
 
-  // per-beat flags
+  // per-beat side fields
   always_comb begin
     beat_last_next = beat_last_q;
+    beat_bytes_next = beat_bytes_q;
     beat_last_next[pointer_q.write[ADDR_W-1:0]] = s_axis_tlast;
+    beat_bytes_next[pointer_q.write[ADDR_W-1:0]] = in_high_byte;
   end
 
   ptd_tmr_reg #(
@@ -218,28 +223,22 @@ module ptd_axis_tx
       .mismatch(last_mismatch)
   );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int i = 0; i < DEPTH; i++) begin
-        beat_bytes_q[i] <= '0;
-      end
-    end else if (in_store) begin
-      beat_bytes_q[pointer_q.write[ADDR_W-1:0]] <= in_high_byte;
-    end
-  end
+  ptd_tmr_reg #(
+      .WIDTH(DEPTH * BYTE_CNT_W)
+  ) u_bytes_reg (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (in_store),
+      .d       (beat_bytes_next),
+      .q       (beat_bytes_q),
+      .mismatch(bytes_mismatch)
+  );
 
-  // protected storage
-  for (genvar q = 0; q < QWORDS_PER_BEAT; q++) begin : g_ecc
+  // pin encoders
+  for (genvar q = 0; q < QWORDS_PER_BEAT; q++) begin : g_pin_enc
     ptd_secded_enc u_enc (
         .data(s_axis_tdata[q*QWORD_W+:QWORD_W]),
-        .code(ram_wr_code[q*CODE_W+:CODE_W])
-    );
-
-    ptd_secded_dec u_dec (
-        .code  (ram_rd_code[q*CODE_W+:CODE_W]),
-        .data  (dec_data[q*QWORD_W+:QWORD_W]),
-        .single(dec_single[q]),
-        .double(dec_double[q])
+        .code(in_code[q])
     );
   end
 
@@ -252,10 +251,22 @@ module ptd_axis_tx
         .clk    (clk),
         .wr_en  (in_store),
         .wr_addr(pointer_q.write[ADDR_W-1:0]),
-        .wr_data(ram_wr_code[h*HALF_W+:HALF_W]),
+        .wr_data(in_code[h*HALF_QWORDS+:HALF_QWORDS]),
         .rd_en  (ram_rd_en),
         .rd_addr(fetch_q.fetch[ADDR_W-1:0]),
-        .rd_data(ram_rd_code[h*HALF_W+:HALF_W])
+        .rd_data(ram_rd_code[h*HALF_QWORDS+:HALF_QWORDS])
+    );
+  end
+
+  // read check
+  // The stage takes the codes as read and only a copy is decoded for the event flags, to keep the
+  // decoder off the path from the array to the stage.
+  for (genvar q = 0; q < QWORDS_PER_BEAT; q++) begin : g_check
+    ptd_secded_dec u_dec (
+        .code  (ram_rd_code[q]),
+        .data  (check_data[q]),
+        .single(check_single[q]),
+        .double(check_double[q])
     );
   end
 
@@ -294,19 +305,20 @@ module ptd_axis_tx
 
   always_ff @(posedge clk) begin
     if (stage_load_head) begin
-      stage_head_q <= (fetch_q.stage_count == 2'd2) ? stage_tail_q : dec_data;
+      stage_head_q <= (fetch_q.stage_count == 2'd2) ? stage_tail_q : ram_rd_code;
     end
     if (stage_load_tail) begin
-      stage_tail_q <= dec_data;
+      stage_tail_q <= ram_rd_code;
     end
   end
 
+  // a stream beat has no flag qword, and the code of a zero qword is zero
   assign br_pk_beat.data              = stage_head_q;
   assign br_pk_beat.flag              = '0;
 
   // ecc events
-  assign ecc_event_next.corrected     = stage_push && (|dec_single);
-  assign ecc_event_next.uncorrectable = stage_push && (|dec_double);
+  assign ecc_event_next.corrected     = stage_push && (|check_single);
+  assign ecc_event_next.uncorrectable = stage_push && (|check_double);
 
   ptd_tmr_reg #(
       .WIDTH($bits(ecc_event_t))
@@ -321,6 +333,7 @@ module ptd_axis_tx
 
   assign br_reg_corrected     = ecc_event_q.corrected;
   assign br_reg_uncorrectable = ecc_event_q.uncorrectable;
+  assign br_fsm_loss          = ecc_event_q.uncorrectable;
 
   // offer window
   assign offer_avail          = pointer_q.visible - pointer_q.grant;
@@ -369,7 +382,7 @@ module ptd_axis_tx
       .mismatch(offer_mismatch)
   );
 
-  assign br_reg_mismatch = |{input_mismatch, pointer_mismatch, last_mismatch, fetch_mismatch,
-      event_mismatch, offer_mismatch};
+  assign br_reg_mismatch = |{input_mismatch, pointer_mismatch, last_mismatch, bytes_mismatch,
+      fetch_mismatch, event_mismatch, offer_mismatch};
 
 endmodule

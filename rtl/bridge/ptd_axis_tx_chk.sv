@@ -4,26 +4,29 @@ module ptd_axis_tx_chk
     parameter int unsigned DEPTH = INGRESS_DEPTH,
     parameter int unsigned PTR_W = $clog2(DEPTH) + 1
 ) (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic       [    BEAT_W-1:0] s_axis_tdata,
-    input logic       [BEAT_BYTES-1:0] s_axis_tkeep,
-    input logic                        s_axis_tlast,
-    input logic                        s_axis_tvalid,
-    input logic                        s_axis_tready,
-    input txc_offer_t                  br_ta_offer,
-    input logic                        ta_br_grant,
-    input logic       [ SEG_LEN_W-1:0] ta_br_grant_len,
-    input logic                        pk_br_pop,
-    input logic                        fsm_failed,
-    input logic       [     PTR_W-1:0] write_ptr_q,
-    input logic       [     PTR_W-1:0] visible_ptr_q,
-    input logic       [     PTR_W-1:0] grant_ptr_q,
-    input logic       [     PTR_W-1:0] fetch_ptr_q,
-    input logic       [     PTR_W-1:0] pop_ptr_q,
-    input logic       [           1:0] stage_count_q,
-    input logic                        ram_rd_valid_q,
-    input logic                        in_store
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic        [    BEAT_W-1:0] s_axis_tdata,
+    input logic        [BEAT_BYTES-1:0] s_axis_tkeep,
+    input logic                         s_axis_tlast,
+    input logic                         s_axis_tvalid,
+    input logic                         s_axis_tready,
+    input txc_offer_t                   br_ta_offer,
+    input qword_code_t                  br_pk_flag,
+    input logic                         ta_br_grant,
+    input logic        [ SEG_LEN_W-1:0] ta_br_grant_len,
+    input logic                         pk_br_pop,
+    input logic                         fsm_failed,
+    input logic                         br_reg_uncorrectable,
+    input logic                         br_fsm_loss,
+    input logic        [     PTR_W-1:0] write_ptr_q,
+    input logic        [     PTR_W-1:0] visible_ptr_q,
+    input logic        [     PTR_W-1:0] grant_ptr_q,
+    input logic        [     PTR_W-1:0] fetch_ptr_q,
+    input logic        [     PTR_W-1:0] pop_ptr_q,
+    input logic        [           1:0] stage_count_q,
+    input logic                         ram_rd_valid_q,
+    input logic                         in_store
 );
 
   // verilator lint_off SYNCASYNCNET // disable iff samples the asynchronous reset
@@ -87,6 +90,13 @@ module ptd_axis_tx_chk
       br_ta_offer.sop)
   else $error("ptd_axis_tx: packet after a finished one offered without sop");
 
+  // coded payload
+  assert property (@(posedge clk) disable iff (!rst_n) br_pk_flag == '0)
+  else $error("ptd_axis_tx: flag qword code not zero");
+
+  assert property (@(posedge clk) disable iff (!rst_n) br_fsm_loss == br_reg_uncorrectable)
+  else $error("ptd_axis_tx: uncorrectable ingress word without a loss");
+
   // buffer invariants
   assert property (@(posedge clk) disable iff (!rst_n) committed != '0 |-> stage_count_q != '0)
   else $error("ptd_axis_tx: committed beat not ready in the output stage");
@@ -111,24 +121,27 @@ endmodule
 bind ptd_axis_tx ptd_axis_tx_chk #(
     .DEPTH(DEPTH)
 ) u_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .s_axis_tdata   (s_axis_tdata),
-    .s_axis_tkeep   (s_axis_tkeep),
-    .s_axis_tlast   (s_axis_tlast),
-    .s_axis_tvalid  (s_axis_tvalid),
-    .s_axis_tready  (s_axis_tready),
-    .br_ta_offer    (br_ta_offer),
-    .ta_br_grant    (ta_br_grant),
-    .ta_br_grant_len(ta_br_grant_len),
-    .pk_br_pop      (pk_br_pop),
-    .fsm_failed     (fsm_failed),
-    .write_ptr_q    (pointer_q.write),
-    .visible_ptr_q  (pointer_q.visible),
-    .grant_ptr_q    (pointer_q.grant),
-    .fetch_ptr_q    (fetch_q.fetch),
-    .pop_ptr_q      (pointer_q.pop),
-    .stage_count_q  (fetch_q.stage_count),
-    .ram_rd_valid_q (fetch_q.read_valid),
-    .in_store       (in_store)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .s_axis_tdata        (s_axis_tdata),
+    .s_axis_tkeep        (s_axis_tkeep),
+    .s_axis_tlast        (s_axis_tlast),
+    .s_axis_tvalid       (s_axis_tvalid),
+    .s_axis_tready       (s_axis_tready),
+    .br_ta_offer         (br_ta_offer),
+    .br_pk_flag          (br_pk_beat.flag),
+    .ta_br_grant         (ta_br_grant),
+    .ta_br_grant_len     (ta_br_grant_len),
+    .pk_br_pop           (pk_br_pop),
+    .fsm_failed          (fsm_failed),
+    .br_reg_uncorrectable(br_reg_uncorrectable),
+    .br_fsm_loss         (br_fsm_loss),
+    .write_ptr_q         (pointer_q.write),
+    .visible_ptr_q       (pointer_q.visible),
+    .grant_ptr_q         (pointer_q.grant),
+    .fetch_ptr_q         (fetch_q.fetch),
+    .pop_ptr_q           (pointer_q.pop),
+    .stage_count_q       (fetch_q.stage_count),
+    .ram_rd_valid_q      (fetch_q.read_valid),
+    .in_store            (in_store)
 );

@@ -3,12 +3,23 @@
 module tb_stream;
   import ptd_pkg::*;
 
+  import "DPI-C" function byte unsigned ref_check_bits(input longint unsigned data);
+  import "DPI-C" function int ref_decode(
+    input longint unsigned data,
+    input byte unsigned check,
+    output longint unsigned data_out
+  );
+
   localparam int unsigned NCH = 2;
   localparam int unsigned FIFO_DEPTH = RX_DEPTH;
   localparam int unsigned CYCLE_LIMIT = 3_000_000;
-  localparam int unsigned TX_TARGETS = 6;
+  localparam int unsigned TX_TARGETS = 7;
   localparam int unsigned RX_TARGETS = 4;
   localparam int unsigned UPSET_TARGETS = NCH * (TX_TARGETS + RX_TARGETS);
+  localparam int unsigned PAYLOAD_TARGETS = 6;
+  localparam int unsigned HALF_W = QWORDS_PER_BEAT * CODE_W / 2;
+  localparam int unsigned RX_PAYLOAD_W = BEAT_CODE_W + $bits(rx_tag_code_t);
+  localparam int unsigned PAYLOAD_MIN_HITS = 20;
 
   typedef struct {
     logic [BEAT_W-1:0]     data;
@@ -43,6 +54,8 @@ module tb_stream;
   logic                        keep_error        [NCH];
   logic                        corrected         [NCH];
   logic                        uncorrectable     [NCH];
+  logic                        tx_loss           [NCH];
+  logic                        rx_corrected      [NCH];
   rx_entry_t                   vb_entry          [NCH];
   logic                        vb_valid          [NCH];
   logic                        vb_ready          [NCH];
@@ -63,6 +76,8 @@ module tb_stream;
   logic                        ref_keep_error    [NCH];
   logic                        ref_corrected     [NCH];
   logic                        ref_uncorrectable [NCH];
+  logic                        ref_tx_loss       [NCH];
+  logic                        ref_rx_corrected  [NCH];
   logic                        ref_tx_mismatch   [NCH];
   logic                        ref_vb_ready      [NCH];
   logic       [    BEAT_W-1:0] ref_m_tdata       [NCH];
@@ -75,22 +90,25 @@ module tb_stream;
 
   for (genvar c = 0; c < NCH; c++) begin : g_ch
     ptd_axis_tx u_tx (
-        .clk              (clk),
-        .rst_n            (rst_n),
-        .s_axis_tdata     (s_tdata[c]),
-        .s_axis_tkeep     (s_tkeep[c]),
-        .s_axis_tlast     (s_tlast[c]),
-        .s_axis_tvalid    (s_tvalid[c]),
-        .s_axis_tready    (s_tready[c]),
-        .br_ta_offer      (offer[c]),
-        .br_pk_beat       (pk_beat[c]),
-        .ta_br_grant      (grant[c]),
-        .ta_br_grant_len  (grant_len),
-        .pk_br_pop        (pop[c]),
-        .fsm_cut          (fsm_cut),
-        .fsm_failed       (fsm_failed),
-        .br_reg_keep_error(keep_error[c]),
-        .br_reg_mismatch  (tx_mismatch[c])
+        .clk                 (clk),
+        .rst_n               (rst_n),
+        .s_axis_tdata        (s_tdata[c]),
+        .s_axis_tkeep        (s_tkeep[c]),
+        .s_axis_tlast        (s_tlast[c]),
+        .s_axis_tvalid       (s_tvalid[c]),
+        .s_axis_tready       (s_tready[c]),
+        .br_ta_offer         (offer[c]),
+        .br_pk_beat          (pk_beat[c]),
+        .ta_br_grant         (grant[c]),
+        .ta_br_grant_len     (grant_len),
+        .pk_br_pop           (pop[c]),
+        .fsm_cut             (fsm_cut),
+        .fsm_failed          (fsm_failed),
+        .br_reg_keep_error   (keep_error[c]),
+        .br_reg_corrected    (corrected[c]),
+        .br_reg_uncorrectable(uncorrectable[c]),
+        .br_fsm_loss         (tx_loss[c]),
+        .br_reg_mismatch     (tx_mismatch[c])
     );
 
     ptd_axis_tx u_tx_ref (
@@ -111,51 +129,51 @@ module tb_stream;
         .br_reg_keep_error   (ref_keep_error[c]),
         .br_reg_corrected    (ref_corrected[c]),
         .br_reg_uncorrectable(ref_uncorrectable[c]),
+        .br_fsm_loss         (ref_tx_loss[c]),
         .br_reg_mismatch     (ref_tx_mismatch[c])
     );
 
     ptd_axis_rx u_rx (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .vb_br_entry    (vb_entry[c]),
-        .vb_br_valid    (vb_valid[c]),
-        .br_vb_ready    (vb_ready[c]),
-        .m_axis_tdata   (m_tdata[c]),
-        .m_axis_tkeep   (m_tkeep[c]),
-        .m_axis_tlast   (m_tlast[c]),
-        .m_axis_tuser   (m_tuser[c]),
-        .m_axis_tvalid  (m_tvalid[c]),
-        .m_axis_tready  (m_tready[c]),
-        .br_reg_loss    (rx_loss[c]),
-        .br_reg_mismatch(rx_mismatch[c])
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .vb_br_entry     (vb_entry[c]),
+        .vb_br_valid     (vb_valid[c]),
+        .br_vb_ready     (vb_ready[c]),
+        .m_axis_tdata    (m_tdata[c]),
+        .m_axis_tkeep    (m_tkeep[c]),
+        .m_axis_tlast    (m_tlast[c]),
+        .m_axis_tuser    (m_tuser[c]),
+        .m_axis_tvalid   (m_tvalid[c]),
+        .m_axis_tready   (m_tready[c]),
+        .br_reg_corrected(rx_corrected[c]),
+        .br_reg_loss     (rx_loss[c]),
+        .br_reg_mismatch (rx_mismatch[c])
     );
 
     ptd_axis_rx u_rx_ref (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .vb_br_entry    (vb_entry[c]),
-        .vb_br_valid    (vb_valid[c]),
-        .br_vb_ready    (ref_vb_ready[c]),
-        .m_axis_tdata   (ref_m_tdata[c]),
-        .m_axis_tkeep   (ref_m_tkeep[c]),
-        .m_axis_tlast   (ref_m_tlast[c]),
-        .m_axis_tuser   (ref_m_tuser[c]),
-        .m_axis_tvalid  (ref_m_tvalid[c]),
-        .m_axis_tready  (m_tready[c]),
-        .br_reg_loss    (ref_rx_loss[c]),
-        .br_reg_mismatch(ref_rx_mismatch[c])
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .vb_br_entry     (vb_entry[c]),
+        .vb_br_valid     (vb_valid[c]),
+        .br_vb_ready     (ref_vb_ready[c]),
+        .m_axis_tdata    (ref_m_tdata[c]),
+        .m_axis_tkeep    (ref_m_tkeep[c]),
+        .m_axis_tlast    (ref_m_tlast[c]),
+        .m_axis_tuser    (ref_m_tuser[c]),
+        .m_axis_tvalid   (ref_m_tvalid[c]),
+        .m_axis_tready   (m_tready[c]),
+        .br_reg_corrected(ref_rx_corrected[c]),
+        .br_reg_loss     (ref_rx_loss[c]),
+        .br_reg_mismatch (ref_rx_mismatch[c])
     );
-
-    assign corrected[c]     = u_tx.br_reg_corrected;
-    assign uncorrectable[c] = u_tx.br_reg_uncorrectable;
   end
 
   always #5 clk = ~clk;
 
   // test state
-  in_beat_t                          src_q            [          NCH] [$];
-  out_beat_t                         exp_q            [          NCH] [$];
-  rx_entry_t                         fifo_q           [          NCH] [$];
+  in_beat_t                          src_q            [          NCH] [              $];
+  out_beat_t                         exp_q            [          NCH] [              $];
+  rx_entry_t                         fifo_q           [          NCH] [              $];
   int                                src_rate         [          NCH];
   int                                out_rate         [          NCH];
   int                                src_pause        [          NCH];
@@ -171,12 +189,30 @@ module tb_stream;
   int                                corrections      [          NCH];
   int                                uncorrectables   [          NCH];
   int                                losses           [          NCH];
+  int                                tx_losses        [          NCH];
+  int                                rx_corrections   [          NCH];
   int                                losses_expected  [          NCH];
   bit                                model_drop       [          NCH];
   bit                                model_bad        [          NCH];
   int                                link_pops;
   int                                beats_out        [          NCH];
   int unsigned                       seed;
+
+  // transmit scoreboard, the stored input beats in pop order
+  logic        [         BEAT_W-1:0] tx_exp_q         [          NCH] [              $];
+  bit                                tx_track;
+  int                                pop_checks;
+
+  // payload upsets
+  bit                                payload_run;
+  int                                tx_flips_due     [          NCH];
+  int                                tx_doubles_due   [          NCH];
+  int                                tx_flips_seen    [          NCH];
+  int                                tx_doubles_seen  [          NCH];
+  int                                rx_flips_due     [          NCH];
+  int                                ram_flips        [          NCH];
+  int                                payload_flips    [          NCH];
+  int                                payload_hits     [          NCH] [PAYLOAD_TARGETS];
 
   // upsets of voted registers
   logic        [`TB_UPSET_MAX_W-1:0] tb_upset_word;
@@ -211,6 +247,39 @@ module tb_stream;
       value[w*32+:32] = $urandom();
     end
     return value;
+  endfunction
+
+  // bench codes, from the C encoder
+  function automatic beat_code_t encode_beat(logic [BEAT_W-1:0] data);
+    beat_code_t code;
+    for (int q = 0; q < QWORDS_PER_BEAT; q++) begin
+      code[q] = {ref_check_bits(data[q*QWORD_W+:QWORD_W]), data[q*QWORD_W+:QWORD_W]};
+    end
+    return code;
+  endfunction
+
+  function automatic rx_tag_code_t encode_tag(rx_tag_t tag);
+    rx_tag_code_t code;
+    code.tag   = tag;
+    code.check = ref_check_bits(QWORD_W'(tag));
+    return code;
+  endfunction
+
+  // data as the C decoder returns it, and the flipped bits of each qword against a clean code of that data
+  function automatic logic [BEAT_W-1:0] decode_beat(beat_code_t code,
+                                                    output int distance[QWORDS_PER_BEAT]);
+    logic       [BEAT_W-1:0] data;
+    beat_code_t              clean;
+    for (int q = 0; q < QWORDS_PER_BEAT; q++) begin
+      longint unsigned word;
+      void'(ref_decode(code[q][QWORD_W-1:0], code[q][CODE_W-1:QWORD_W], word));
+      data[q*QWORD_W+:QWORD_W] = word;
+    end
+    clean = encode_beat(data);
+    for (int q = 0; q < QWORDS_PER_BEAT; q++) begin
+      distance[q] = $countones(code[q] ^ clean[q]);
+    end
+    return data;
   endfunction
 
   function automatic logic [BEAT_BYTES-1:0] low_bytes(int count);
@@ -346,6 +415,7 @@ module tb_stream;
       // handshakes of the cycle before
       for (int c = 0; c < NCH; c++) begin
         if (src_hs[c]) begin
+          if (tx_track) tx_exp_q[c].push_back(src_q[c][0].data);
           void'(src_q[c].pop_front());
           if ($urandom_range(0, 99) < pause_percent) begin
             src_pause[c] = $urandom_range(10, 60);
@@ -361,6 +431,11 @@ module tb_stream;
         if (corrected[c]) corrections[c]++;
         if (uncorrectable[c]) uncorrectables[c]++;
         if (rx_loss[c]) losses[c]++;
+        if (tx_loss[c]) tx_losses[c]++;
+        if (rx_corrected[c]) begin
+          rx_corrections[c]++;
+          if (rx_flips_due[c] > 0) rx_flips_due[c]--;
+        end
       end
 
       // sources
@@ -395,14 +470,17 @@ module tb_stream;
       end
       if (!fsm_cut && seg_left > 0 && $urandom_range(0, 99) >= link_gap_percent) begin
         rx_entry_t entry;
-        pop[seg_ch]      = 1'b1;
-        entry            = '0;
-        entry.data       = pk_beat[seg_ch].data;
-        entry.sop        = seg_sop && seg_first;
-        entry.eop        = seg_eop && (seg_left == 1);
-        entry.last_bytes = entry.eop ? seg_bytes : '0;
+        rx_tag_t   tag;
+        pop[seg_ch]    = 1'b1;
+        tag            = '0;
+        tag.sop        = seg_sop && seg_first;
+        tag.eop        = seg_eop && (seg_left == 1);
+        tag.last_bytes = tag.eop ? seg_bytes : '0;
+        entry          = '0;
+        entry.tag      = encode_tag(tag);
+        check_pop(seg_ch, pk_beat[seg_ch].data, entry.data);
         fifo_q[seg_ch].push_back(entry);
-        last_pushed_eop[seg_ch] = entry.eop;
+        last_pushed_eop[seg_ch] = tag.eop;
         budget[seg_ch]--;
         seg_first = 1'b0;
         seg_left--;
@@ -476,6 +554,43 @@ module tb_stream;
     end
   end
 
+  // The link model decodes a popped beat and hands a clean code on, as the retry units do across the
+  // link, so a flip is seen exactly once at the pop.
+  task automatic check_pop(int ch, beat_code_t code, output beat_code_t relayed);
+    logic [BEAT_W-1:0] data;
+    int                distance     [QWORDS_PER_BEAT];
+    bit                double_found;
+    int                flipped;
+    data = decode_beat(code, distance);
+    relayed = encode_beat(data);
+    double_found = 1'b0;
+    flipped = 0;
+    for (int q = 0; q < QWORDS_PER_BEAT; q++) begin
+      checks++;
+      if (distance[q] == 1) begin
+        flipped++;
+        tx_flips_seen[ch]++;
+        if (tx_flips_due[ch] > 0) tx_flips_due[ch]--;
+        else fail($sformatf("channel %0d: popped qword %0d with a flip that was not made", ch, q));
+      end else if (distance[q] > 1) begin
+        double_found = 1'b1;
+        tx_doubles_seen[ch]++;
+        if (tx_doubles_due[ch] > 0) tx_doubles_due[ch]--;
+        else
+          fail($sformatf("channel %0d: popped qword %0d with %0d bits wrong", ch, q, distance[q]));
+      end
+    end
+    if (flipped > 1) fail($sformatf("channel %0d: %0d flipped qwords in one beat", ch, flipped));
+    if (tx_track) begin
+      pop_checks++;
+      if (tx_exp_q[ch].size() == 0) begin
+        fail($sformatf("channel %0d: pop without a stored beat", ch));
+      end else if (tx_exp_q[ch].pop_front() !== data && !double_found) begin
+        fail($sformatf("channel %0d: popped beat differs after decode", ch));
+      end
+    end
+  endtask
+
   task automatic check_output(int ch);
     out_beat_t expected;
     out_beat_t seen;
@@ -505,31 +620,54 @@ module tb_stream;
   endtask
 
   // buffer entries with damage flags, as a receive buffer delivers them
+  // Codes as a receive buffer passes them on. A bad data qword or a bad tag holds a real double error, and
+  // the side fields of a bad tag are random.
   function automatic rx_entry_t damaged_entry(bit sop, bit eop, int bytes, bit data_bad,
                                               bit tag_bad);
     rx_entry_t entry;
-    entry            = '0;
-    entry.data       = random_beat();
-    entry.sop        = sop;
-    entry.eop        = eop;
-    entry.last_bytes = eop ? BYTE_CNT_W'(bytes - 1) : '0;
-    entry.data_bad   = data_bad;
-    entry.tag_bad    = tag_bad;
-    // the side fields of a bad tag are whatever the decoder returned
+    rx_tag_t   tag;
+    int        first;
+    int        second;
+    tag            = '0;
+    tag.sop        = sop;
+    tag.eop        = eop;
+    tag.last_bytes = eop ? BYTE_CNT_W'(bytes - 1) : '0;
     if (tag_bad) begin
-      entry.sop        = 1'($urandom);
-      entry.eop        = 1'($urandom);
-      entry.abort      = 1'($urandom);
-      entry.last_bytes = BYTE_CNT_W'($urandom);
+      tag.sop        = 1'($urandom);
+      tag.eop        = 1'($urandom);
+      tag.abort      = 1'($urandom);
+      tag.last_bytes = BYTE_CNT_W'($urandom);
+    end
+    entry          = '0;
+    entry.data     = encode_beat(random_beat());
+    entry.tag      = encode_tag(tag);
+    entry.data_bad = data_bad;
+    entry.tag_bad  = tag_bad;
+    if (data_bad) begin
+      int qword;
+      qword = $urandom_range(0, QWORDS_PER_BEAT - 1);
+      first = $urandom_range(0, CODE_W - 1);
+      second = (first + $urandom_range(1, CODE_W - 1)) % CODE_W;
+      entry.data[qword][first] = !entry.data[qword][first];
+      entry.data[qword][second] = !entry.data[qword][second];
+    end
+    if (tag_bad) begin
+      first = $urandom_range(0, $bits(rx_tag_code_t) - 1);
+      second = (first + $urandom_range(1, $bits(rx_tag_code_t) - 1)) % $bits(rx_tag_code_t);
+      entry.tag[first] = !entry.tag[first];
+      entry.tag[second] = !entry.tag[second];
     end
     return entry;
   endfunction
 
   function automatic rx_entry_t abort_marker();
     rx_entry_t entry;
-    entry       = '0;
-    entry.eop   = 1'b1;
-    entry.abort = 1'b1;
+    rx_tag_t   tag;
+    tag       = '0;
+    tag.eop   = 1'b1;
+    tag.abort = 1'b1;
+    entry     = '0;
+    entry.tag = encode_tag(tag);
     return entry;
   endfunction
 
@@ -547,6 +685,9 @@ module tb_stream;
   // error beat and drops up to the next start of packet or abort marker
   task automatic expect_entry(int ch, rx_entry_t entry);
     out_beat_t beat;
+    rx_tag_t   tag;
+    int        distance[QWORDS_PER_BEAT];
+    tag = entry.tag.tag;
     if (entry.tag_bad) begin
       exp_q[ch].push_back(error_beat());
       losses_expected[ch]++;
@@ -555,14 +696,14 @@ module tb_stream;
       return;
     end
     if (model_drop[ch]) begin
-      if (entry.abort) begin
+      if (tag.abort) begin
         model_drop[ch] = 1'b0;
         return;
       end
-      if (!entry.sop) return;
+      if (!tag.sop) return;
       model_drop[ch] = 1'b0;
     end
-    if (entry.abort) begin
+    if (tag.abort) begin
       exp_q[ch].push_back(error_beat());
       model_bad[ch] = 1'b0;
       return;
@@ -571,13 +712,13 @@ module tb_stream;
       losses_expected[ch]++;
       model_bad[ch] = 1'b1;
     end
-    beat.data     = entry.data;
-    beat.keep     = entry.eop ? low_bytes(int'(entry.last_bytes) + 1) : '1;
-    beat.last     = entry.eop;
-    beat.user     = entry.eop && model_bad[ch];
+    beat.data     = decode_beat(entry.data, distance);
+    beat.keep     = tag.eop ? low_bytes(int'(tag.last_bytes) + 1) : '1;
+    beat.last     = tag.eop;
+    beat.user     = tag.eop && model_bad[ch];
     beat.any_data = 1'b0;
     exp_q[ch].push_back(beat);
-    if (entry.eop) model_bad[ch] = 1'b0;
+    if (tag.eop) model_bad[ch] = 1'b0;
   endtask
 
   // hand entries straight to a bridge while the link is held
@@ -585,6 +726,28 @@ module tb_stream;
     foreach (entries[i]) begin
       expect_entry(ch, entries[i]);
       fifo_q[ch].push_back(entries[i]);
+    end
+  endtask
+
+  // position in an entry's codes of the one tag bit set in mask
+  function automatic int tag_position(rx_tag_t mask);
+    return BEAT_CODE_W + $clog2(QWORD_W'(mask));
+  endfunction
+
+  // entries with one flipped bit each, which the bridge must correct before its packet rules read the tag
+  task automatic deliver_flipped(int ch, rx_entry_t entries[$], int positions[$]);
+    foreach (entries[i]) begin
+      rx_entry_t flipped;
+      expect_entry(ch, entries[i]);
+      flipped = entries[i];
+      if (positions[i] < BEAT_CODE_W) begin
+        flipped.data[positions[i]/CODE_W][positions[i]%CODE_W] =
+            !flipped.data[positions[i]/CODE_W][positions[i]%CODE_W];
+      end else begin
+        flipped.tag[positions[i]-BEAT_CODE_W] = !flipped.tag[positions[i]-BEAT_CODE_W];
+      end
+      fifo_q[ch].push_back(flipped);
+      rx_flips_due[ch]++;
     end
   endtask
 
@@ -653,6 +816,7 @@ module tb_stream;
         if (s_tready[c] !== ref_s_tready[c] || offer[c] !== ref_offer[c] ||
             (pop[c] && pk_beat[c] !== ref_pk_beat[c]) || keep_error[c] !== ref_keep_error[c] ||
             corrected[c] !== ref_corrected[c] || uncorrectable[c] !== ref_uncorrectable[c] ||
+            tx_loss[c] !== ref_tx_loss[c] || rx_corrected[c] !== ref_rx_corrected[c] ||
             vb_ready[c] !== ref_vb_ready[c] || m_tvalid[c] !== ref_m_tvalid[c] ||
             rx_loss[c] !== ref_rx_loss[c] ||
             m_tlast[c] !== ref_m_tlast[c] || m_tuser[c] !== ref_m_tuser[c] ||
@@ -676,33 +840,156 @@ module tb_stream;
       int position;
       target   = $urandom_range(0, UPSET_TARGETS - 1);
       copy     = $urandom_range(0, 2);
-      position = $urandom_range(0, 63);
+      position = $urandom_range(0, 4095);
       #1;
       case (target)
         0: `TB_UPSET(g_ch[0].u_tx.u_input_reg, copy, position)
         1: `TB_UPSET(g_ch[0].u_tx.u_pointer_reg, copy, position)
         2: `TB_UPSET(g_ch[0].u_tx.u_last_reg, copy, position)
-        3: `TB_UPSET(g_ch[0].u_tx.u_fetch_reg, copy, position)
-        4: `TB_UPSET(g_ch[0].u_tx.u_event_reg, copy, position)
-        5: `TB_UPSET(g_ch[0].u_tx.u_offer_reg, copy, position)
-        6: `TB_UPSET(g_ch[0].u_rx.u_valid_reg, copy, position)
-        7: `TB_UPSET(g_ch[0].u_rx.u_out_side_reg, copy, position)
-        8: `TB_UPSET(g_ch[0].u_rx.u_skid_side_reg, copy, position)
-        9: `TB_UPSET(g_ch[0].u_rx.u_packet_reg, copy, position)
-        10: `TB_UPSET(g_ch[1].u_tx.u_input_reg, copy, position)
-        11: `TB_UPSET(g_ch[1].u_tx.u_pointer_reg, copy, position)
-        12: `TB_UPSET(g_ch[1].u_tx.u_last_reg, copy, position)
-        13: `TB_UPSET(g_ch[1].u_tx.u_fetch_reg, copy, position)
-        14: `TB_UPSET(g_ch[1].u_tx.u_event_reg, copy, position)
-        15: `TB_UPSET(g_ch[1].u_tx.u_offer_reg, copy, position)
-        16: `TB_UPSET(g_ch[1].u_rx.u_valid_reg, copy, position)
-        17: `TB_UPSET(g_ch[1].u_rx.u_out_side_reg, copy, position)
-        18: `TB_UPSET(g_ch[1].u_rx.u_skid_side_reg, copy, position)
+        3: `TB_UPSET(g_ch[0].u_tx.u_bytes_reg, copy, position)
+        4: `TB_UPSET(g_ch[0].u_tx.u_fetch_reg, copy, position)
+        5: `TB_UPSET(g_ch[0].u_tx.u_event_reg, copy, position)
+        6: `TB_UPSET(g_ch[0].u_tx.u_offer_reg, copy, position)
+        7: `TB_UPSET(g_ch[0].u_rx.u_valid_reg, copy, position)
+        8: `TB_UPSET(g_ch[0].u_rx.u_out_side_reg, copy, position)
+        9: `TB_UPSET(g_ch[0].u_rx.u_skid_side_reg, copy, position)
+        10: `TB_UPSET(g_ch[0].u_rx.u_packet_reg, copy, position)
+        11: `TB_UPSET(g_ch[1].u_tx.u_input_reg, copy, position)
+        12: `TB_UPSET(g_ch[1].u_tx.u_pointer_reg, copy, position)
+        13: `TB_UPSET(g_ch[1].u_tx.u_last_reg, copy, position)
+        14: `TB_UPSET(g_ch[1].u_tx.u_bytes_reg, copy, position)
+        15: `TB_UPSET(g_ch[1].u_tx.u_fetch_reg, copy, position)
+        16: `TB_UPSET(g_ch[1].u_tx.u_event_reg, copy, position)
+        17: `TB_UPSET(g_ch[1].u_tx.u_offer_reg, copy, position)
+        18: `TB_UPSET(g_ch[1].u_rx.u_valid_reg, copy, position)
+        19: `TB_UPSET(g_ch[1].u_rx.u_out_side_reg, copy, position)
+        20: `TB_UPSET(g_ch[1].u_rx.u_skid_side_reg, copy, position)
         default: `TB_UPSET(g_ch[1].u_rx.u_packet_reg, copy, position)
       endcase
       upsets++;
       upset_hits[target]++;
       copy_hits[copy]++;
+    end
+  end
+
+  // One flip at a time per channel and direction, in a word that is sure to leave: a stored beat not yet
+  // fetched, a valid stage entry, or a valid output or skid register. Flips are made just after a rising
+  // edge, so the link model sees them at the falling edge. Both lockstep copies are flipped alike.
+  for (genvar c = 0; c < NCH; c++) begin : g_payload_upset
+    beat_code_t                    tx_word;
+    beat_code_t                    tx_ref_word;
+    logic       [RX_PAYLOAD_W-1:0] rx_word;
+    logic       [RX_PAYLOAD_W-1:0] rx_ref_word;
+
+    always @(posedge clk) begin
+      if (payload_run && rst_n) begin
+        int target;
+        int qword;
+        int position;
+        int address;
+        int stored;
+        #1;
+        target = $urandom_range(0, PAYLOAD_TARGETS - 1);
+        qword = $urandom_range(0, QWORDS_PER_BEAT - 1);
+        position = $urandom_range(0, CODE_W - 1);
+        stored   = (int'(g_ch[c].u_tx.pointer_q.write) - int'(g_ch[c].u_tx.fetch_q.fetch) +
+                    2 * INGRESS_DEPTH) % (2 * INGRESS_DEPTH);
+        if ($urandom_range(0, 3) != 0) begin
+          target = -1;
+        end else if (target < 4 && tx_flips_due[c] != 0) begin
+          target = -1;
+        end else if (target >= 4 && rx_flips_due[c] != 0) begin
+          target = -1;
+        end
+        case (target)
+          0, 1: begin
+            // a ram word at one of the stored beats, in the half that holds the qword
+            qword = target * 2 + qword % 2;
+            if (stored > 0) begin
+              address = (int'(g_ch[c].u_tx.fetch_q.fetch) + $urandom_range(0, stored - 1)) %
+                  INGRESS_DEPTH;
+              if (target == 0) begin
+                g_ch[c].u_tx.g_half[0].u_ram.g_model.memory_q[address][(qword%2)*CODE_W+position] ^= 1'b1;
+                g_ch[c].u_tx_ref.g_half[0].u_ram.g_model.memory_q[address][(qword%2)*CODE_W+position] ^= 1'b1;
+              end else begin
+                g_ch[c].u_tx.g_half[1].u_ram.g_model.memory_q[address][(qword%2)*CODE_W+position] ^= 1'b1;
+                g_ch[c].u_tx_ref.g_half[1].u_ram.g_model.memory_q[address][(qword%2)*CODE_W+position] ^= 1'b1;
+              end
+              tx_flips_due[c]++;
+              ram_flips[c]++;
+              payload_flips[c]++;
+              payload_hits[c][target]++;
+            end
+          end
+          2: begin
+            if (g_ch[c].u_tx.fetch_q.stage_count != 0) begin
+              tx_word = g_ch[c].u_tx.stage_head_q;
+              tx_ref_word = g_ch[c].u_tx_ref.stage_head_q;
+              tx_word[qword][position] = !tx_word[qword][position];
+              tx_ref_word[qword][position] = !tx_ref_word[qword][position];
+              force g_ch[c].u_tx.stage_head_q = tx_word;
+              force g_ch[c].u_tx_ref.stage_head_q = tx_ref_word;
+              #1;
+              release g_ch[c].u_tx.stage_head_q;
+              release g_ch[c].u_tx_ref.stage_head_q;
+              tx_flips_due[c]++;
+              payload_flips[c]++;
+              payload_hits[c][target]++;
+            end
+          end
+          3: begin
+            if (g_ch[c].u_tx.fetch_q.stage_count == 2'd2) begin
+              tx_word = g_ch[c].u_tx.stage_tail_q;
+              tx_ref_word = g_ch[c].u_tx_ref.stage_tail_q;
+              tx_word[qword][position] = !tx_word[qword][position];
+              tx_ref_word[qword][position] = !tx_ref_word[qword][position];
+              force g_ch[c].u_tx.stage_tail_q = tx_word;
+              force g_ch[c].u_tx_ref.stage_tail_q = tx_ref_word;
+              #1;
+              release g_ch[c].u_tx.stage_tail_q;
+              release g_ch[c].u_tx_ref.stage_tail_q;
+              tx_flips_due[c]++;
+              payload_flips[c]++;
+              payload_hits[c][target]++;
+            end
+          end
+          4: begin
+            if (g_ch[c].u_rx.out_valid_q) begin
+              position = $urandom_range(0, RX_PAYLOAD_W - 1);
+              rx_word = g_ch[c].u_rx.out_payload_q;
+              rx_ref_word = g_ch[c].u_rx_ref.out_payload_q;
+              rx_word[position] = !rx_word[position];
+              rx_ref_word[position] = !rx_ref_word[position];
+              force g_ch[c].u_rx.out_payload_q = rx_word;
+              force g_ch[c].u_rx_ref.out_payload_q = rx_ref_word;
+              #1;
+              release g_ch[c].u_rx.out_payload_q;
+              release g_ch[c].u_rx_ref.out_payload_q;
+              rx_flips_due[c]++;
+              payload_flips[c]++;
+              payload_hits[c][target]++;
+            end
+          end
+          5: begin
+            if (g_ch[c].u_rx.skid_valid_q) begin
+              position = $urandom_range(0, RX_PAYLOAD_W - 1);
+              rx_word = g_ch[c].u_rx.skid_payload_q;
+              rx_ref_word = g_ch[c].u_rx_ref.skid_payload_q;
+              rx_word[position] = !rx_word[position];
+              rx_ref_word[position] = !rx_ref_word[position];
+              force g_ch[c].u_rx.skid_payload_q = rx_word;
+              force g_ch[c].u_rx_ref.skid_payload_q = rx_ref_word;
+              #1;
+              release g_ch[c].u_rx.skid_payload_q;
+              release g_ch[c].u_rx_ref.skid_payload_q;
+              rx_flips_due[c]++;
+              payload_flips[c]++;
+              payload_hits[c][target]++;
+            end
+          end
+          default: ;
+        endcase
+      end
     end
   end
 
@@ -729,12 +1016,25 @@ module tb_stream;
     lockstep_checks = 0;
     upset_hits = '{default: 0};
     copy_hits = '{default: 0};
+    tx_track = 1'b1;
+    pop_checks = 0;
+    payload_run = 1'b0;
     for (int c = 0; c < NCH; c++) begin
       budget[c] = 1 << 30;
       src_pause[c] = 0;
       keep_errors[c] = 0;
       corrections[c] = 0;
       uncorrectables[c] = 0;
+      tx_losses[c] = 0;
+      rx_corrections[c] = 0;
+      tx_flips_due[c] = 0;
+      tx_doubles_due[c] = 0;
+      tx_flips_seen[c] = 0;
+      tx_doubles_seen[c] = 0;
+      rx_flips_due[c] = 0;
+      ram_flips[c] = 0;
+      payload_flips[c] = 0;
+      payload_hits[c] = '{default: 0};
       beats_out[c] = 0;
       last_pushed_eop[c] = 1'b1;
       granted_mid[c] = 1'b0;
@@ -813,6 +1113,7 @@ module tb_stream;
     end
 
     // cut with a packet half sent: ten beats cross, the rest is dropped
+    tx_track = 1'b0;
     sync();
     budget[0] = 10;
     send_packet(0, (INGRESS_DEPTH + 24) * BEAT_BYTES, 1'b0);
@@ -843,11 +1144,7 @@ module tb_stream;
     granted_mid = '{default: 1'b0};
     seg_left = 0;
     if (!last_pushed_eop[0]) begin
-      rx_entry_t marker;
-      marker = '0;
-      marker.abort = 1'b1;
-      marker.eop = 1'b1;
-      fifo_q[0].push_back(marker);
+      fifo_q[0].push_back(abort_marker());
       last_pushed_eop[0] = 1'b1;
     end
     sync();
@@ -888,8 +1185,12 @@ module tb_stream;
     sync();
     fsm_failed = 1'b0;
     wait_idle("failed");
+    for (int c = 0; c < NCH; c++) begin
+      tx_exp_q[c].delete();
+    end
+    tx_track = 1'b1;
 
-    // single upset corrected, double upset reported
+    // single flips in stored words go out as they are and are counted once
     sync();
     link_hold = 1'b1;
     send_packet(0, 6 * BEAT_BYTES);
@@ -898,27 +1199,58 @@ module tb_stream;
     address = int'(g_ch[0].u_tx.pointer_q.write[$clog2(INGRESS_DEPTH)-1:0]);
     upset(0, (address + INGRESS_DEPTH - 2) % INGRESS_DEPTH, 1, 1);
     upset(0, (address + INGRESS_DEPTH - 1) % INGRESS_DEPTH, 3, 1);
+    tx_flips_due[0] += 2;
     sync();
     link_hold = 1'b0;
     wait_idle("single upset");
     checks++;
-    if (corrections[0] != 2 || uncorrectables[0] != 0) begin
+    if (corrections[0] != 2 || uncorrectables[0] != 0 || tx_losses[0] != 0 || tx_flips_due[0] != 0 ||
+        tx_flips_seen[0] != 2) begin
       fail($sformatf(
-           "single upsets: %0d corrected, %0d uncorrectable", corrections[0], uncorrectables[0]));
+           "single upsets: %0d corrected, %0d uncorrectable, %0d losses, %0d of 2 flips popped",
+           corrections[0],
+           uncorrectables[0],
+           tx_losses[0],
+           tx_flips_seen[0]
+           ));
     end
-    sync();
-    link_hold = 1'b1;
-    send_packet(0, 4 * BEAT_BYTES);
-    exp_q[0][exp_q[0].size()-1].any_data = 1'b1;
-    while (src_q[0].size() != 0) @(negedge clk);
-    repeat (5) @(negedge clk);
-    address = int'(g_ch[0].u_tx.pointer_q.write[$clog2(INGRESS_DEPTH)-1:0]);
-    upset(0, (address + INGRESS_DEPTH - 1) % INGRESS_DEPTH, 2, 2);
-    sync();
-    link_hold = 1'b0;
-    wait_idle("double upset");
-    checks++;
-    if (uncorrectables[0] != 1) fail($sformatf("double upset: %0d reported", uncorrectables[0]));
+
+    // a double error in either half of either channel is a loss
+    for (int c = 0; c < NCH; c++) begin
+      for (int qword = 1; qword <= 2; qword++) begin
+        int before_losses;
+        int before_uncorrectable;
+        int before_corrections;
+        before_losses = tx_losses[c];
+        before_uncorrectable = uncorrectables[c];
+        before_corrections = corrections[c];
+        sync();
+        link_hold = 1'b1;
+        send_packet(c, 4 * BEAT_BYTES);
+        exp_q[c][exp_q[c].size()-1].any_data = 1'b1;
+        while (src_q[c].size() != 0) @(negedge clk);
+        repeat (5) @(negedge clk);
+        if (c == 0) address = int'(g_ch[0].u_tx.pointer_q.write[$clog2(INGRESS_DEPTH)-1:0]);
+        else address = int'(g_ch[1].u_tx.pointer_q.write[$clog2(INGRESS_DEPTH)-1:0]);
+        upset(c, (address + INGRESS_DEPTH - 1) % INGRESS_DEPTH, qword, 2);
+        tx_doubles_due[c]++;
+        sync();
+        link_hold = 1'b0;
+        wait_idle("double upset");
+        checks++;
+        if (tx_losses[c] != before_losses + 1 || uncorrectables[c] != before_uncorrectable + 1 ||
+            corrections[c] != before_corrections || tx_doubles_due[c] != 0) begin
+          fail($sformatf(
+               "channel %0d double upset in qword %0d: %0d losses, %0d uncorrectable, %0d corrected",
+               c,
+               qword,
+               tx_losses[c] - before_losses,
+               uncorrectables[c] - before_uncorrectable,
+               corrections[c] - before_corrections
+               ));
+        end
+      end
+    end
 
     // damaged receive buffer entries, under random output backpressure
     set_rates(100, 100, 60, 40, 0, 0, 8);
@@ -999,6 +1331,31 @@ module tb_stream;
       };
       entries[3].data_bad = 1'b1;
       deliver(c, entries);
+      // single errors in a tag (check bit, eop, abort, last bytes) and in data, corrected and counted
+      begin
+        rx_entry_t clean    [$];
+        int        positions[$];
+        rx_tag_t   field;
+        clean = {
+          damaged_entry(1, 0, 0, 0, 0),
+          damaged_entry(0, 0, 0, 0, 0),
+          damaged_entry(0, 0, 0, 0, 0),
+          damaged_entry(0, 0, 0, 0, 0),
+          damaged_entry(0, 1, 9, 0, 0)
+        };
+        positions.push_back(BEAT_CODE_W + $bits(rx_tag_t) + $urandom_range(0, ECC_W - 1));
+        field = '0;
+        field.eop = 1'b1;
+        positions.push_back(tag_position(field));
+        field = '0;
+        field.abort = 1'b1;
+        positions.push_back(tag_position(field));
+        positions.push_back($urandom_range(0, BEAT_CODE_W - 1));
+        field = '0;
+        field.last_bytes = BYTE_CNT_W'(4);
+        positions.push_back(tag_position(field));
+        deliver_flipped(c, clean, positions);
+      end
     end
     wait_idle("damaged entries");
     for (int c = 0; c < NCH; c++) begin
@@ -1007,6 +1364,11 @@ module tb_stream;
         fail($sformatf(
              "channel %0d: %0d loss events, expected %0d", c, losses[c], losses_expected[c]));
       end
+      checks++;
+      if (rx_corrections[c] != 5 || rx_flips_due[c] != 0) begin
+        fail($sformatf(
+             "channel %0d: %0d corrections at the output, expected 5", c, rx_corrections[c]));
+      end
     end
     sync();
     link_hold = 1'b0;
@@ -1014,6 +1376,60 @@ module tb_stream;
     // one more random round after the special cases
     set_rates(70, 70, 80, 80, 2, 10, 8);
     random_traffic("after special cases", 6);
+
+    // payload upsets under traffic
+    for (int c = 0; c < NCH; c++) begin
+      corrections[c] = 0;
+      rx_corrections[c] = 0;
+      tx_flips_seen[c] = 0;
+    end
+    payload_run = 1'b1;
+    for (int round = 0; round < 6; round++) begin
+      set_rates($urandom_range(60, 100), $urandom_range(60, 100), $urandom_range(30, 100),
+                $urandom_range(30, 100), $urandom_range(0, 3), $urandom_range(0, 30),
+                $urandom_range(1, 8));
+      random_traffic($sformatf("payload upset round %0d", round), 8);
+    end
+    payload_run = 1'b0;
+    repeat (4) @(negedge clk);
+    for (int c = 0; c < NCH; c++) begin
+      checks++;
+      if (tx_flips_due[c] != 0 || rx_flips_due[c] != 0 ||
+          tx_flips_seen[c] + rx_corrections[c] != payload_flips[c]) begin
+        fail($sformatf(
+             "channel %0d: %0d flips, %0d popped and %0d corrected at the output, %0d and %0d outstanding",
+             c,
+             payload_flips[c],
+             tx_flips_seen[c],
+             rx_corrections[c],
+             tx_flips_due[c],
+             rx_flips_due[c]
+             ));
+      end
+      checks++;
+      if (corrections[c] != ram_flips[c] || tx_losses[c] != 2 || uncorrectables[c] != 2) begin
+        fail($sformatf(
+             "channel %0d: %0d ingress corrections for %0d ram flips, %0d losses",
+             c,
+             corrections[c],
+             ram_flips[c],
+             tx_losses[c]
+             ));
+      end
+      for (int t = 0; t < PAYLOAD_TARGETS; t++) begin
+        checks++;
+        if (payload_hits[c][t] < PAYLOAD_MIN_HITS) begin
+          fail($sformatf(
+               "channel %0d: payload target %0d flipped %0d times", c, t, payload_hits[c][t]));
+        end
+      end
+      $display("channel %0d: %0d payload flips, ram %0d %0d, stage %0d %0d, output %0d %0d", c,
+               payload_flips[c], payload_hits[c][0], payload_hits[c][1], payload_hits[c][2],
+               payload_hits[c][3], payload_hits[c][4], payload_hits[c][5]);
+      corrections[c] = 0;
+      rx_corrections[c] = 0;
+      tx_flips_seen[c] = 0;
+    end
 
     // upsets of voted registers under traffic
     upset_run = 1'b1;
@@ -1040,6 +1456,15 @@ module tb_stream;
       if (copy_hits[i] == 0) fail($sformatf("copy %0d never upset", i));
     end
     $display("%0d upsets, %0d lockstep cycles", upsets, lockstep_checks);
+    for (int c = 0; c < NCH; c++) begin
+      checks++;
+      if (tx_flips_seen[c] != 0 || rx_corrections[c] != 0 || corrections[c] != 0 ||
+          tx_doubles_seen[c] != 2 || tx_losses[c] != 2) begin
+        fail($sformatf("channel %0d: flips or losses outside the payload upset phases", c));
+      end
+    end
+    checks++;
+    if (pop_checks < 1000) fail($sformatf("only %0d popped beats checked", pop_checks));
 
     if (checks < 1000) fail($sformatf("only %0d checks", checks));
     $display("%0d checks, %0d beats out, %0d errors", checks, beats_out[0] + beats_out[1], errors);
