@@ -2,9 +2,13 @@ AXI4-Stream bridges
 ===================
 
 Each stream channel has a transmit bridge ``ptd_axis_tx`` and a receive bridge ``ptd_axis_rx``. The transmit
-bridge takes the AXI4-Stream input into an ingress buffer protected by SECDED and offers the buffered beats to
-the arbiter as segments. The receive bridge reads the entries of its receive buffer and drives the AXI4-Stream
-output. A stream packet travels as one packet of kind 0 with ID 0 and no flag qwords, one beat per TDATA beat.
+bridge takes the AXI4-Stream input into an ingress buffer and offers the buffered beats to the arbiter as
+segments. The receive bridge reads the entries of its receive buffer and drives the AXI4-Stream output. A stream
+packet travels as one packet of kind 0 with ID 0 and no flag qwords, one beat per TDATA beat.
+
+Payload crosses both bridges as (72,64) SECDED code words (``qword_code_t``, check bits in [71:64]). TDATA is
+encoded at the transmit input pins and decoded at the receive output pins, and no bridge decodes and re-encodes a
+word on the way.
 
 Transmit bridge
 ---------------
@@ -40,7 +44,7 @@ Transmit bridge
    * - ``br_pk_beat``
      - out
      - ``txc_beat_t``
-     - head committed beat, flag qword zero
+     - head committed beat as four code words, flag code zero
    * - ``ta_br_grant``, ``ta_br_grant_len``
      - in
      - 1, 4
@@ -61,14 +65,27 @@ Transmit bridge
      - out
      - 1
      - one-cycle pulse for a beat that breaks the TKEEP rule
+   * - ``br_reg_corrected``
+     - out
+     - 1
+     - one-cycle pulse for a beat read with a single error
+   * - ``br_reg_uncorrectable``, ``br_fsm_loss``
+     - out
+     - 1, 1
+     - one-cycle pulses for a beat read with an uncorrectable word
+   * - ``br_reg_mismatch``
+     - out
+     - 1
+     - a copy of a voted register differs from the vote
 
 Ingress buffer
 ~~~~~~~~~~~~~~
 
-The buffer holds ``DEPTH`` beats (parameter, default ``INGRESS_DEPTH``, 16, a power of two). Each beat is four
-SECDED code words of 72 bits, split over two ``ptd_ram_2p`` arrays of 144 bits. The end-of-packet flag and the
-index of the highest kept byte of every beat are kept in flops beside the RAM, because the offer needs them
-without a read.
+The buffer holds ``DEPTH`` beats (parameter, default ``INGRESS_DEPTH``, 16, a power of two). Four encoders make
+the code words of a beat from ``s_axis_tdata`` before the RAM write, which is the first register of the data.
+The codes are split over two ``ptd_ram_2p`` arrays of 144 bits (``g_half[h].u_ram``). Array ``h`` holds qwords
+``2h`` and ``2h + 1``, with qword ``2h`` in bits [71:0]. The end-of-packet flag and the index of the highest kept
+byte of every beat are held in voted registers beside the RAM, because the offer needs them without a read.
 
 The buffer stays at 16 beats, two maximum segments, and is built from flops. As one array of 16 words of 288
 bits (4,608 bits) it would pass the wrapper's 4,096-bit threshold and map to nine two-port macros of 64 words by
@@ -127,10 +144,10 @@ arbiter never starts a segment that waits for input, and a slow or paused source
 Output stage
 ~~~~~~~~~~~~
 
-A two-entry stage of flops holds the decoded head of the buffer, and ``br_pk_beat`` is its first entry. The
-bridge reads the RAM at the fetch pointer whenever the stage, counting a read in flight and the pop of the
-current cycle, has room. Read data is decoded in the cycle it leaves the RAM and written into the stage at the
-next edge. With two entries the stage supplies one beat per cycle for pops on consecutive cycles.
+A two-entry stage of flops holds the head of the buffer as code words, and ``br_pk_beat.data`` is its first
+entry. The bridge reads the RAM at the fetch pointer whenever the stage, counting a read in flight and the pop of
+the current cycle, has room. Read data is written into the stage unchanged at the next edge. With two entries
+the stage supplies one beat per cycle for pops on consecutive cycles.
 
 A new beat is shown to the offer one cycle after it is written (the offer uses a delayed copy of the write
 pointer), so that the stage holds a beat by the first cycle in which it can be popped.
@@ -146,20 +163,34 @@ pointer), so that the stage holds a beat by the first cycle in which it can be p
    * - t + 1
      - RAM read
    * - t + 2
-     - decode into the stage, the beat is counted in the offer and can be granted
+     - write into the stage, the beat is counted in the offer and can be granted
    * - t + 3
      - the beat is on ``br_pk_beat`` and can be popped
 
-Upsets
-~~~~~~
+Payload code
+~~~~~~~~~~~~
 
-A single-bit error in a stored code word is corrected on the way into the output stage, and the internal
-pulse ``br_reg_corrected`` is raised. A double error cannot be corrected. The segment holding the beat was
-granted before the beat was read, and the segment format has no error marker for a stream, so the beat is
-delivered with the data as read and the internal pulse ``br_reg_uncorrectable`` is raised. This pulse is meant
-to increment the uncorrectable counter and set the uncorrectable bit of ``ERR_STATUS``, which tell software that
-a stream beat may be corrupt. The link core counts both pulses (``CNT_BUFFER_CORRECT`` and
-``CNT_UNCORRECTABLE``).
+The RAM words and the two stage entries hold the pin codes and are plain flops. A copy of every word read from
+the RAM is decoded by four decoders in parallel with the stage write, and the data outputs of these decoders are
+not used. The retry transmitter corrects the words when it takes the beat's CRC step.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Error in a word read from the RAM
+     - Result
+   * - single
+     - the word goes on with its error, and ``br_reg_corrected`` is high in the cycle after the word leaves
+       the RAM
+   * - uncorrectable
+     - the word goes on as read, and ``br_reg_uncorrectable`` and ``br_fsm_loss`` are high in the cycle after the
+       word leaves the RAM
+
+The link core counts the pulses (``CNT_BUFFER_CORRECT`` and ``CNT_UNCORRECTABLE``) and treats ``br_fsm_loss``
+as a loss, which cuts the session. The retry transmitter finds the same word again when the beat is sent and
+corrects it, or inverts the flit CRC for a double error, so a single error is counted twice. An upset in a stage
+entry is not seen by the bridge and reaches the retry transmitter as a single error.
 
 Voted registers
 ~~~~~~~~~~~~~~~
@@ -187,17 +218,18 @@ cycle.
    * - ``u_last_reg``
      - ``DEPTH``
      - end-of-packet flag of every buffered beat
+   * - ``u_bytes_reg``
+     - ``5 * DEPTH``
+     - index of the highest kept byte of every buffered beat
    * - ``u_offer_reg``
      - 1
      - packet open at the grant pointer (``sop`` of the offer)
    * - ``u_event_reg``
      - 2
-     - corrected and uncorrectable pulses
+     - corrected and uncorrectable pulses, the second also drives ``br_fsm_loss``
 
-The RAM, the kept-byte indices and the two output stage entries stay plain. They are payload and side data
-that will carry the (72,64) code from the input pins on, as the architecture describes. At 16 beats the
-transmit bridge has 153 voted flops and 80 plain kept-byte flops, at 64 beats 327 and 320, and the output
-stage adds 512 plain flops.
+At 16 beats the transmit bridge has 393 voted flops, and at 64 beats 1,287. The RAM is covered by the code, and
+the output stage adds 576 plain flops.
 
 Cut and failed link
 ~~~~~~~~~~~~~~~~~~~
@@ -240,12 +272,21 @@ Receive bridge
      - out, in
      - 1
      - output handshake
+   * - ``br_reg_corrected``
+     - out
+     - 1
+     - one-cycle pulse for an output beat with a corrected single error
    * - ``br_reg_loss``
      - out
      - 1
      - loss event, one cycle
+   * - ``br_reg_mismatch``
+     - out
+     - 1
+     - a copy of a voted register differs from the vote
 
-An entry becomes one output beat, unless it is dropped as described under Damaged entries.
+An entry becomes one output beat, unless it is dropped as described under Damaged entries. The fields ``sop``,
+``eop``, ``last_bytes`` and ``abort`` below are those of the entry tag after correction.
 
 .. list-table::
    :header-rows: 1
@@ -278,14 +319,66 @@ An entry becomes one output beat, unless it is dropped as described under Damage
      - 1
 
 The abort entry is placed by the receive buffer after an open packet at a cut, so the output closes that packet
-with one empty error beat. The entry fields ``flag``, ``kind`` and ``id`` are not used, and ``sop`` is used only
-to end a drop.
+with one empty error beat. The entry's ``flag`` code and the tag fields ``kind`` and ``id`` are not used, and
+``sop`` is used only to end a drop.
+
+Output registers
+~~~~~~~~~~~~~~~~
+
+The output is a skid buffer of two registers. TVALID, TLAST and TUSER come from the output register, TDATA and
+TKEEP are decoded from it, and ``br_vb_ready`` is the inverted valid flop of the skid register. There is no
+combinational path from ``m_axis_tready`` to ``br_vb_ready``. The bridge moves one entry per cycle while
+TREADY is high and tolerates any TREADY pattern.
+
+The valid flops, the TLAST, TUSER and error beat flags of both registers and the packet state are voted. A
+mismatch of any copy raises ``br_reg_mismatch`` for that cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 64
+
+   * - Instance
+     - Width
+     - Holds
+   * - ``u_valid_reg``
+     - 2
+     - valid of the output and the skid register
+   * - ``u_out_side_reg``
+     - 3
+     - TLAST, TUSER and error beat flag of the output register
+   * - ``u_skid_side_reg``
+     - 3
+     - TLAST, TUSER and error beat flag of the skid register
+   * - ``u_packet_reg``
+     - 2
+     - dropping to the next start of packet, bad data qword in the open packet
+
+The loss event and correction flops are plain, because they only feed the counters.
+
+Payload code
+~~~~~~~~~~~~
+
+The receive buffer passes the tag code of an entry unchanged, so the bridge decodes a copy of it
+(``u_tag_dec``) before the packet rules read ``sop``, ``eop`` and ``abort``. A single error in the tag is
+corrected there and not counted, because the receive buffer has counted it. An uncorrectable tag arrives as
+``tag_bad`` and the decoded fields are then ignored.
+
+The output and skid registers hold the entry's four data codes and its tag code, 311 plain flops each. An error
+beat holds zero codes in their place, which decode to zero data without an error. The output register is decoded
+combinationally to the pins by four data decoders and one tag decoder. TDATA is the corrected data. TKEEP is
+all ones on a beat without TLAST, zero on an error beat, and bytes 0 to ``last_bytes`` of the corrected tag on
+any other last beat.
+
+``br_reg_corrected`` is high for one cycle after an output handshake whose beat had a single error in any of
+its five codes. A beat that waits under backpressure is counted once. A word that already had a single error in
+the receive buffer is counted there and again here. Two errors in one word of the output or skid register are
+beyond the upset model and are neither corrected nor reported.
 
 Damaged entries
 ~~~~~~~~~~~~~~~
 
 The receive buffer sets ``data_bad`` on an entry with an uncorrectable data qword and ``tag_bad`` on an entry
-whose side word is uncorrectable. The two cases are handled differently, because a bad data qword leaves the
+whose tag code is uncorrectable. The two cases are handled differently, because a bad data qword leaves the
 packet boundaries intact and a bad tag does not.
 
 A packet with a bad data qword is delivered to its own end with every beat, and its TLAST beat carries TUSER.
@@ -303,37 +396,6 @@ are dropped, and the consumer must learn that a packet was lost.
 ``data_bad`` that it delivers as a data beat. An abort entry or a dropped entry gives no event, whatever its data
 flag. The link core turns the event into the loss bit of ``ERR_STATUS``, the channel's loss counter and the
 interrupt if enabled. The session goes on.
-
-The output is a skid buffer of two registers. TVALID, TDATA, TKEEP, TLAST and TUSER come from the output
-register, and ``br_vb_ready`` is the inverted valid flop of the skid register, so there is no combinational
-path from ``m_axis_tready`` to ``br_vb_ready``. The bridge moves one entry per cycle while TREADY is high and
-tolerates any TREADY pattern.
-
-The valid flops, the TLAST and TUSER flops of both registers and the packet state are voted. TDATA and TKEEP (two
-times 288 flops) stay plain until they carry the end-to-end code. A mismatch of any copy raises
-``br_reg_mismatch`` for that cycle.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 14 64
-
-   * - Instance
-     - Width
-     - Holds
-   * - ``u_valid_reg``
-     - 2
-     - valid of the output and the skid register
-   * - ``u_out_side_reg``
-     - 2
-     - TLAST and TUSER of the output register
-   * - ``u_skid_side_reg``
-     - 2
-     - TLAST and TUSER of the skid register
-   * - ``u_packet_reg``
-     - 2
-     - dropping to the next start of packet, bad data qword in the open packet
-
-The loss event flop is plain, because it only feeds the counters.
 
 Assertions
 ----------
@@ -360,6 +422,8 @@ Assertions
      - the output stage holds a beat whenever a committed beat exists
    * -
      - pointers in order, the stage count equals the fetched and unpopped beats, no write into a full buffer
+   * -
+     - the flag code of ``br_pk_beat`` is zero, and ``br_fsm_loss`` equals ``br_reg_uncorrectable``
    * - ``ptd_axis_rx_chk``
      - TVALID held and the output beat stable until TREADY
    * -
@@ -369,17 +433,26 @@ Assertions
    * -
      - ``br_vb_ready`` equals the inverted skid flag, and the skid register is only used behind a full output
        register
+   * -
+     - ``br_reg_corrected`` follows an output handshake
 
 Verification
 ------------
 
 The unit test ``stream`` (``dv/unit/stream``) runs two channels. Each has a transmit bridge, a link model, a
-receive-buffer model of ``RX_DEPTH`` entries and a receive bridge. The link model moves one beat per cycle over all channels.
-When no segment is in progress it grants a channel round robin with ``L = min(held, credits, max segment)``,
-and only when ``L >= 1`` and ``L`` equals the maximum segment, or ``eop_held`` is set and ``L == held``, or
-``L`` equals the credits. It pops the granted beats from the next cycle, optionally with random gaps, and
-turns them into entries with ``sop`` on the first beat of a segment that starts a packet and ``eop`` with
-``last_bytes`` on the last beat of a segment that ends one. Credits are the free entries of the buffer model.
+receive-buffer model of ``RX_DEPTH`` entries and a receive bridge. The link model moves one beat per cycle over
+all channels. When no segment is in progress it grants a channel round robin with
+``L = min(held, credits, max segment)``, and only when ``L >= 1`` and ``L`` equals the maximum segment, or
+``eop_held`` is set and ``L == held``, or ``L`` equals the credits. It pops the granted beats from the next
+cycle, optionally with random gaps, and turns them into entries with ``sop`` on the first beat of a segment that
+starts a packet and ``eop`` with ``last_bytes`` on the last beat of a segment that ends one. Credits are the free
+entries of the buffer model.
+
+The testbench makes and checks codes with the C encoder and decoder of ``dv/unit/common/secded_dpi.c`` over
+DPI, never with the design's functions. The link model decodes every popped beat and hands a fresh code of the
+decoded data to the receive side, as the retry units do across the link. Outside the cut cases, the decoded
+beat is compared with the input beats in order. Every qword of a popped beat must be a clean code unless a flip
+or a double error was made for it, and a flipped qword must differ from the clean code in exactly one bit.
 
 Every output beat is compared with a scoreboard built from the input packets (TDATA, TKEEP, TLAST and TUSER),
 and every grant checks ``sop``, ``flag_mask``, ``id`` and ``kind`` against the link model.
@@ -398,39 +471,78 @@ and every grant checks ``sop``, ``flag_mask``, ``id`` and ``kind`` against the l
    * - TKEEP rule
      - five beats that break the rule are delivered with the kept-byte count above and give five pulses
    * - cut mid-packet
-     - ten beats of a packet of ``DEPTH`` + 24 beats cross, the buffer is cut, the output ends the packet with the abort beat,
-       the rest of the input packet is taken and dropped, and the next packets arrive intact
+     - ten beats of a packet of ``DEPTH`` + 24 beats cross, the buffer is cut, the output ends the packet with
+       the abort beat, the rest of the input packet is taken and dropped, and the next packets arrive intact
    * - cut with whole packets
      - packets waiting in the buffer at the cut are never delivered
    * - failed
      - TREADY stays low for 60 cycles and no beat is taken
-   * - upsets
-     - two single-bit errors are corrected with two pulses, a double error gives one uncorrectable pulse
+   * - single errors in the RAM
+     - two stored words with one flipped bit each give two ``br_reg_corrected`` pulses, no loss, and two
+       popped qwords with one bit flipped
+   * - double errors in the RAM
+     - a word with two flipped bits in qword 1 (array 0) and in qword 2 (array 1) of each channel gives one
+       ``br_fsm_loss`` and one ``br_reg_uncorrectable`` pulse each, and no correction
    * - damaged entries
      - entries handed straight to each receive bridge, with output backpressure: a bad data qword mid-packet,
        in a one-beat packet and in a last beat, a bad tag mid-packet, on a start of packet, where a packet
        ends, twice in a row, and followed by an abort entry and an entry without ``sop``, and a bad data qword
-       in a packet cut by an abort entry whose own data is flagged. The side fields of a bad tag are random.
-       The expected beats come from a model of the rules above, and the test requires ten loss events per
-       channel
+       in a packet cut by an abort entry whose own data is flagged. A bad data qword or tag holds a real double
+       error, and the side fields of a bad tag are random. The expected beats come from a model of the rules
+       above, and the test requires ten loss events per channel
+   * - single errors in entries
+     - a packet of five entries with one flipped bit each, in a tag check bit, in ``eop``, in ``abort``, in a
+       data code and in ``last_bytes``, is delivered exactly and gives five ``br_reg_corrected`` pulses
    * - reset
      - TREADY low in reset and in the first cycle after it
+   * - payload upsets
+     - six rounds of random traffic with one flipped payload bit at a time per channel and direction, as listed
+       below, every target hit at least 20 times on each channel. Exact data at the pins and at the pop, one
+       ``br_reg_corrected`` pulse of the transmit bridge for each RAM flip, one popped qword with one bit
+       flipped for each RAM or stage flip, and one ``br_reg_corrected`` pulse of the receive bridge for each
+       output or skid register flip
    * - voted registers
      - six rounds of random traffic with an upset in about one cycle of four, in one copy of a random voted
-       register of either channel, every register and every copy hit, 1,200 to 1,500 upsets
+       register of either channel, every register and every copy hit, 1,000 upsets or more
 
-Each bridge has a lockstep copy on the same inputs that is never upset, and TREADY, the offer, the TKEEP and ECC
-pulses, ``br_vb_ready``, the loss event, TVALID, TLAST and TUSER of the two are compared in every cycle, the
-popped beat when it is popped and TDATA and TKEEP while TVALID is high. The number of cycles with
-``br_reg_mismatch`` high must equal the number of upsets, and the lockstep copies never report a mismatch. RAM bit
-flips are made in both copies.
+Each bridge has a lockstep copy on the same inputs that is never upset, and TREADY, the offer, the TKEEP, ECC and
+loss pulses, ``br_vb_ready``, the receive loss and correction pulses, TVALID, TLAST and TUSER of the two are
+compared in every cycle, the popped beat when it is popped and TDATA and TKEEP while TVALID is high. The number
+of cycles with ``br_reg_mismatch`` high must equal the number of upsets, and the lockstep copies never report a
+mismatch. Payload flips are made in both copies.
 
 Upset paths
 ~~~~~~~~~~~
 
-The test upsets ``g_ch[c].u_tx.<instance>`` for the six transmit instances and ``g_ch[c].u_rx.<instance>`` for
-the four receive instances above, for channels 0 and 1.
+The voted register upsets hit ``g_ch[c].u_tx.<instance>`` for the seven transmit instances and
+``g_ch[c].u_rx.<instance>`` for the four receive instances above, for channels 0 and 1.
 
-The test passes in both simulators with 13,000 to 14,000 checked beats and a link rate of 1.0 beats per cycle
-in the slow-source case. It also starts the transmit bridges from a random state, and it reaches every line of both
-bridges in the line coverage of Verilator.
+Payload upset paths
+~~~~~~~~~~~~~~~~~~~
+
+The payload upsets flip one bit of a word that is sure to leave the unit, in both the bridge and its lockstep
+copy. A flop is flipped with ``force`` and ``release`` just after a rising edge. A RAM word is written in place,
+because an array word with a variable index cannot be forced.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Path
+     - Flipped when
+   * - ``g_ch[c].u_tx.g_half[0].u_ram.g_model.memory_q[a]``
+     - ``a`` holds a stored beat that is not yet fetched
+   * - ``g_ch[c].u_tx.g_half[1].u_ram.g_model.memory_q[a]``
+     - ``a`` holds a stored beat that is not yet fetched
+   * - ``g_ch[c].u_tx.stage_head_q``
+     - the stage holds one beat or two
+   * - ``g_ch[c].u_tx.stage_tail_q``
+     - the stage holds two beats
+   * - ``g_ch[c].u_rx.out_payload_q``
+     - TVALID is high
+   * - ``g_ch[c].u_rx.skid_payload_q``
+     - the skid register is full
+
+The test passes in both simulators with about 17,500 output beats, 92,000 checks and 900 to 1,050 payload flips,
+and a link rate of 1.0 beats per cycle in the slow-source case. It also starts the transmit bridges from a random
+state, and it reaches every line of both bridges in the line coverage of Verilator.
