@@ -265,7 +265,7 @@ module tb_stream;
     return code;
   endfunction
 
-  // data as the C decoder returns it, and the flipped bits of each qword against a clean code of that data
+  // decoded data and flipped bits per qword
   function automatic logic [BEAT_W-1:0] decode_beat(beat_code_t code,
                                                     output int distance[QWORDS_PER_BEAT]);
     logic       [BEAT_W-1:0] data;
@@ -729,12 +729,12 @@ module tb_stream;
     end
   endtask
 
-  // position in an entry's codes of the one tag bit set in mask
+  // code position of a tag bit
   function automatic int tag_position(rx_tag_t mask);
     return BEAT_CODE_W + $clog2(QWORD_W'(mask));
   endfunction
 
-  // entries with one flipped bit each, which the bridge must correct before its packet rules read the tag
+  // entries with one flipped bit each
   task automatic deliver_flipped(int ch, rx_entry_t entries[$], int positions[$]);
     foreach (entries[i]) begin
       rx_entry_t flipped;
@@ -903,7 +903,7 @@ module tb_stream;
         end
         case (target)
           0, 1: begin
-            // a ram word at one of the stored beats, in the half that holds the qword
+            // ram word of a stored beat
             qword = target * 2 + qword % 2;
             if (stored > 0) begin
               address = (int'(g_ch[c].u_tx.fetch_q.fetch) + $urandom_range(0, stored - 1)) %
@@ -1190,7 +1190,7 @@ module tb_stream;
     end
     tx_track = 1'b1;
 
-    // single flips in stored words go out as they are and are counted once
+    // single errors in stored words
     sync();
     link_hold = 1'b1;
     send_packet(0, 6 * BEAT_BYTES);
@@ -1215,7 +1215,7 @@ module tb_stream;
            ));
     end
 
-    // a double error in either half of either channel is a loss
+    // double errors in stored words
     for (int c = 0; c < NCH; c++) begin
       for (int qword = 1; qword <= 2; qword++) begin
         int before_losses;
@@ -1331,7 +1331,7 @@ module tb_stream;
       };
       entries[3].data_bad = 1'b1;
       deliver(c, entries);
-      // single errors in a tag (check bit, eop, abort, last bytes) and in data, corrected and counted
+      // single errors in tags and data
       begin
         rx_entry_t clean    [$];
         int        positions[$];
