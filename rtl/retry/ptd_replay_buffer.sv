@@ -1,34 +1,32 @@
 module ptd_replay_buffer
   import ptd_pkg::*;
 (
-    input  logic                    clk,
-    input  logic                    rst_n,
+    input  logic                          clk,
+    input  logic                          rst_n,
     // new flit write
-    input  logic                    wr_en,
-    input  logic [      SLOT_W-1:0] wr_slot,
-    input  logic [ FLIT_BEAT_W-1:0] wr_beat,
-    input  logic [      BEAT_W-1:0] wr_data,
+    input  logic                          wr_en,
+    input  logic       [      SLOT_W-1:0] wr_slot,
+    input  logic       [ FLIT_BEAT_W-1:0] wr_beat,
+    input  beat_code_t                    wr_data,
     // replay read
-    input  logic                    rd_en,
-    input  logic [      SLOT_W-1:0] rd_slot,
-    input  logic [ FLIT_BEAT_W-1:0] rd_beat,
-    input  logic                    rd_flush,
-    output logic                    rd_valid,
-    output logic [      BEAT_W-1:0] rd_data,
-    output logic                    rd_single,
-    output logic                    rd_double,
-    input  logic                    rd_pop,
+    input  logic                          rd_en,
+    input  logic       [      SLOT_W-1:0] rd_slot,
+    input  logic       [ FLIT_BEAT_W-1:0] rd_beat,
+    input  logic                          rd_flush,
+    output logic                          rd_valid,
+    output beat_code_t                    rd_data,
+    input  logic                          rd_pop,
     // scrubber
-    input  logic                    scrub_en,
-    input  logic                    cut,
-    input  logic [      SLOT_W-1:0] oldest_slot,
-    input  logic [        SLOT_W:0] outstanding,
-    output logic [REPLAY_SLOTS-1:0] poison,
-    output logic                    scrub_idle_request,
-    output logic                    fill_done,
-    output logic                    scrub_correct,
-    output logic                    scrub_uncorrectable,
-    output logic                    mismatch
+    input  logic                          scrub_en,
+    input  logic                          cut,
+    input  logic       [      SLOT_W-1:0] oldest_slot,
+    input  logic       [        SLOT_W:0] outstanding,
+    output logic       [REPLAY_SLOTS-1:0] poison,
+    output logic                          scrub_idle_request,
+    output logic                          fill_done,
+    output logic                          scrub_correct,
+    output logic                          scrub_uncorrectable,
+    output logic                          mismatch
 );
 
   localparam int unsigned BANK_W = $clog2(REPLAY_BANKS);
@@ -38,24 +36,15 @@ module ptd_replay_buffer
   localparam logic [QUEUE_PTR_W-1:0] QUEUE_LAST = QUEUE_PTR_W'(QUEUE_DEPTH - 1);
 
   typedef struct packed {
-    logic [BEAT_W-1:0] data;
-    logic              single;
-    logic              double_err;
-  } read_entry_t;
-
-  typedef struct packed {
     logic              inflight;
     logic [BANK_W-1:0] rotate;
     logic              last;
   } read_state_t;
 
-  // the decode flags steer the loss, so they are voted beside the pointers
   typedef struct packed {
     logic [QUEUE_PTR_W-1:0]   write_ptr;
     logic [QUEUE_PTR_W-1:0]   read_ptr;
     logic [QUEUE_COUNT_W-1:0] count;
-    logic [QUEUE_DEPTH-1:0]   single;
-    logic [QUEUE_DEPTH-1:0]   double_err;
   } queue_state_t;
 
   logic         [REPLAY_BANKS-1:0]                   wr_use;
@@ -63,9 +52,7 @@ module ptd_replay_buffer
   logic         [REPLAY_BANKS-1:0]                   bank_free;
   logic         [REPLAY_ROW_W-1:0]                   wr_row;
   logic         [REPLAY_ROW_W-1:0]                   rd_row;
-  logic         [REPLAY_BANKS-1:0][     QWORD_W-1:0] dec_data;
-  logic         [REPLAY_BANKS-1:0]                   dec_single;
-  logic         [REPLAY_BANKS-1:0]                   dec_double;
+  logic         [REPLAY_BANKS-1:0][      CODE_W-1:0] ram_code;
   logic         [REPLAY_BANKS-1:0]                   scrub_use;
   logic         [REPLAY_BANKS-1:0]                   scrub_we;
   logic         [REPLAY_BANKS-1:0][REPLAY_ROW_W-1:0] scrub_row;
@@ -74,11 +61,11 @@ module ptd_replay_buffer
   read_state_t                                       read_q;
   read_state_t                                       read_d;
   logic         [             2:0]                   read_mismatch;
-  read_entry_t                                       read_entry;
+  beat_code_t                                        read_beat;
   queue_state_t                                      queue_q;
   queue_state_t                                      queue_d;
   logic         [             2:0]                   queue_mismatch;
-  logic         [ QUEUE_DEPTH-1:0][      BEAT_W-1:0] queue_data_q;
+  beat_code_t   [ QUEUE_DEPTH-1:0]                   queue_data_q;
   logic                                              queue_push;
   logic                                              queue_pop;
   logic                                              queue_empty;
@@ -95,9 +82,7 @@ module ptd_replay_buffer
     logic                    ram_en;
     logic                    ram_we;
     logic [REPLAY_ROW_W-1:0] ram_addr;
-    logic [      CODE_W-1:0] wr_code;
     logic [      CODE_W-1:0] ram_wdata;
-    logic [      CODE_W-1:0] ram_rdata;
 
     assign wr_qword = BANK_W'(b) - wr_slot[BANK_W-1:0];
     assign rd_qword = BANK_W'(b) - rd_slot[BANK_W-1:0];
@@ -112,12 +97,8 @@ module ptd_replay_buffer
     assign ram_we = wr_use[b] || (!rd_use[b] && scrub_we[b]);
     assign ram_addr = wr_use[b] ? wr_row : rd_use[b] ? rd_row : scrub_row[b];
 
-    ptd_secded_enc u_enc (
-        .data(wr_data[wr_qword*QWORD_W+:QWORD_W]),
-        .code(wr_code)
-    );
-
-    assign ram_wdata = wr_use[b] ? wr_code : scrub_code[b];
+    // code words are stored as they come from the packer
+    assign ram_wdata = wr_use[b] ? wr_data[wr_qword] : scrub_code[b];
 
     ptd_ram_1p #(
         .WORDS(REPLAY_ROWS),
@@ -128,14 +109,7 @@ module ptd_replay_buffer
         .we   (ram_we),
         .addr (ram_addr),
         .wdata(ram_wdata),
-        .rdata(ram_rdata)
-    );
-
-    ptd_secded_dec u_dec (
-        .code  (ram_rdata),
-        .data  (dec_data[b]),
-        .single(dec_single[b]),
-        .double(dec_double[b])
+        .rdata(ram_code[b])
     );
   end
 
@@ -147,9 +121,7 @@ module ptd_replay_buffer
       .bank_free    (bank_free),
       .bank_write   (wr_use),
       .write_row    (wr_row),
-      .read_data    (dec_data),
-      .read_single  (dec_single),
-      .read_double  (dec_double),
+      .read_code    (ram_code),
       .oldest_slot  (oldest_slot),
       .outstanding  (outstanding),
       .scrub_use    (scrub_use),
@@ -186,21 +158,19 @@ module ptd_replay_buffer
       .mismatch(read_mismatch)
   );
 
-  // beat assembly after decode
+  // beat assembly, the unused qword of beat 3 is the code of zero
   always_comb begin
-    read_entry = '0;
+    read_beat = '0;
     for (int q = 0; q < REPLAY_BANKS; q++) begin
       logic [BANK_W-1:0] bank;
       bank = BANK_W'(q) + read_q.rotate;
       if (!(read_q.last && (q == REPLAY_BANKS - 1))) begin
-        read_entry.data[q*QWORD_W+:QWORD_W] = dec_data[bank];
-        read_entry.single |= dec_single[bank];
-        read_entry.double_err |= dec_double[bank];
+        read_beat[q] = ram_code[bank];
       end
     end
   end
 
-  // decoded beats wait here across a stall of the lane
+  // beats wait here across a stall of the lane
   assign queue_empty = (queue_q.count == '0);
   assign queue_full  = (queue_q.count == QUEUE_COUNT_W'(QUEUE_DEPTH));
   assign queue_push  = read_q.inflight && !rd_flush && !queue_full;
@@ -213,8 +183,6 @@ module ptd_replay_buffer
     end else begin
       if (queue_push) begin
         queue_d.write_ptr = (queue_q.write_ptr == QUEUE_LAST) ? '0 : queue_q.write_ptr + 1'b1;
-        queue_d.single[queue_q.write_ptr] = read_entry.single;
-        queue_d.double_err[queue_q.write_ptr] = read_entry.double_err;
       end
       if (queue_pop) begin
         queue_d.read_ptr = (queue_q.read_ptr == QUEUE_LAST) ? '0 : queue_q.read_ptr + 1'b1;
@@ -236,18 +204,16 @@ module ptd_replay_buffer
       .mismatch(queue_mismatch)
   );
 
-  // queued beats are payload
+  // queued beats are code words, decoded by the transmitter
   always_ff @(posedge clk) begin
     if (queue_push) begin
-      queue_data_q[queue_q.write_ptr] <= read_entry.data;
+      queue_data_q[queue_q.write_ptr] <= read_beat;
     end
   end
 
-  assign rd_valid  = !queue_empty;
-  assign rd_data   = queue_data_q[queue_q.read_ptr];
-  assign rd_single = queue_q.single[queue_q.read_ptr];
-  assign rd_double = queue_q.double_err[queue_q.read_ptr];
+  assign rd_valid = !queue_empty;
+  assign rd_data  = queue_data_q[queue_q.read_ptr];
 
-  assign mismatch  = (|read_mismatch) || (|queue_mismatch) || scrub_mismatch;
+  assign mismatch = (|read_mismatch) || (|queue_mismatch) || scrub_mismatch;
 
 endmodule

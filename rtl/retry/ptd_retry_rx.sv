@@ -1,42 +1,43 @@
 module ptd_retry_rx
   import ptd_pkg::*;
 (
-    input  logic                   clk,
-    input  logic                   rst_n,
+    input  logic                         clk,
+    input  logic                         rst_n,
     // lane receiver
-    input  logic [     BEAT_W-1:0] lr_rr_beat,
-    input  logic                   lr_rr_valid,
-    input  logic [FLIT_BEAT_W-1:0] lr_rr_beat_idx,
+    input  logic       [     BEAT_W-1:0] lr_rr_beat,
+    input  logic                         lr_rr_valid,
+    input  logic       [FLIT_BEAT_W-1:0] lr_rr_beat_idx,
     // unpacker
-    output logic [     BEAT_W-1:0] rr_up_payload,
-    output logic                   rr_up_valid,
-    output logic [FLIT_BEAT_W-1:0] rr_up_beat_idx,
+    output beat_code_t                   rr_up_payload,
+    output logic                         rr_up_valid,
+    output logic       [FLIT_BEAT_W-1:0] rr_up_beat_idx,
     // retry transmitter
-    output logic                   rr_rt_ack_valid,
-    output logic [      SEQ_W-1:0] rr_rt_ack,
-    output logic                   rr_rt_nak,
-    output logic [      SEQ_W-1:0] rr_rt_tx_ack,
-    output logic                   rr_rt_tx_nak,
-    input  logic                   rt_rr_nak_sent,
+    output logic                         rr_rt_ack_valid,
+    output logic       [      SEQ_W-1:0] rr_rt_ack,
+    output logic                         rr_rt_nak,
+    output logic       [      SEQ_W-1:0] rr_rt_tx_ack,
+    output logic                         rr_rt_tx_nak,
+    input  logic                         rt_rr_nak_sent,
     // arbiter credits
-    output logic                   rr_ta_credit_valid,
-    output logic [       VC_W-1:0] rr_ta_credit_vc,
-    output logic [   CREDIT_W-1:0] rr_ta_credit_count,
+    output logic                         rr_ta_credit_valid,
+    output logic       [       VC_W-1:0] rr_ta_credit_vc,
+    output logic       [   CREDIT_W-1:0] rr_ta_credit_count,
     // link state machine
-    input  logic                   fsm_rr_accept_en,
-    input  logic                   fsm_cut,
-    output logic                   rr_fsm_good_flit,
-    output logic                   rr_fsm_crc_error,
+    input  logic                         fsm_rr_accept_en,
+    input  logic                         fsm_cut,
+    output logic                         rr_fsm_good_flit,
+    output logic                         rr_fsm_crc_error,
     // registers
-    input  logic [    TIMER_W-1:0] reg_rr_nak_timeout,
-    output logic                   rr_reg_crc_error,
-    output logic                   rr_reg_nak_sent,
-    output logic                   rr_reg_flit_received,
-    output logic                   rr_reg_mismatch
+    input  logic       [    TIMER_W-1:0] reg_rr_nak_timeout,
+    output logic                         rr_reg_crc_error,
+    output logic                         rr_reg_nak_sent,
+    output logic                         rr_reg_flit_received,
+    output logic                         rr_reg_mismatch
 );
 
   localparam logic [CRC_W-1:0] CRC_INIT = 32'hFFFF_FFFF;
   localparam int unsigned TAIL_W = BEAT_W - HDR_W - CRC_W;
+  localparam int unsigned TAIL_QWORDS = TAIL_W / QWORD_W;
   localparam logic [FLIT_BEAT_W-1:0] LAST_BEAT = FLIT_BEAT_W'(BEATS_PER_FLIT - 1);
   localparam logic [SEQ_W-1:0] WINDOW = SEQ_W'(REPLAY_SLOTS);
 
@@ -102,8 +103,9 @@ module ptd_retry_rx
   assembly_t asm_d;
   logic asm_en;
   logic [2:0] asm_mismatch;
-  logic [1:0][BEATS_PER_FLIT-2:0][BEAT_W-1:0] store_q;
-  logic [1:0][TAIL_W-1:0] store_tail_q;
+  beat_code_t beat_code;
+  beat_code_t [1:0][BEATS_PER_FLIT-2:0] store_q;
+  qword_code_t [1:0][TAIL_QWORDS-1:0] store_tail_q;
   logic [CRC_W-1:0] crc_q;
   logic [CRC_W-1:0] crc_in;
   logic [CRC_W-1:0] crc_beat;
@@ -141,11 +143,11 @@ module ptd_retry_rx
   delivery_t dl_q;
   delivery_t dl_d;
   logic [2:0] dl_mismatch;
-  logic [BEAT_W-1:0] up_payload_q;
+  beat_code_t up_payload_q;
   logic up_load;
   logic up_sel;
   logic [FLIT_BEAT_W-1:0] up_idx;
-  logic [BEAT_W-1:0] up_payload;
+  beat_code_t up_payload;
 
   // events
   header_t hd_q;
@@ -188,6 +190,14 @@ module ptd_retry_rx
       .data   (lr_rr_beat[TAIL_W+HDR_W-1:0]),
       .crc_out(crc_last)
   );
+
+  // payload encoded beside the crc step
+  for (genvar q = 0; q < QWORDS_PER_BEAT; q++) begin : g_encode
+    ptd_secded_enc u_enc (
+        .data(lr_rr_beat[q*QWORD_W+:QWORD_W]),
+        .code(beat_code[q])
+    );
+  end
 
   // assembly position
   always_comb begin
@@ -248,16 +258,16 @@ module ptd_retry_rx
     end
   end
 
-  // flit store, two flits
+  // flit store of code words, two flits
   always_ff @(posedge clk) begin
     if (beat_take) begin
       for (int b = 0; b < BEATS_PER_FLIT - 1; b++) begin
         if (lr_rr_beat_idx == FLIT_BEAT_W'(b)) begin
-          store_q[asm_q.sel][b] <= lr_rr_beat;
+          store_q[asm_q.sel][b] <= beat_code;
         end
       end
       if (lr_rr_beat_idx == LAST_BEAT) begin
-        store_tail_q[asm_q.sel] <= lr_rr_beat[TAIL_W-1:0];
+        store_tail_q[asm_q.sel] <= beat_code[TAIL_QWORDS-1:0];
       end
     end
   end
@@ -337,7 +347,7 @@ module ptd_retry_rx
       2'd0: up_payload = store_q[up_sel][0];
       2'd1: up_payload = store_q[up_sel][1];
       2'd2: up_payload = store_q[up_sel][2];
-      default: up_payload[TAIL_W-1:0] = store_tail_q[up_sel];
+      default: up_payload[TAIL_QWORDS-1:0] = store_tail_q[up_sel];
     endcase
   end
 

@@ -1,45 +1,45 @@
 module ptd_retry_tx
   import ptd_pkg::*;
 (
-    input  logic                   clk,
-    input  logic                   rst_n,
+    input  logic                         clk,
+    input  logic                         rst_n,
     // packer
-    input  logic                   pk_rt_avail,
-    output logic                   rt_pk_take,
-    output logic [FLIT_BEAT_W-1:0] rt_pk_beat_idx,
-    input  logic [     BEAT_W-1:0] pk_rt_payload,
+    input  logic                         pk_rt_avail,
+    output logic                         rt_pk_take,
+    output logic       [FLIT_BEAT_W-1:0] rt_pk_beat_idx,
+    input  beat_code_t                   pk_rt_payload,
     // lane transmitter
-    output logic [     BEAT_W-1:0] rt_lt_beat,
-    output logic                   rt_lt_last,
-    input  logic                   lt_rt_ready,
+    output logic       [     BEAT_W-1:0] rt_lt_beat,
+    output logic                         rt_lt_last,
+    input  logic                         lt_rt_ready,
     // retry receiver
-    input  logic                   rr_rt_ack_valid,
-    input  logic [      SEQ_W-1:0] rr_rt_ack,
-    input  logic                   rr_rt_nak,
-    input  logic [      SEQ_W-1:0] rr_rt_tx_ack,
-    input  logic                   rr_rt_tx_nak,
-    output logic                   rt_rr_nak_sent,
+    input  logic                         rr_rt_ack_valid,
+    input  logic       [      SEQ_W-1:0] rr_rt_ack,
+    input  logic                         rr_rt_nak,
+    input  logic       [      SEQ_W-1:0] rr_rt_tx_ack,
+    input  logic                         rr_rt_tx_nak,
+    output logic                         rt_rr_nak_sent,
     // credit report
-    input  logic [       VC_W-1:0] cr_rt_vc,
-    input  logic [   CREDIT_W-1:0] cr_rt_count,
-    output logic                   rt_cr_sent,
+    input  logic       [       VC_W-1:0] cr_rt_vc,
+    input  logic       [   CREDIT_W-1:0] cr_rt_count,
+    output logic                         rt_cr_sent,
     // link state machine
-    input  logic                   fsm_rt_data_en,
-    input  logic                   fsm_rt_resume,
-    input  logic                   fsm_cut,
-    output logic                   rt_fsm_outstanding,
-    output logic                   rt_fsm_ack_advance,
-    output logic                   rt_fsm_loss,
+    input  logic                         fsm_rt_data_en,
+    input  logic                         fsm_rt_resume,
+    input  logic                         fsm_cut,
+    output logic                         rt_fsm_outstanding,
+    output logic                         rt_fsm_ack_advance,
+    output logic                         rt_fsm_loss,
     // registers
-    input  logic [    TIMER_W-1:0] reg_rt_replay_timeout,
-    input  logic                   reg_rt_scrub_en,
-    output logic                   rt_reg_replay,
-    output logic                   rt_reg_nak_received,
-    output logic                   rt_reg_scrub_correct,
-    output logic                   rt_reg_uncorrectable,
-    output logic                   rt_reg_replay_correct,
-    output logic                   rt_reg_flit_sent,
-    output logic                   rt_reg_mismatch
+    input  logic       [    TIMER_W-1:0] reg_rt_replay_timeout,
+    input  logic                         reg_rt_scrub_en,
+    output logic                         rt_reg_replay,
+    output logic                         rt_reg_nak_received,
+    output logic                         rt_reg_scrub_correct,
+    output logic                         rt_reg_uncorrectable,
+    output logic                         rt_reg_replay_correct,
+    output logic                         rt_reg_flit_sent,
+    output logic                         rt_reg_mismatch
 );
 
   localparam logic [CRC_W-1:0] CRC_INIT = 32'hFFFF_FFFF;
@@ -105,109 +105,116 @@ module ptd_retry_tx
     logic replay;
     logic scrub_correct;
     logic uncorrectable;
-    logic replay_correct;
+    logic decode_correct;
   } events_t;
 
-  window_t                        win_q;
-  window_t                        win_d;
-  logic        [             2:0] win_mismatch;
+  window_t                           win_q;
+  window_t                           win_d;
+  logic        [                2:0] win_mismatch;
   // verilator lint_off UNUSEDSIGNAL
-  logic                           rd_valid;  // read by the bound checker
+  logic                              rd_valid;  // read by the bound checker
   // verilator lint_on UNUSEDSIGNAL
 
-  flit_state_t                    flit_q;
-  flit_state_t                    flit_d;
-  logic                           flit_en;
-  logic        [             2:0] flit_mismatch;
-  prefetch_t                      pf_q;
-  prefetch_t                      pf_d;
-  logic                           pf_en;
-  logic        [             2:0] pf_mismatch;
-  logic        [     TIMER_W-1:0] timer_q;
-  logic        [     TIMER_W-1:0] timer_d;
-  logic        [             2:0] timer_mismatch;
-  occupancy_t                     occupancy_q;
-  logic                           down_q;
-  logic                           down_d;
-  logic                           down_last;
-  logic        [             2:0] down_mismatch;
-  occupancy_t                     occupancy_d;
-  logic        [             2:0] occupancy_mismatch;
-  events_t                        ev_q;
-  events_t                        ev_d;
-  logic        [             2:0] ev_mismatch;
-  logic                           buffer_mismatch;
+  flit_state_t                       flit_q;
+  flit_state_t                       flit_d;
+  logic                              flit_en;
+  logic        [                2:0] flit_mismatch;
+  prefetch_t                         pf_q;
+  prefetch_t                         pf_d;
+  logic                              pf_en;
+  logic        [                2:0] pf_mismatch;
+  logic        [        TIMER_W-1:0] timer_q;
+  logic        [        TIMER_W-1:0] timer_d;
+  logic        [                2:0] timer_mismatch;
+  occupancy_t                        occupancy_q;
+  logic                              down_q;
+  logic                              down_d;
+  logic                              down_last;
+  logic        [                2:0] down_mismatch;
+  occupancy_t                        occupancy_d;
+  logic        [                2:0] occupancy_mismatch;
+  events_t                           ev_q;
+  events_t                           ev_d;
+  logic        [                2:0] ev_mismatch;
+  logic                              buffer_mismatch;
 
-  logic        [       CRC_W-1:0] crc_q;
-  logic        [      BEAT_W-1:0] out_q;
+  logic        [          CRC_W-1:0] crc_q;
+  logic        [         BEAT_W-1:0] out_q;
 
-  logic                           advance;
-  logic        [ FLIT_BEAT_W-1:0] load_beat;
-  logic                           flit_start;
+  logic                              advance;
+  logic        [    FLIT_BEAT_W-1:0] load_beat;
+  logic                              flit_start;
   // verilator lint_off UNUSEDSIGNAL
-  logic        [       SEQ_W-1:0] outstanding;  // upper bits read by the bound checker
+  logic        [          SEQ_W-1:0] outstanding;  // upper bits read by the bound checker
   // verilator lint_on UNUSEDSIGNAL
-  logic                           window_full;
-  logic                           data_allowed;
-  logic                           choose_replay;
-  logic                           choose_new;
-  flit_kind_e                     kind_now;
-  logic                           kill_now;
-  logic                           load_new;
-  logic                           load_replay;
-  logic                           load_last;
-  logic        [      SLOT_W-1:0] own_slot;
-  logic        [      SLOT_W-1:0] oldest_slot;
-  logic        [      BEAT_W-1:0] beat_data;
-  logic                           bad_now;
-  logic                           invert;
-  logic                           cut_last;
-  logic                           crc_invert;
-  logic                           commit;
-  logic                           read_own;
-  logic                           prefetch_ok;
-  logic                           read_next0;
-  logic                           read_next1;
-  logic                           flush;
+  logic                              window_full;
+  logic                              data_allowed;
+  logic                              choose_replay;
+  logic                              choose_new;
+  flit_kind_e                        kind_now;
+  logic                              kill_now;
+  logic                              load_new;
+  logic                              load_replay;
+  logic                              load_last;
+  logic        [         SLOT_W-1:0] own_slot;
+  logic        [         SLOT_W-1:0] oldest_slot;
+  logic        [         BEAT_W-1:0] new_data;
+  logic        [         BEAT_W-1:0] replay_data;
+  logic        [         BEAT_W-1:0] beat_data;
+  logic        [QWORDS_PER_BEAT-1:0] new_single;
+  logic        [QWORDS_PER_BEAT-1:0] new_double;
+  logic        [QWORDS_PER_BEAT-1:0] replay_single;
+  logic        [QWORDS_PER_BEAT-1:0] replay_double;
+  logic        [QWORDS_PER_BEAT-1:0] qword_used;
+  logic                              beat_single;
+  logic                              beat_double;
+  logic                              bad_now;
+  logic                              invert;
+  logic                              cut_last;
+  logic                              crc_invert;
+  logic                              commit;
+  logic                              read_own;
+  logic                              prefetch_ok;
+  logic                              read_next0;
+  logic                              read_next1;
+  logic                              flush;
 
-  logic        [       CRC_W-1:0] crc_in;
-  logic        [       CRC_W-1:0] crc_beat;
-  logic        [       CRC_W-1:0] crc_last;
-  flit_hdr_t                      hdr;
-  logic        [      BEAT_W-1:0] out_d;
+  logic        [          CRC_W-1:0] crc_in;
+  logic        [          CRC_W-1:0] crc_beat;
+  logic        [          CRC_W-1:0] crc_last;
+  flit_hdr_t                         hdr;
+  logic        [         BEAT_W-1:0] out_d;
 
-  logic        [       SEQ_W-1:0] ack_offset;
-  logic        [             1:0] ack_in_window_by_step;
-  logic        [             1:0] ack_below_next_by_step;
-  logic        [             1:0] acked_below_next_by_step;
-  logic        [             1:0] ack_full_by_step;
-  logic        [             1:0] acked_full_by_step;
-  logic        [             1:0] ack_past_replay_by_step;
-  logic                           ack_in_window;
-  logic                           ack_below_next;
-  logic                           acked_below_next;
-  logic                           ack_past_replay;
-  logic                           replay_step;
-  logic                           ack_moves;
-  logic                           nak_now;
-  logic                           restart_now;
-  logic                           timeout;
+  logic        [          SEQ_W-1:0] ack_offset;
+  logic        [                1:0] ack_in_window_by_step;
+  logic        [                1:0] ack_below_next_by_step;
+  logic        [                1:0] acked_below_next_by_step;
+  logic        [                1:0] ack_full_by_step;
+  logic        [                1:0] acked_full_by_step;
+  logic        [                1:0] ack_past_replay_by_step;
+  logic                              ack_in_window;
+  logic                              ack_below_next;
+  logic                              acked_below_next;
+  logic                              ack_past_replay;
+  logic                              replay_step;
+  logic                              ack_moves;
+  logic                              nak_now;
+  logic                              restart_now;
+  logic                              timeout;
 
-  logic                           wr_en;
-  logic                           rd_en;
-  logic        [      SLOT_W-1:0] rd_slot;
-  logic        [ FLIT_BEAT_W-1:0] rd_beat;
-  logic        [      BEAT_W-1:0] rd_data;
-  logic                           rd_single;
-  logic                           rd_double;
-  logic        [REPLAY_SLOTS-1:0] poison;
-  logic                           scrub_idle_request;
-  logic                           fill_done;
-  logic                           scrub_correct;
-  logic                           scrub_uncorrectable;
+  logic                              wr_en;
+  logic                              rd_en;
+  logic        [         SLOT_W-1:0] rd_slot;
+  logic        [    FLIT_BEAT_W-1:0] rd_beat;
+  beat_code_t                        rd_data;
+  logic        [   REPLAY_SLOTS-1:0] poison;
+  logic                              scrub_idle_request;
+  logic                              fill_done;
+  logic                              scrub_correct;
+  logic                              scrub_uncorrectable;
 
-  logic                           nak_received_q;
-  logic                           flit_sent_q;
+  logic                              nak_received_q;
+  logic                              flit_sent_q;
 
   // window state, triplicated
   ptd_tmr_reg #(
@@ -249,13 +256,40 @@ module ptd_retry_tx
   assign own_slot    = flit_start ? win_q.replay_seq[SLOT_W-1:0] : win_q.flit_seq[SLOT_W-1:0];
   assign oldest_slot = win_q.acked[SLOT_W-1:0] + 1'b1;
 
+  // Both sources are decoded in parallel and the corrected data is selected after the decoders,
+  // so the flit choice and the decode do not add up ahead of the crc step.
+  for (genvar q = 0; q < QWORDS_PER_BEAT; q++) begin : g_decode
+    ptd_secded_dec u_new_dec (
+        .code  (pk_rt_payload[q]),
+        .data  (new_data[q*QWORD_W+:QWORD_W]),
+        .single(new_single[q]),
+        .double(new_double[q])
+    );
+
+    ptd_secded_dec u_replay_dec (
+        .code  (rd_data[q]),
+        .data  (replay_data[q*QWORD_W+:QWORD_W]),
+        .single(replay_single[q]),
+        .double(replay_double[q])
+    );
+  end
+
+  // the top qword of beat 3 is replaced by header and crc, so its code is ignored
+  assign qword_used = (load_beat == LAST_BEAT) ? {1'b0, {(QWORDS_PER_BEAT - 1) {1'b1}}} : '1;
+
   // beat data
   always_comb begin
-    beat_data = '0;
+    beat_data   = '0;
+    beat_single = 1'b0;
+    beat_double = 1'b0;
     if (load_new) begin
-      beat_data = pk_rt_payload;
+      beat_data   = new_data;
+      beat_single = |(new_single & qword_used);
+      beat_double = |(new_double & qword_used);
     end else if (load_replay) begin
-      beat_data = rd_data;
+      beat_data   = replay_data;
+      beat_single = |(replay_single & qword_used);
+      beat_double = |(replay_double & qword_used);
     end
   end
 
@@ -306,8 +340,9 @@ module ptd_retry_tx
       .mismatch(pf_mismatch)
   );
 
-  // uncorrectable word or poisoned slot in the replayed flit
-  assign bad_now = load_replay && ((flit_q.bad && !flit_start) || rd_double || poison[own_slot]);
+  // uncorrectable word in the flit, or a poisoned slot of a replay
+  assign bad_now = (load_new || load_replay) && ((flit_q.bad && !flit_start) || beat_double) ||
+      (load_replay && poison[own_slot]);
   assign invert = load_last && bad_now;
   assign commit = load_last && load_new;
 
@@ -557,8 +592,6 @@ module ptd_retry_tx
       .rd_flush           (flush),
       .rd_valid           (rd_valid),
       .rd_data            (rd_data),
-      .rd_single          (rd_single),
-      .rd_double          (rd_double),
       .rd_pop             (load_replay),
       .scrub_en           (reg_rt_scrub_en),
       .cut                (fsm_cut),
@@ -579,7 +612,7 @@ module ptd_retry_tx
     ev_d.replay         = restart_now && !fsm_cut;
     ev_d.scrub_correct  = scrub_correct;
     ev_d.uncorrectable  = invert || scrub_uncorrectable;
-    ev_d.replay_correct = load_replay && rd_single;
+    ev_d.decode_correct = beat_single;
   end
 
   ptd_tmr_reg #(
@@ -611,7 +644,7 @@ module ptd_retry_tx
   assign rt_reg_nak_received = nak_received_q;
   assign rt_reg_scrub_correct = ev_q.scrub_correct;
   assign rt_reg_uncorrectable = ev_q.uncorrectable;
-  assign rt_reg_replay_correct = ev_q.replay_correct;
+  assign rt_reg_replay_correct = ev_q.decode_correct;
   assign rt_reg_flit_sent = flit_sent_q;
 
   assign rt_reg_mismatch = (|win_mismatch) || (|flit_mismatch) || (|pf_mismatch) ||

@@ -12,10 +12,8 @@ module ptd_scrubber
     input  logic [REPLAY_BANKS-1:0]                   bank_free,
     input  logic [REPLAY_BANKS-1:0]                   bank_write,
     input  logic [REPLAY_ROW_W-1:0]                   write_row,
-    // decoded read data, the cycle after a read
-    input  logic [REPLAY_BANKS-1:0][     QWORD_W-1:0] read_data,
-    input  logic [REPLAY_BANKS-1:0]                   read_single,
-    input  logic [REPLAY_BANKS-1:0]                   read_double,
+    // ram output, the cycle after a read
+    input  logic [REPLAY_BANKS-1:0][      CODE_W-1:0] read_code,
     // replay window
     input  logic [      SLOT_W-1:0]                   oldest_slot,
     input  logic [        SLOT_W:0]                   outstanding,
@@ -95,25 +93,35 @@ module ptd_scrubber
 
   // per-bank walk
   for (genvar b = 0; b < REPLAY_BANKS; b++) begin : g_bank
-    walk_t              walk_q;
-    walk_t              walk_d;
-    logic  [       2:0] walk_mismatch;
-    logic  [CODE_W-1:0] pending_code_q;
-    logic  [CODE_W-1:0] corrected_code;
-    logic               do_read;
-    logic               do_write;
-    logic               written_now;
-    logic               capture;
-    logic  [SLOT_W-1:0] slot;
-    logic  [SLOT_W-1:0] slot_offset;
-    logic               word_used;
-    logic               slot_live;
-    logic  [ PTR_W+1:0] work_left;
+    walk_t               walk_q;
+    walk_t               walk_d;
+    logic  [        2:0] walk_mismatch;
+    logic  [ CODE_W-1:0] pending_code_q;
+    logic  [ CODE_W-1:0] corrected_code;
+    logic  [QWORD_W-1:0] read_data;
+    logic                read_single;
+    logic                read_double;
+    logic                do_read;
+    logic                do_write;
+    logic                written_now;
+    logic                capture;
+    logic  [ SLOT_W-1:0] slot;
+    logic  [ SLOT_W-1:0] slot_offset;
+    logic                word_used;
+    logic                slot_live;
+    logic  [  PTR_W+1:0] work_left;
 
     assign do_write = bank_free[b] && walk_q.pending && fill_done;
     assign do_read = walk_on && bank_free[b] && !walk_q.pending && !walk_q.inflight &&
         !walk_q.ptr[REPLAY_ROW_W];
     assign written_now = bank_write[b] && (write_row == walk_q.inflight_row);
+
+    ptd_secded_dec u_dec (
+        .code  (read_code[b]),
+        .data  (read_data),
+        .single(read_single),
+        .double(read_double)
+    );
 
     // slot of the word read, and whether it is live
     assign slot = walk_q.inflight_row[REPLAY_ROW_W-1:2];
@@ -121,7 +129,7 @@ module ptd_scrubber
     assign word_used = !((walk_q.inflight_row[1:0] == 2'd3) && (2'(b) == 2'(slot + SLOT_W'(3))));
     assign slot_live = word_used && ({1'b0, slot_offset} < outstanding);
     assign capture = walk_q.inflight && !written_now &&
-        (read_single[b] || (read_double[b] && !slot_live));
+        (read_single || (read_double && !slot_live));
 
     always_comb begin
       walk_d = walk_q;
@@ -162,7 +170,7 @@ module ptd_scrubber
     // The corrected word waits as a code word, so an upset while it waits for a free cycle is
     // one more single error in the ram and never rewritten with fresh check bits.
     ptd_secded_enc u_enc (
-        .data(read_data[b]),
+        .data(read_data),
         .code(corrected_code)
     );
 
@@ -171,18 +179,17 @@ module ptd_scrubber
       if (!rst_n) begin
         pending_code_q <= '0;
       end else if (capture) begin
-        pending_code_q <= read_single[b] ? corrected_code : '0;
+        pending_code_q <= read_single ? corrected_code : '0;
       end
     end
 
-    assign bank_correct[b] = walk_q.inflight && !written_now && read_single[b];
+    assign bank_correct[b] = walk_q.inflight && !written_now && read_single;
     // a poisoned word is found again on every pass, count it once
-    assign bank_uncorrectable[b] = walk_q.inflight && read_double[b] &&
-        !(slot_live && poison_q[slot]);
+    assign bank_uncorrectable[b] = walk_q.inflight && read_double && !(slot_live && poison_q[slot]);
 
     always_comb begin
       bank_poison[b] = '0;
-      bank_poison[b][slot] = walk_q.inflight && !written_now && read_double[b] && slot_live;
+      bank_poison[b][slot] = walk_q.inflight && !written_now && read_double && slot_live;
     end
 
     // bank request

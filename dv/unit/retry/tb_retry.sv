@@ -6,11 +6,17 @@ module tb_retry;
   import "DPI-C" function void retry_crc_reset();
   import "DPI-C" function void retry_crc_byte(input byte unsigned value);
   import "DPI-C" function int unsigned retry_crc_value();
+  import "DPI-C" pure function byte unsigned ref_check_bits(input longint unsigned data);
+  import "DPI-C" function int ref_decode(
+    input longint unsigned data,
+    input byte unsigned check,
+    output longint unsigned data_out
+  );
 
   localparam int unsigned WATCHDOG_CYCLES = 400_000;
   localparam logic [QWORD_W-1:0] BEAT3_FILL = 64'hDEAD_BEEF_0BAD_F00D;
   localparam int unsigned REF_TX_W = FLIT_BEAT_W + BEAT_W + 16;
-  localparam int unsigned REF_RX_W = BEAT_W + 2 * FLIT_BEAT_W + 2 * SEQ_W + VC_W + CREDIT_W + 10;
+  localparam int unsigned REF_RX_W = BEAT_CODE_W + 2 * FLIT_BEAT_W + 2 * SEQ_W + VC_W + CREDIT_W + 10;
   localparam int unsigned UPSET_REGS = 23;
 
   typedef struct {
@@ -29,111 +35,112 @@ module tb_retry;
   always @(posedge clk) cycle <= cycle + 1;
 
   // controls
-  string                         test_case;
-  int unsigned                   seed = 1;
-  int                            errors = 0;
-  int                            checks = 0;
+  string                             test_case;
+  int unsigned                       seed = 1;
+  int                                errors = 0;
+  int                                checks = 0;
 
-  logic                          a_ready = 1'b0;
-  logic                          b_ready = 1'b0;
-  logic                          data_en = 1'b0;
-  logic                          accept_en = 1'b0;
-  logic                          resume = 1'b0;
-  logic                          cut = 1'b0;
-  logic                          scrub_en = 1'b1;
-  logic        [    TIMER_W-1:0] replay_timeout = TIMER_W'(REPLAY_TIMEOUT_DEFAULT);
-  logic        [    TIMER_W-1:0] nak_timeout = TIMER_W'(NAK_TIMEOUT_DEFAULT);
-  int                            avail_percent = 100;
-  int                            corrupt_ab_permille = 0;
-  int                            drop_ab_permille = 0;
-  int                            corrupt_ba_permille = 0;
-  int                            gap_percent = 10;
-  int                            delay_ab = 12;
-  int                            delay_ba = 12;
-  bit                            block_ba = 0;
-  int                            target_seq                                        [$];
-  int                            target_hit                                        [$];
-  int                            target_left                                       [$];
-  bit                            drop_next_nak = 0;
+  logic                              a_ready = 1'b0;
+  logic                              b_ready = 1'b0;
+  logic                              data_en = 1'b0;
+  logic                              accept_en = 1'b0;
+  logic                              resume = 1'b0;
+  logic                              cut = 1'b0;
+  logic                              scrub_en = 1'b1;
+  logic            [    TIMER_W-1:0] replay_timeout = TIMER_W'(REPLAY_TIMEOUT_DEFAULT);
+  logic            [    TIMER_W-1:0] nak_timeout = TIMER_W'(NAK_TIMEOUT_DEFAULT);
+  int                                avail_percent = 100;
+  int                                corrupt_ab_permille = 0;
+  int                                drop_ab_permille = 0;
+  int                                corrupt_ba_permille = 0;
+  int                                gap_percent = 10;
+  int                                delay_ab = 12;
+  int                                delay_ba = 12;
+  bit                                block_ba = 0;
+  int                                target_seq                                        [$];
+  int                                target_hit                                        [$];
+  int                                target_left                                       [$];
+  bit                                drop_next_nak = 0;
 
   // die A transmitter, die B receiver (the data direction)
-  logic                          pk_avail;
-  logic                          pk_take;
-  logic        [FLIT_BEAT_W-1:0] pk_beat_idx;
-  logic        [     BEAT_W-1:0] pk_payload;
-  logic        [     BEAT_W-1:0] a_beat;
-  logic                          a_last;
-  logic                          a_nak_sent;
-  logic                          a_cr_sent;
-  logic        [            7:0] a_cr_counter = '0;
-  logic                          a_outstanding;
-  logic                          a_ack_advance;
-  logic                          a_loss;
-  logic                          a_ev_replay;
-  logic                          a_ev_nak_received;
-  logic                          a_ev_scrub_correct;
-  logic                          a_ev_uncorrectable;
-  logic                          a_ev_replay_correct;
-  logic                          a_ev_flit_sent;
+  logic                              pk_avail;
+  logic                              pk_take;
+  logic            [FLIT_BEAT_W-1:0] pk_beat_idx;
+  beat_code_t                        pk_code;
+  wire beat_code_t                   pk_payload;
+  logic            [     BEAT_W-1:0] a_beat;
+  logic                              a_last;
+  logic                              a_nak_sent;
+  logic                              a_cr_sent;
+  logic            [            7:0] a_cr_counter = '0;
+  logic                              a_outstanding;
+  logic                              a_ack_advance;
+  logic                              a_loss;
+  logic                              a_ev_replay;
+  logic                              a_ev_nak_received;
+  logic                              a_ev_scrub_correct;
+  logic                              a_ev_uncorrectable;
+  logic                              a_ev_replay_correct;
+  logic                              a_ev_flit_sent;
 
-  logic        [     BEAT_W-1:0] b_rx_beat = '0;
-  logic                          b_rx_valid = 1'b0;
-  logic        [FLIT_BEAT_W-1:0] b_rx_idx = '0;
-  logic        [     BEAT_W-1:0] up_payload;
-  logic                          up_valid;
-  logic        [FLIT_BEAT_W-1:0] up_idx;
-  logic                          b_ack_valid;
-  logic        [      SEQ_W-1:0] b_ack;
-  logic                          b_nak;
-  logic        [      SEQ_W-1:0] b_tx_ack;
-  logic                          b_tx_nak;
-  logic                          b_credit_valid;
-  logic        [       VC_W-1:0] b_credit_vc;
-  logic        [   CREDIT_W-1:0] b_credit_count;
-  logic                          b_good_flit;
-  logic                          b_crc_error;
-  logic                          b_ev_crc_error;
-  logic                          b_ev_nak_sent;
-  logic                          b_ev_flit_received;
+  logic            [     BEAT_W-1:0] b_rx_beat = '0;
+  logic                              b_rx_valid = 1'b0;
+  logic            [FLIT_BEAT_W-1:0] b_rx_idx = '0;
+  beat_code_t                        up_payload;
+  logic                              up_valid;
+  logic            [FLIT_BEAT_W-1:0] up_idx;
+  logic                              b_ack_valid;
+  logic            [      SEQ_W-1:0] b_ack;
+  logic                              b_nak;
+  logic            [      SEQ_W-1:0] b_tx_ack;
+  logic                              b_tx_nak;
+  logic                              b_credit_valid;
+  logic            [       VC_W-1:0] b_credit_vc;
+  logic            [   CREDIT_W-1:0] b_credit_count;
+  logic                              b_good_flit;
+  logic                              b_crc_error;
+  logic                              b_ev_crc_error;
+  logic                              b_ev_nak_sent;
+  logic                              b_ev_flit_received;
 
   // die B transmitter, die A receiver (the return direction, IDLE flits only)
-  logic        [     BEAT_W-1:0] b_beat;
-  logic                          b_last;
-  logic                          b_nak_sent;
-  logic                          b_pk_take;
-  logic        [FLIT_BEAT_W-1:0] b_pk_beat_idx;
-  logic                          b_cr_sent;
-  logic                          b_outstanding;
-  logic                          b_ack_advance;
-  logic                          b_loss;
-  logic        [            5:0] b_events;
-  logic        [     BEAT_W-1:0] a_rx_beat = '0;
-  logic                          a_rx_valid = 1'b0;
-  logic        [FLIT_BEAT_W-1:0] a_rx_idx = '0;
-  logic        [     BEAT_W-1:0] a_up_payload;
-  logic                          a_up_valid;
-  logic        [FLIT_BEAT_W-1:0] a_up_idx;
-  logic                          a_ack_valid;
-  logic        [      SEQ_W-1:0] a_ack;
-  logic                          a_nak;
-  logic        [      SEQ_W-1:0] a_tx_ack;
-  logic                          a_tx_nak;
-  logic                          a_credit_valid;
-  logic        [       VC_W-1:0] a_credit_vc;
-  logic        [   CREDIT_W-1:0] a_credit_count;
-  logic                          a_good_flit;
-  logic                          a_crc_error;
-  logic        [            2:0] a_rx_events;
+  logic            [     BEAT_W-1:0] b_beat;
+  logic                              b_last;
+  logic                              b_nak_sent;
+  logic                              b_pk_take;
+  logic            [FLIT_BEAT_W-1:0] b_pk_beat_idx;
+  logic                              b_cr_sent;
+  logic                              b_outstanding;
+  logic                              b_ack_advance;
+  logic                              b_loss;
+  logic            [            5:0] b_events;
+  logic            [     BEAT_W-1:0] a_rx_beat = '0;
+  logic                              a_rx_valid = 1'b0;
+  logic            [FLIT_BEAT_W-1:0] a_rx_idx = '0;
+  beat_code_t                        a_up_payload;
+  logic                              a_up_valid;
+  logic            [FLIT_BEAT_W-1:0] a_up_idx;
+  logic                              a_ack_valid;
+  logic            [      SEQ_W-1:0] a_ack;
+  logic                              a_nak;
+  logic            [      SEQ_W-1:0] a_tx_ack;
+  logic                              a_tx_nak;
+  logic                              a_credit_valid;
+  logic            [       VC_W-1:0] a_credit_vc;
+  logic            [   CREDIT_W-1:0] a_credit_count;
+  logic                              a_good_flit;
+  logic                              a_crc_error;
+  logic            [            2:0] a_rx_events;
 
   // voter mismatches, and the outputs of the lockstep copies
-  logic                          a_mismatch;
-  logic                          b_mismatch;
-  logic                          b_tx_mismatch;
-  logic                          a_rx_mismatch;
-  logic        [   REF_TX_W-1:0] a_tx_out;
-  logic        [   REF_TX_W-1:0] ref_tx_out;
-  logic        [   REF_RX_W-1:0] b_rx_out;
-  logic        [   REF_RX_W-1:0] ref_rx_out;
+  logic                              a_mismatch;
+  logic                              b_mismatch;
+  logic                              b_tx_mismatch;
+  logic                              a_rx_mismatch;
+  logic            [   REF_TX_W-1:0] a_tx_out;
+  logic            [   REF_TX_W-1:0] ref_tx_out;
+  logic            [   REF_RX_W-1:0] b_rx_out;
+  logic            [   REF_RX_W-1:0] ref_rx_out;
 
   ptd_retry_tx u_a_tx (
       .clk                  (clk),
@@ -267,18 +274,18 @@ module tb_retry;
 
   // lockstep copies of die A's transmitter and die B's receiver on the same inputs, never upset
   // the payload flops of the receiver have no reset, so the payload is compared while it is valid
-  logic [FLIT_BEAT_W-1:0] ref_pk_beat_idx;
-  logic [     BEAT_W-1:0] ref_beat;
-  logic [     BEAT_W-1:0] ref_up_payload;
-  logic [FLIT_BEAT_W-1:0] ref_up_idx;
-  logic [      SEQ_W-1:0] ref_ack;
-  logic [      SEQ_W-1:0] ref_tx_ack;
-  logic [       VC_W-1:0] ref_credit_vc;
-  logic [   CREDIT_W-1:0] ref_credit_count;
-  logic [           15:0] ref_tx_bits;
-  logic [            9:0] ref_rx_bits;
-  logic                   ref_tx_mismatch;
-  logic                   ref_rx_mismatch;
+  logic       [FLIT_BEAT_W-1:0] ref_pk_beat_idx;
+  logic       [     BEAT_W-1:0] ref_beat;
+  beat_code_t                   ref_up_payload;
+  logic       [FLIT_BEAT_W-1:0] ref_up_idx;
+  logic       [      SEQ_W-1:0] ref_ack;
+  logic       [      SEQ_W-1:0] ref_tx_ack;
+  logic       [       VC_W-1:0] ref_credit_vc;
+  logic       [   CREDIT_W-1:0] ref_credit_count;
+  logic       [           15:0] ref_tx_bits;
+  logic       [            9:0] ref_rx_bits;
+  logic                         ref_tx_mismatch;
+  logic                         ref_rx_mismatch;
 
   ptd_retry_tx u_a_tx_ref (
       .clk                  (clk),
@@ -368,7 +375,7 @@ module tb_retry;
   };
   assign ref_rx_out = {
     ref_rx_bits,
-    ref_rx_bits[0] ? ref_up_payload : BEAT_W'(0),
+    ref_rx_bits[0] ? ref_up_payload : BEAT_CODE_W'(0),
     ref_up_idx,
     ref_ack,
     ref_tx_ack,
@@ -386,7 +393,7 @@ module tb_retry;
     b_nak,
     b_ack_valid,
     up_valid,
-    up_valid ? up_payload : BEAT_W'(0),
+    up_valid ? up_payload : BEAT_CODE_W'(0),
     up_idx,
     b_ack,
     b_tx_ack,
@@ -401,7 +408,18 @@ module tb_retry;
     return {8'hA5, 8'(sess), 8'(k), 8'h5A, 32'(n)};
   endfunction
 
+  // code words from the bench's own encoder
+  function automatic qword_code_t code_of(logic [QWORD_W-1:0] data);
+    return {ref_check_bits(data), data};
+  endfunction
+
+  function automatic int distance(qword_code_t a, qword_code_t b);
+    return $countones(a ^ b);
+  endfunction
+
   // packer model of die A
+  // The top qword of beat 3 carries a double error on purpose, because the transmitter must
+  // ignore that code.
   int unsigned pk_n = 0;
   int unsigned pk_beat = 0;
   logic pk_avail_q = 1'b0;
@@ -412,10 +430,12 @@ module tb_retry;
     for (int q = 0; q < 4; q++) begin
       int unsigned k;
       k = pk_beat * 4 + q;
-      pk_payload[q*QWORD_W+:QWORD_W] = (k < PAYLOAD_QWORDS) ? pattern(session, pk_n, k) :
-          BEAT3_FILL;
+      pk_code[q] = (k < PAYLOAD_QWORDS) ? code_of(pattern(session, pk_n, k)) :
+          code_of(BEAT3_FILL) ^ (CODE_W'(3) << QWORD_W);
     end
   end
+
+  assign pk_payload = pk_code;
 
   always @(posedge clk) begin
     if (cut) begin
@@ -464,7 +484,7 @@ module tb_retry;
     int unsigned position;
     // the index is drawn once, because a compound assignment may evaluate it twice
     position = $urandom % BEAT_W;
-    result = beat;
+    result   = beat;
     result[position] ^= 1'b1;
     return result;
   endfunction
@@ -570,6 +590,7 @@ module tb_retry;
   int unsigned wire_data = 0;
   int unsigned wire_replays = 0;
   int unsigned wire_inverted = 0;
+  int unsigned wire_inverted_seq = 0;
   int unsigned next_new = 0;
   bit wire_prev_idle = 1;
   int unsigned wire_prev_seq = 0;
@@ -631,7 +652,10 @@ module tb_retry;
         checks++;
         if (sent == ~crc) begin
           inverted = 1;
-          if (!wire_killed && !down_flit) wire_inverted++;
+          if (!wire_killed && !down_flit) begin
+            wire_inverted++;
+            wire_inverted_seq = hdr.seq;
+          end
         end else if (sent != crc) begin
           $error("flit %0d: crc %08x, zlib gives %08x", wire_flits, sent, crc);
           errors++;
@@ -639,8 +663,8 @@ module tb_retry;
         if (down_flit) begin
           wire_down_flits++;
           if (!inverted || a_loss || hdr.ftype != FLIT_IDLE) begin
-            $error("flit after a cut: inverted crc %0d, loss pulse %0d, type %0d", inverted, a_loss,
-                   hdr.ftype);
+            $error("flit after a cut: inverted crc %0d, loss pulse %0d, type %0d", inverted,
+                   a_loss, hdr.ftype);
             errors++;
           end
           for (int k = 0; k < PAYLOAD_QWORDS; k++) begin
@@ -759,8 +783,9 @@ module tb_retry;
     wire_down = cut || (wire_down && a_ready);
   end
 
-  // die B unpacker side: every payload once and in order
-  logic [3:0][BEAT_W-1:0] up_flit;
+  // die B unpacker side: every payload once and in order, each code word exact or one bit off
+  beat_code_t [3:0] up_flit;
+  int unsigned up_flipped = 0;
   int unsigned up_expect_idx = 0;
   int unsigned delivered = 0;
   bit up_prev_valid = 0;
@@ -777,12 +802,27 @@ module tb_retry;
       if (up_idx == 3) begin
         checks++;
         for (int k = 0; k < PAYLOAD_QWORDS; k++) begin
-          if (flit_qword(up_flit, k) != pattern(session, delivered, k)) begin
-            $error("delivered flit %0d qword %0d: %016x, expected %016x", delivered, k, flit_qword(
-                   up_flit, k), pattern(session, delivered, k));
+          qword_code_t expected;
+          qword_code_t seen;
+          longint unsigned corrected;
+          int status;
+          expected = code_of(pattern(session, delivered, k));
+          seen = up_flit[k/4][k%4];
+          status = ref_decode(seen[QWORD_W-1:0], seen[CODE_W-1:QWORD_W], corrected);
+          if (distance(
+                  seen, expected
+              ) == 1 && status == 1 && corrected == expected[QWORD_W-1:0]) begin
+            up_flipped++;
+          end else if (seen != expected) begin
+            $error("delivered flit %0d qword %0d: code %018x, expected %018x", delivered, k, seen,
+                   expected);
             errors++;
             break;
           end
+        end
+        if (up_flit[3][3] != '0) begin
+          $error("delivered flit %0d: code %018x above the payload", delivered, up_flit[3][3]);
+          errors++;
         end
         if (delivered == 0) first_delivery = cycle;
         last_delivery = cycle;
@@ -1342,6 +1382,294 @@ module tb_retry;
     end
   endtask
 
+  // payload upsets, on both copies so that the lockstep compare holds
+  localparam int unsigned PAYLOAD_TARGETS = 5;
+  localparam int unsigned TARGET_NEW = 0;
+  localparam int unsigned TARGET_QUEUE = 1;
+  localparam int unsigned TARGET_STORE = 2;
+  localparam int unsigned TARGET_OUTPUT = 3;
+  localparam int unsigned TARGET_RAM = 4;
+
+  // forced values are static, because a forced value may not come from an automatic variable
+  beat_code_t                            pk_forced;
+  beat_code_t  [1:0]                     queue_forced;
+  beat_code_t  [1:0]                     queue_ref_forced;
+  beat_code_t  [1:0][BEATS_PER_FLIT-2:0] store_forced;
+  beat_code_t  [1:0][BEATS_PER_FLIT-2:0] store_ref_forced;
+  qword_code_t [1:0][               2:0] tail_forced;
+  qword_code_t [1:0][               2:0] tail_ref_forced;
+  beat_code_t                            output_forced;
+  beat_code_t                            output_ref_forced;
+  int unsigned                           rx_flips = 0;
+
+  // Flip one or two bits of qword q of the new beat taken in this cycle. The taker must already
+  // have been seen loading a new beat, 1 ns after the edge.
+  task automatic flip_new(int unsigned q, logic [CODE_W-1:0] mask);
+    pk_forced = pk_code;
+    pk_forced[q] ^= mask;
+    force pk_payload = pk_forced;
+    @(posedge clk);
+    #1;
+    release pk_payload;
+  endtask
+
+  // single flip in the queued replay beat that the transmitter decodes in this cycle
+  task automatic flip_queue(int unsigned bit_index, output int unsigned entry);
+    beat_code_t [1:0] mask;
+    mask = '0;
+    entry = u_a_tx.u_buffer.queue_q.read_ptr;
+    mask[entry][bit_index/CODE_W][bit_index%CODE_W] = 1'b1;
+    queue_forced = u_a_tx.u_buffer.queue_data_q ^ mask;
+    queue_ref_forced = u_a_tx_ref.u_buffer.queue_data_q ^ mask;
+    force u_a_tx.u_buffer.queue_data_q = queue_forced;
+    force u_a_tx_ref.u_buffer.queue_data_q = queue_ref_forced;
+    #1;
+    release u_a_tx.u_buffer.queue_data_q;
+    release u_a_tx_ref.u_buffer.queue_data_q;
+  endtask
+
+  // single flip in a stored beat of the flit under delivery that is still to be delivered
+  task automatic flip_store(int unsigned sel, int unsigned beat, int unsigned q,
+                            int unsigned bit_index);
+    beat_code_t [1:0][BEATS_PER_FLIT-2:0] mask;
+    mask = '0;
+    mask[sel][beat][q][bit_index] = 1'b1;
+    store_forced = u_b_rx.store_q ^ mask;
+    store_ref_forced = u_b_rx_ref.store_q ^ mask;
+    force u_b_rx.store_q = store_forced;
+    force u_b_rx_ref.store_q = store_ref_forced;
+    #1;
+    release u_b_rx.store_q;
+    release u_b_rx_ref.store_q;
+    rx_flips++;
+  endtask
+
+  task automatic flip_tail(int unsigned sel, int unsigned q, int unsigned bit_index);
+    qword_code_t [1:0][2:0] mask;
+    mask = '0;
+    mask[sel][q][bit_index] = 1'b1;
+    tail_forced = u_b_rx.store_tail_q ^ mask;
+    tail_ref_forced = u_b_rx_ref.store_tail_q ^ mask;
+    force u_b_rx.store_tail_q = tail_forced;
+    force u_b_rx_ref.store_tail_q = tail_ref_forced;
+    #1;
+    release u_b_rx.store_tail_q;
+    release u_b_rx_ref.store_tail_q;
+    rx_flips++;
+  endtask
+
+  task automatic flip_output(int unsigned q, int unsigned bit_index);
+    beat_code_t mask;
+    mask = '0;
+    mask[q][bit_index] = 1'b1;
+    output_forced = u_b_rx.up_payload_q ^ mask;
+    output_ref_forced = u_b_rx_ref.up_payload_q ^ mask;
+    force u_b_rx.up_payload_q = output_forced;
+    force u_b_rx_ref.up_payload_q = output_ref_forced;
+    #1;
+    release u_b_rx.up_payload_q;
+    release u_b_rx_ref.up_payload_q;
+    rx_flips++;
+  endtask
+
+  // Single flips in every payload register and array of the unit under traffic with replays.
+  // A flip decoded by the transmitter must be corrected and counted in the next cycle, and a
+  // flip in the receiver must reach the unpacker as a code word one bit off.
+  task automatic case_payload_upset();
+    int unsigned hits[PAYLOAD_TARGETS];
+    int unsigned new_hits[4];
+    int unsigned queue_hits[2];
+    int unsigned store_hits[2][3];
+    int unsigned tail_hits[2];
+    int unsigned ram_hits[4];
+    int unsigned tx_flips;
+    int unsigned missed;
+    tx_flips = 0;
+    for (int t = 0; t < PAYLOAD_TARGETS; t++) hits[t] = 0;
+    new_hits = '{default: 0};
+    queue_hits = '{default: 0};
+    store_hits = '{default: 0};
+    tail_hits = '{default: 0};
+    ram_hits = '{default: 0};
+    corrupt_ab_permille = 30;
+    corrupt_ba_permille = 5;
+    while (delivered < 4000) begin
+      int unsigned target;
+      bit found;
+      step(2 + $urandom % 20);
+      target = $urandom % PAYLOAD_TARGETS;
+      case (target)
+        TARGET_NEW: begin
+          found = 0;
+          for (int wait_cycle = 0; wait_cycle < 200 && !found; wait_cycle++) begin
+            @(posedge clk);
+            #1;
+            found = u_a_tx.load_new;
+          end
+          if (found) begin
+            int unsigned beat;
+            int unsigned q;
+            beat = u_a_tx.load_beat;
+            q = $urandom % ((beat == 3) ? 3 : 4);
+            flip_new(q, CODE_W'(1) << ($urandom % CODE_W));
+            check(a_ev_replay_correct && !a_loss, "flip in a new beat corrected and counted");
+            new_hits[beat]++;
+            tx_flips++;
+          end
+        end
+        TARGET_QUEUE: begin
+          found = 0;
+          for (int wait_cycle = 0; wait_cycle < 400 && !found; wait_cycle++) begin
+            @(posedge clk);
+            #1;
+            found = u_a_tx.load_replay;
+          end
+          if (found) begin
+            int unsigned entry;
+            int unsigned position;
+            position = $urandom % ((u_a_tx.load_beat == 3) ? 3 * CODE_W : BEAT_CODE_W);
+            flip_queue(position, entry);
+            @(posedge clk);
+            #1;
+            check(a_ev_replay_correct && !a_loss,
+                  "flip in a queued replay beat corrected and counted");
+            queue_hits[entry]++;
+            tx_flips++;
+          end
+        end
+        TARGET_STORE: begin
+          found = 0;
+          for (int wait_cycle = 0; wait_cycle < 400 && !found; wait_cycle++) begin
+            @(posedge clk);
+            #1;
+            found = u_b_rx.dl_q.active || u_b_rx.deliver;
+          end
+          if (found) begin
+            int unsigned sel;
+            int unsigned first;
+            int unsigned beat;
+            // beats still to be read from the store of the flit under delivery
+            sel   = u_b_rx.dl_q.active ? u_b_rx.dl_q.sel : u_b_rx.chk_q.sel;
+            first = u_b_rx.dl_q.active ? u_b_rx.dl_q.next : 0;
+            beat  = first + $urandom % (4 - first);
+            if (beat < 3) begin
+              flip_store(sel, beat, $urandom % 4, $urandom % CODE_W);
+              store_hits[sel][beat]++;
+            end else begin
+              flip_tail(sel, $urandom % 3, $urandom % CODE_W);
+              tail_hits[sel]++;
+            end
+            step(5);
+          end
+        end
+        TARGET_OUTPUT: begin
+          found = 0;
+          for (int wait_cycle = 0; wait_cycle < 400 && !found; wait_cycle++) begin
+            @(posedge clk);
+            #1;
+            found = up_valid;
+          end
+          if (found) begin
+            flip_output($urandom % ((up_idx == 3) ? 3 : 4), $urandom % CODE_W);
+            step(5);
+          end
+        end
+        default: begin
+          int slot;
+          int k;
+          logic [CODE_W-1:0] word;
+          longint unsigned corrected;
+          slot = $urandom % 32;
+          k = $urandom % PAYLOAD_QWORDS;
+          #1;
+          // a word already one bit off would become a double error
+          word  = read_ram(bank_of(slot, k), row_of(slot, k));
+          found = (ref_decode(word[QWORD_W-1:0], word[CODE_W-1:QWORD_W], corrected) == 0);
+          if (found) begin
+            flip_ram(bank_of(slot, k), row_of(slot, k), CODE_W'(1) << ($urandom % CODE_W));
+            ram_hits[bank_of(slot, k)]++;
+          end
+        end
+      endcase
+      if (found) hits[target]++;
+    end
+    corrupt_ab_permille = 0;
+    corrupt_ba_permille = 0;
+    missed = 0;
+    for (int i = 0; i < 4; i++) if (new_hits[i] == 0 || ram_hits[i] == 0) missed++;
+    for (int e = 0; e < 2; e++) begin
+      if (queue_hits[e] == 0 || tail_hits[e] == 0) missed++;
+      for (int b = 0; b < 3; b++) if (store_hits[e][b] == 0) missed++;
+    end
+    if (hits[TARGET_OUTPUT] == 0) missed++;
+    $display(
+        "payload upset: flips in new beats %0d, replay queue %0d, flit stores %0d, output %0d, ram %0d",
+        hits[TARGET_NEW], hits[TARGET_QUEUE], hits[TARGET_STORE], hits[TARGET_OUTPUT],
+        hits[TARGET_RAM]);
+    check(missed == 0, $sformatf("every payload register and bank flipped, %0d never", missed));
+    check(n_replay_correct >= tx_flips, "every flip decoded by the transmitter counted");
+    drain();
+    check(up_flipped == rx_flips, $sformatf(
+          "%0d code words one bit off at the unpacker, %0d flips in the receiver",
+          up_flipped,
+          rx_flips
+          ));
+    check(n_loss == 0, "no loss from single flips");
+    check(n_replay > 0 && n_scrub_correct > 0, "replays and scrub corrections during the flips");
+  endtask
+
+  // A double error in one qword of a new flit, at each beat position. The flit must leave with
+  // its crc inverted, the loss must pulse with the uncorrectable count, no DATA flit may follow,
+  // and the peer must deliver exactly the flits before it.
+  task automatic case_new_double();
+    for (int beat = 0; beat < 4; beat++) begin
+      int unsigned losses;
+      int unsigned inverted;
+      int unsigned crc_errors;
+      int unsigned seq;
+      int unsigned low;
+      int unsigned q;
+      bit found;
+      wait_delivered(100 + $urandom % 100, 20000);
+      losses = n_loss;
+      inverted = wire_inverted;
+      crc_errors = n_crc_error;
+      do begin
+        found = 0;
+        for (int wait_cycle = 0; wait_cycle < 200 && !found; wait_cycle++) begin
+          @(posedge clk);
+          #1;
+          found = u_a_tx.load_new;
+        end
+        check(found, "new beat taken");
+      end while (u_a_tx.load_beat != FLIT_BEAT_W'(beat));
+      seq = u_a_tx.win_q.next_seq;
+      q   = $urandom % ((beat == 3) ? 3 : 4);
+      low = $urandom % 36;
+      $display("double error in qword %0d of beat %0d of new flit %0d", q, beat, seq);
+      flip_new(q, (CODE_W'(1) << low) | (CODE_W'(1) << (36 + $urandom % 36)));
+      found = a_loss;
+      for (int wait_cycle = 0; wait_cycle < 20 && !found; wait_cycle++) begin
+        @(posedge clk);
+        #1;
+        found = a_loss;
+      end
+      check(found && a_ev_uncorrectable, "loss and uncorrectable pulse after the flit");
+      step(400);
+      check(n_loss == losses + 1, "one loss");
+      check(wire_inverted == inverted + 1 && wire_inverted_seq == seq,
+            "the flit left with its crc inverted");
+      check(n_crc_error > crc_errors, "the peer dropped the flit");
+      check(u_a_tx.win_q.loss, "data stopped until the cut");
+      check(delivered % 256 == seq, $sformatf("%0d flits delivered before flit %0d", delivered, seq
+            ));
+      do_cut();
+      avail_percent = 100;
+    end
+    wait_delivered(200, 20000);
+    drain();
+  endtask
+
   // wait until beat position of a flit of this kind is on the wire
   task automatic wait_wire(int unsigned position, logic [1:0] kind);
     longint unsigned start;
@@ -1359,7 +1687,7 @@ module tb_retry;
     int unsigned crc_errors;
     int unsigned bad_flits;
     crc_errors = n_crc_error;
-    bad_flits  = wire_cut_flits + wire_down_flits;
+    bad_flits = wire_cut_flits + wire_down_flits;
     cut = 1'b1;
     data_en = 1'b0;
     accept_en = 1'b0;
@@ -1377,10 +1705,13 @@ module tb_retry;
     a_ready = 1'b0;
     b_ready = 1'b0;
     step(60);
-    check(wire_cut_flits + wire_down_flits - bad_flits >= 32'(mid_flit), "flit ended by a cut sent");
+    check(wire_cut_flits + wire_down_flits - bad_flits >= 32'(mid_flit),
+          "flit ended by a cut sent");
     check(n_crc_error - crc_errors == wire_cut_flits + wire_down_flits - bad_flits, $sformatf(
-          "%0d crc errors at the peer after a cut, %0d bad flits sent", n_crc_error - crc_errors,
-          wire_cut_flits + wire_down_flits - bad_flits));
+          "%0d crc errors at the peer after a cut, %0d bad flits sent",
+          n_crc_error - crc_errors,
+          wire_cut_flits + wire_down_flits - bad_flits
+          ));
     check(!b_tx_nak, "no nak pending at the peer after the cut flit");
     lanes_down(64);
     step(40);
@@ -1468,6 +1799,8 @@ module tb_retry;
       "stress": case_stress();
       "scrub_starve": case_scrub_starve();
       "scrub_race": case_scrub_race();
+      "payload_upset": case_payload_upset();
+      "new_double": case_new_double();
       default: begin
         $error("unknown case %s", test_case);
         errors++;
@@ -1484,6 +1817,7 @@ module tb_retry;
     $display("voters: %0d upsets, %0d mismatch pulses, %0d lockstep compares", n_upset,
              n_tmr_mismatch, lockstep_checks);
     check(n_tmr_mismatch == n_upset, "one mismatch pulse for every upset");
+    check(up_flipped == rx_flips, "no code word off at the unpacker without a flip");
     check(lockstep_checks > 1000, "lockstep copies compared");
     if (checks < 100) begin
       $error("only %0d checks", checks);
