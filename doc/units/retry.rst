@@ -37,10 +37,11 @@ this order:
 
 For a new DATA flit ``rt_pk_take`` is high in each of the four load cycles
 and ``pk_rt_payload`` is taken in that cycle, with ``rt_pk_beat_idx`` giving
-the beat. Beat 3 uses qwords 0 to 2 of the payload. In the same cycle each
-qword is SECDED encoded and written to the replay RAM. The sequence number
-counts as sent when beat 3 has been written, so a flit cut short by
-``fsm_cut`` is never committed and goes out with an IDLE header.
+the beat. The beat is four (72,64) code words. Beat 3 uses code words 0 to 2,
+and code word 3 is ignored. In the same cycle the code words are written to
+the replay RAM as they are and decoded for the CRC step (see Payload code).
+The sequence number counts as sent when beat 3 has been written, so a flit
+cut short by ``fsm_cut`` is never committed and goes out with an IDLE header.
 
 Each load cycle advances the CRC state by one 256-bit step. Beat 3 takes a
 single 224-bit step over payload qwords 12 to 14 and the header, starting from
@@ -99,10 +100,10 @@ The replay path reads the RAM two load cycles ahead of the output:
    * - r
      - RAM read of one beat (four banks, three for beat 3)
    * - r+1
-     - SECDED decode of every qword, rotation into qword order, push into a
-       two-entry queue
+     - rotation of the code words into qword order, push into a two-entry
+       queue
    * - r+2
-     - pop in the load cycle, CRC step, output register
+     - pop in the load cycle, SECDED decode, CRC step, output register
 
 Beats 0 and 1 of the next replay flit are read in the load cycles of beats 2
 and 3 of the current flit, which must be an IDLE or a replay flit. Beats 2
@@ -112,17 +113,56 @@ free of new-flit writes. The queue holds the one beat that arrives during a
 lane stall. Read-ahead data that is not used at a flit boundary is flushed
 together with any read still in flight.
 
-A single-bit error is corrected in the decode stage and pulses
-``rt_reg_replay_correct`` once per beat that needed a correction. A double
-error in any qword of the flit, or a poison mark on its slot, makes the flit
-go out with its CRC inverted. ``rt_fsm_loss`` and ``rt_reg_uncorrectable``
-pulse in the next cycle, the replay stops, and only IDLE flits are sent until
-``fsm_cut``.
-
 From the cycle in which ``rr_rt_ack_valid`` shows a NAK, the first replayed
 beat appears on ``rt_lt_beat`` 6 to 9 cycles later, depending on where the
 current flit is. This is the wait for the flit boundary, the four beats of the
 IDLE flit and the output register. A lane stall adds its own length.
+
+Payload code
+------------
+
+Payload travels through the unit as (72,64) SECDED code words, check bits
+[71:64] above the data. The code words of a new beat arrive on
+``pk_rt_payload`` and are written to the replay RAM unchanged. The replay
+read passes the stored code words through the read queue unchanged. In the
+load cycle of every beat, new or replayed, ``ptd_retry_tx`` decodes the four
+code words and the corrected data goes into the CRC step and the output
+register, so a payload word is always covered by its code or by the flit CRC.
+The new beat and the queued replay beat have a decoder each, and the
+corrected data is selected after them. The decoders are therefore in
+parallel with the flit choice, and the longest path is one decode followed by
+the 256-bit CRC step. Code word 3 of beat 3 is neither stored nor decoded,
+because the header and CRC take its place.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Decode in the load cycle
+     - Action
+   * - single error in a used code word
+     - corrected data sent, ``rt_reg_replay_correct`` in the next cycle
+   * - double error in a used code word of a new or a replayed flit, or a
+       poison mark on the slot of a replayed flit
+     - CRC of that flit inverted at beat 3, ``rt_fsm_loss`` and
+       ``rt_reg_uncorrectable`` in the next cycle, replay stopped, only IDLE
+       flits until ``fsm_cut``
+
+A new flit with a double error is still written to the replay RAM and
+committed, and the scrubber may later count the stored word again. The peer
+drops the flit as a CRC error and no DATA flit follows it, so the loss cuts
+the session before any later flit is delivered.
+
+``ptd_retry_rx`` encodes the four qwords of each arriving beat in the same
+cycle as the CRC step over the received bits, and the flit stores and the
+delivery register hold code words. ``rr_up_payload`` therefore carries code
+words, and the unpacker decodes them. The receiver has no decoder, so an
+upset in a store reaches the unpacker as a code word with one bit flipped.
+The header and CRC qword of beat 3 is not stored, and code word 3 of
+delivered beat 3 is zero, which is the code of a zero qword.
+
+The scrubber decodes its own reads of the RAM and writes a corrected word
+back with fresh check bits (see Scrubber). No other part of the unit
+encodes payload again.
 
 Replay RAM and bank schedule
 ----------------------------
@@ -147,7 +187,8 @@ New DATA flits wait for this fill.
 
 The walk then reads every word with its own row pointer per bank, using
 cycles in which that bank has neither a write nor a replay read. A read is
-decoded in the next cycle, and the bank issues no other scrub read meanwhile.
+decoded by the scrubber's own decoder of that bank in the next cycle, and the
+bank issues no other scrub read meanwhile.
 The result is handled as follows:
 
 .. list-table::
@@ -219,8 +260,8 @@ flit is classified:
 The ack, nak and credit fields of every flit with a good CRC are passed on
 (``rr_rt_ack_valid``, ``rr_ta_credit_valid``, ``rr_fsm_good_flit``) one cycle
 after the classification. A delivered flit goes to the unpacker as four beats
-on consecutive cycles, starting one cycle after the classification, with the
-upper qword of beat 3 set to zero.
+of code words on consecutive cycles, starting one cycle after the
+classification, with code word 3 of beat 3 set to zero.
 
 ``rr_rt_tx_nak`` is high while a NAK waits to be sent and is cleared by
 ``rt_rr_nak_sent``. ``rr_rt_tx_ack`` is the last in-order sequence number.
@@ -267,7 +308,8 @@ Events
    * - ``rt_reg_uncorrectable``
      - loss, or cycle in which the scrubber found new double errors
    * - ``rt_reg_replay_correct``
-     - replayed beat with one or more corrected words
+     - beat sent, new or replayed, in which the transmitter corrected one or
+       more words
    * - ``rt_reg_flit_sent``
      - flit sent (IDLE or DATA)
    * - ``rr_reg_flit_received``
@@ -352,10 +394,15 @@ Verification
 The unit testbench connects die A's transmitter to die B's receiver through a
 channel model with a set delay, random gaps, corruption of whole flits and
 flit drops. Die B's transmitter sends IDLE flits that return B's acknowledges
-and NAKs to die A's receiver. A packer model offers numbered payloads. Every
+and NAKs to die A's receiver. A packer model offers numbered payloads as code words made by the
+testbench's own SECDED encoder (the C model that the ``secded`` test checks),
+with a double error in the ignored code word 3 of beat 3. Every
 flit leaving either transmitter is checked against zlib's ``crc32``, and every
 DATA payload on the wire and at B's unpacker is compared with the number it
-must carry, so each flit must arrive exactly once and in order.
+must carry, so each flit must arrive exactly once and in order. At the
+unpacker the code words are compared with the testbench's encoding, and a
+code word one bit off counts as a delivered flip. Every test requires the
+number of delivered flips to equal the number of flips made in the receiver.
 
 .. list-table::
    :header-rows: 1
@@ -380,6 +427,14 @@ must carry, so each flit must arrive exactly once and in order.
      - single-bit upset in the RAM word being replayed (corrected and
        counted), then a double-bit upset (loss, inverted CRC, no further
        DATA) and a cut
+   * - ``retry_new_double``
+     - a double error in one code word of ``pk_rt_payload`` for one take, at
+       each beat position of a new flit: that flit leaves with its CRC
+       inverted, ``rt_fsm_loss`` and ``rt_reg_uncorrectable`` pulse, no DATA
+       flit follows, and the peer delivers exactly the flits before it
+   * - ``retry_payload_upset``
+     - single-bit flips in every payload register and RAM bank of the unit
+       under traffic with 3 % corruption (see Payload upset test)
    * - ``retry_scrub``
      - single-bit errors found and corrected within 8,192 cycles under full
        traffic and while idle, a double error in an idle word cleared, and a
@@ -452,13 +507,13 @@ registers are grouped by the state they hold.
    * - ``ptd_retry_tx.u_events``
      - 6
      - acknowledge advance, loss, replay start, scrub correction,
-       uncorrectable and replay correction pulses
+       uncorrectable and decode correction pulses
    * - ``ptd_replay_buffer.u_read``
      - 4
      - replay read in flight, its bank rotation and last-beat flag
    * - ``ptd_replay_buffer.u_queue``
-     - 8
-     - read queue pointers and count, and the decode flags of both entries
+     - 4
+     - read queue pointers and count
    * - ``ptd_scrubber.u_fill``
      - 8
      - initial fill pointer
@@ -496,7 +551,7 @@ registers are grouped by the state they hold.
      - good-flit, header-valid and CRC-error pulses, and the acknowledge, nak
        and credit fields passed on
 
-This is 334 voted bits, or 1,002 flops. The mismatch outputs of the registers
+This is 330 voted bits, or 990 flops. The mismatch outputs of the registers
 of ``ptd_retry_tx``, ``ptd_replay_buffer`` and ``ptd_scrubber`` are ORed into
 ``rt_reg_mismatch``, and those of ``ptd_retry_rx`` into ``rr_reg_mismatch``.
 
@@ -511,17 +566,16 @@ The following flops stay plain.
      - Reason
    * - ``ptd_retry_tx`` output beat
      - 256
-     - payload, awaiting the end-to-end code
+     - decoded payload and header, covered by the flit CRC
    * - ``ptd_replay_buffer`` read queue data
-     - 2 x 256
-     - payload, awaiting the end-to-end code
+     - 2 x 288
+     - code words
    * - ``ptd_scrubber`` write-back word
-     - 4 x 64
-     - decoded data, encoded again on the write, awaiting the end-to-end
-       code
+     - 4 x 72
+     - code word
    * - ``ptd_retry_rx`` flit stores and ``rr_up_payload``
-     - 1,984 and 256
-     - payload, awaiting the end-to-end code
+     - 2,160 and 288
+     - code words
    * - running CRC state of ``ptd_retry_tx`` and ``ptd_retry_rx``
      - 2 x 32
      - an upset fails the CRC check of one flit, which is then replayed
@@ -529,10 +583,12 @@ The following flops stay plain.
      - 3
      - statistics pulses that feed only counters
 
-Note that the write-back word is held as decoded data, so an upset in it
-between the scrub read and the write-back is written with fresh check bits.
-The CRC state is kept plain also because the voter would lengthen the
-256-bit CRC step, the longest path of the unit.
+An upset in a code word flop is corrected by the next decoder, which is the
+transmitter's for the read queue, the unpacker's for the receiver, and a
+later scrub read or replay for a write-back word. An upset in the output beat
+or a CRC state fails the flit at the peer and is replayed. The CRC state is
+kept plain also because the voter would lengthen the decode and 256-bit CRC
+step, the longest path of the unit.
 
 The ``retry_upset`` test upsets one copy of a random voted register every 2
 to 31 cycles under traffic with 1 % corruption in both directions, until
@@ -567,3 +623,60 @@ are:
    u_b_rx.u_nak
    u_b_rx.u_delivery
    u_b_rx.u_header
+
+Payload upset test
+------------------
+
+The ``retry_payload_upset`` test flips one bit of a code word every 2 to 21
+cycles, plus the wait for a target, until 4,000 flits are delivered, with 3 %
+of the flits toward B and 0.5 % toward A corrupted so that replays run. Each
+flip is applied with force and release to the instance and to its lockstep
+copy, in a word that is certain to be used, so that the lockstep compare
+still holds and every flip has a known outcome.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Chosen when
+     - Required outcome
+   * - a used code word of ``pk_rt_payload``, for one take
+     - a new beat is loaded
+     - corrected data on the wire, ``rt_reg_replay_correct`` in the next
+       cycle
+   * - the read queue entry being popped
+     - a replay beat is loaded
+     - corrected data on the wire, ``rt_reg_replay_correct`` in the next
+       cycle
+   * - a flit store word not yet delivered
+     - a flit is classified for delivery or is being delivered
+     - the code word reaches the unpacker exactly one bit off and decodes to
+       the expected qword
+   * - ``rr_up_payload``
+     - ``rr_up_valid`` is high
+     - as for a flit store word
+   * - a replay RAM word that decodes clean
+     - any cycle
+     - corrected by the scrubber or a replay, no loss
+
+The flip in ``pk_rt_payload`` stands for an upset in the packer's payload
+register, because the transmitter holds no register for a new beat. The test
+also requires every bank, every beat position of a new flit, both queue
+entries, every flit store word, both tail stores and the delivery register to
+be hit, every flit to be delivered once and in order, and no loss. The forced
+paths, below ``tb_retry``, are:
+
+.. code-block:: text
+
+   pk_payload
+   u_a_tx.u_buffer.queue_data_q
+   u_a_tx_ref.u_buffer.queue_data_q
+   u_b_rx.store_q
+   u_b_rx_ref.store_q
+   u_b_rx.store_tail_q
+   u_b_rx_ref.store_tail_q
+   u_b_rx.up_payload_q
+   u_b_rx_ref.up_payload_q
+
+The RAM words are flipped in ``u_a_tx.u_buffer.g_bank[0:3].u_ram`` and in the
+same words of ``u_a_tx_ref``, as in the other tests.
