@@ -346,6 +346,9 @@ The bound checkers hold the following properties.
    * -
      - an inverted CRC always comes with a loss pulse, and the reverse
    * -
+     - an uncorrectable word in a beat of a new or replayed flit marks the
+       flit, and one in beat 3 inverts its CRC
+   * -
      - a flit is taken only with ``pk_rt_avail``, and a replay beat is always
        ready when it is loaded
    * -

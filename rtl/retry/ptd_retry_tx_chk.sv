@@ -16,6 +16,8 @@ module ptd_retry_tx_chk
     input logic                   load_last,
     input logic                   commit,
     input logic                   invert,
+    input logic                   beat_double,
+    input logic                   bad_q,
     input logic                   crc_invert,
     input logic                   down_q,
     input logic                   advance,
@@ -176,6 +178,16 @@ module ptd_retry_tx_chk
   assert property (@(posedge clk) disable iff (!rst_n) invert |=> rt_fsm_loss)
   else $error("ptd_retry_tx: inverted crc without a loss pulse");
 
+  // an uncorrectable word in any beat of a flit ends in an inverted crc
+  a_double_marks_flit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    advance && beat_double && !load_last && !fsm_cut |=> bad_q)
+  else $error("ptd_retry_tx: uncorrectable word not marked on its flit");
+
+  a_double_invert :
+  assert property (@(posedge clk) disable iff (!rst_n) load_last && beat_double |-> invert)
+  else $error("ptd_retry_tx: uncorrectable word in the last beat sent with a good crc");
+
   a_loss_invert :
   assert property (@(posedge clk) disable iff (!rst_n) rt_fsm_loss |-> $past(invert))
   else $error("ptd_retry_tx: loss pulse without an inverted crc");
@@ -212,6 +224,8 @@ bind ptd_retry_tx ptd_retry_tx_chk u_ptd_retry_tx_chk (
     .load_last     (load_last),
     .commit        (commit),
     .invert        (invert),
+    .beat_double   (beat_double),
+    .bad_q         (flit_q.bad),
     .crc_invert    (crc_invert),
     .down_q        (down_q),
     .advance       (advance),
