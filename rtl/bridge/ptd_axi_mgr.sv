@@ -51,7 +51,7 @@ module ptd_axi_mgr
     input logic pk_br_pop,
     // incoming receive buffer (requests)
     // verilator lint_off UNUSEDSIGNAL
-    input rx_entry_t vb_br_entry,  // stream fields do not apply
+    input rx_entry_t vb_br_entry,  // stream fields of the tag do not apply
     // verilator lint_on UNUSEDSIGNAL
     input logic vb_br_valid,
     output logic br_vb_ready,
@@ -69,25 +69,15 @@ module ptd_axi_mgr
 
   localparam int unsigned IDS = 1 << AXI_ID_W;
   localparam int unsigned IN_DEPTH = 2;
-  localparam int unsigned IN_IDX_W = $clog2(IN_DEPTH);
   localparam int unsigned TRACK_W = $clog2(AXI_OUTSTANDING + 1);
   localparam int unsigned BURST_W = 9;
   localparam int unsigned RSP_DEPTH = INGRESS_DEPTH;
   localparam int unsigned RSP_USED_W = $clog2(RSP_DEPTH + 1);
   localparam int unsigned HDR_WORDS = 2;
-  localparam int unsigned STRB_CODE_W = AXI_STRB_W + ECC_W;
+  localparam int unsigned FLAG_USED_W = AXI_STRB_W + 3;
   localparam int unsigned DATA_CODE_W = QWORDS_PER_BEAT * CODE_W;
-  localparam int unsigned IN_CODE_W = DATA_CODE_W + STRB_CODE_W;
-  localparam int unsigned IN_WORDS = QWORDS_PER_BEAT + 1;
+  localparam int unsigned IN_CODE_W = DATA_CODE_W + ECC_W + FLAG_USED_W;
   localparam int unsigned W_WORDS = QWORDS_PER_BEAT + 1;
-
-  // control fields of an ingress entry
-  typedef struct packed {
-    logic                sop;
-    logic                eop;
-    logic                kind;
-    logic [AXI_ID_W-1:0] id;
-  } in_meta_t;
 
   typedef struct packed {
     logic corrected;
@@ -116,32 +106,22 @@ module ptd_axi_mgr
   } track_t;
 
   // request ingress
-  in_meta_t [IN_DEPTH-1:0] in_meta_q, in_meta_d;
-  logic [IN_IDX_W:0] in_wr_q, in_rd_q, in_wr_d, in_rd_d, in_used_next, in_head_next;
-  logic in_ready_d;
-  logic in_push, in_pop, in_valid, in_bad;
-  logic in_bypass_q, in_bypass_d, in_bypass_en, in_rd_en;
-  logic [IN_CODE_W-1:0] in_wr_code, in_ram_code, in_bypass_code_q, in_head_code;
-  logic [IN_WORDS*CODE_W-1:0] in_head_full;
-  /* verilator lint_off UNUSEDSIGNAL */  // zero bits of the shortened strobe code
-  logic [IN_WORDS*CODE_W-1:0] in_wr_full, in_fix_full;
+  logic in_valid, in_pop, in_bad, in_report, in_drop_single, in_push_corrected;
+  logic in_sop, in_kind;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
+  logic in_eop;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [IN_WORDS*QWORD_W-1:0] in_wr_data, in_head_data;
-  logic [IN_WORDS-1:0] in_single, in_double;
-  logic [DATA_CODE_W-1:0] in_fix_code;
-  logic [STRB_CODE_W-1:0] in_fix_strb_code;
-  /* verilator lint_off UNUSEDSIGNAL */  // stream fields and reserved bits do not apply
-  in_meta_t in_head;
-  mm_hdr_t in_hdr;
-  flag_qword_t in_flag;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [AXI_ID_W-1:0] in_id;
+  logic [7:0] in_len;
+  logic [IN_CODE_W-1:0] in_head_code;
+  logic in_reg_mismatch;
 
   // address and write data in code words
   logic [HDR_WORDS*CODE_W-1:0] ar_code_q, aw_code_q;
   logic [IN_CODE_W-1:0] w_code_q;
   logic [W_WORDS*CODE_W-1:0] w_full;
   logic [HDR_WORDS*QWORD_W-1:0] ar_data, aw_data;
-  /* verilator lint_off UNUSEDSIGNAL */  // zero bits of the shortened strobe code
+  /* verilator lint_off UNUSEDSIGNAL */  // reserved, response and last bits of the flag
   logic [W_WORDS*QWORD_W-1:0] w_data;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [HDR_WORDS-1:0] ar_single, ar_double, aw_single, aw_double;
@@ -175,157 +155,37 @@ module ptd_axi_mgr
   logic [RSP_USED_W-1:0] rsp_used_next;
 
   // upset reports
-  logic [2:0] in_wr_mismatch, in_rd_mismatch, in_ready_mismatch;
   logic [2:0] ar_valid_mismatch, aw_valid_mismatch, w_port_mismatch;
   logic [2:0] w_open_mismatch, w_left_mismatch, filler_mismatch, rsp_port_mismatch;
   logic [2:0] read_track_mismatch, write_track_mismatch;
   logic [2:0] read_total_mismatch, write_total_mismatch, write_orphan_total_mismatch;
-  logic [2:0] in_meta_mismatch, in_bypass_mismatch, ar_id_mismatch, aw_id_mismatch, ecc_mismatch;
+  logic [2:0] ar_id_mismatch, aw_id_mismatch, ecc_mismatch;
   logic rsp_reg_mismatch;
 
-  assign in_valid = in_wr_q != in_rd_q;
-  assign in_head  = in_meta_q[in_rd_q[IN_IDX_W-1:0]];
-  assign in_push  = vb_br_valid && br_vb_ready && !fsm_cut;
-
-  always_comb begin
-    in_used_next = in_wr_q - in_rd_q;
-    if (in_push) in_used_next = in_used_next + 1'b1;
-    if (in_pop) in_used_next = in_used_next - 1'b1;
-    if (fsm_cut) in_used_next = '0;
-  end
-
-  assign in_wr_d = fsm_cut ? '0 : in_wr_q + 1'b1;
-  assign in_rd_d = fsm_cut ? '0 : in_rd_q + 1'b1;
-  assign in_ready_d = in_used_next < (IN_IDX_W + 1)'(IN_DEPTH);
-
-  ptd_tmr_reg #(
-      .WIDTH(IN_IDX_W + 1)
-  ) u_in_wr (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .en      (fsm_cut || in_push),
-      .d       (in_wr_d),
-      .q       (in_wr_q),
-      .mismatch(in_wr_mismatch)
+  ptd_axi_mgr_req #(
+      .DEPTH    (IN_DEPTH),
+      .CODE_BITS(IN_CODE_W)
+  ) u_req (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .vb_br_entry     (vb_br_entry),
+      .vb_br_valid     (vb_br_valid),
+      .br_vb_ready     (br_vb_ready),
+      .pop             (in_pop),
+      .head_valid      (in_valid),
+      .head_sop        (in_sop),
+      .head_eop        (in_eop),
+      .head_kind       (in_kind),
+      .head_id         (in_id),
+      .head_len        (in_len),
+      .head_code       (in_head_code),
+      .head_bad        (in_bad),
+      .head_report     (in_report),
+      .head_drop_single(in_drop_single),
+      .fsm_cut         (fsm_cut),
+      .push_corrected  (in_push_corrected),
+      .reg_mismatch    (in_reg_mismatch)
   );
-
-  ptd_tmr_reg #(
-      .WIDTH(IN_IDX_W + 1)
-  ) u_in_rd (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .en      (fsm_cut || in_pop),
-      .d       (in_rd_d),
-      .q       (in_rd_q),
-      .mismatch(in_rd_mismatch)
-  );
-
-  ptd_tmr_reg u_in_ready (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .en      (1'b1),
-      .d       (in_ready_d),
-      .q       (br_vb_ready),
-      .mismatch(in_ready_mismatch)
-  );
-
-  always_comb begin
-    in_meta_d = in_meta_q;
-    in_meta_d[in_wr_q[IN_IDX_W-1:0]] = '{
-        sop: vb_br_entry.sop,
-        eop: vb_br_entry.eop,
-        kind: vb_br_entry.kind,
-        id: vb_br_entry.id
-    };
-  end
-
-  ptd_tmr_reg #(
-      .WIDTH($bits(in_meta_q))
-  ) u_in_meta (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .en      (in_push),
-      .d       (in_meta_d),
-      .q       (in_meta_q),
-      .mismatch(in_meta_mismatch)
-  );
-
-  // ingress code words, the strobe qword keeps its check bits and its 32 used bits
-  assign in_flag = flag_qword_t'(vb_br_entry.flag);
-  assign in_wr_data = {{(QWORD_W - AXI_STRB_W) {1'b0}}, in_flag.strb, vb_br_entry.data};
-  assign in_wr_code = {
-    in_wr_full[IN_WORDS*CODE_W-1-:ECC_W],
-    in_wr_full[DATA_CODE_W+:AXI_STRB_W],
-    in_wr_full[DATA_CODE_W-1:0]
-  };
-  assign in_head_full = {
-    in_head_code[IN_CODE_W-1-:ECC_W],
-    {(QWORD_W - AXI_STRB_W) {1'b0}},
-    in_head_code[DATA_CODE_W+:AXI_STRB_W],
-    in_head_code[DATA_CODE_W-1:0]
-  };
-
-  for (genvar q = 0; q < IN_WORDS; q++) begin : g_in_ecc
-    ptd_secded_enc u_enc (
-        .data(in_wr_data[q*QWORD_W+:QWORD_W]),
-        .code(in_wr_full[q*CODE_W+:CODE_W])
-    );
-
-    ptd_secded_dec u_dec (
-        .code  (in_head_full[q*CODE_W+:CODE_W]),
-        .data  (in_head_data[q*QWORD_W+:QWORD_W]),
-        .single(in_single[q]),
-        .double(in_double[q])
-    );
-
-    ptd_secded_enc u_fix (
-        .data(in_head_data[q*QWORD_W+:QWORD_W]),
-        .code(in_fix_full[q*CODE_W+:CODE_W])
-    );
-  end
-
-  assign in_hdr = mm_hdr_t'(in_head_data[BEAT_W-1:0]);
-  assign in_fix_code = in_fix_full[DATA_CODE_W-1:0];
-  assign in_fix_strb_code = {
-    in_fix_full[IN_WORDS*CODE_W-1-:ECC_W], in_fix_full[DATA_CODE_W+:AXI_STRB_W]
-  };
-  assign in_bad = in_valid && |in_double;
-
-  // The head is read one cycle ahead, from the address it will have after this cycle's pop. An
-  // entry that becomes the head in the cycle it is written is taken from the bypass register
-  // instead, because the ram must not read the word it writes.
-  assign in_head_next = fsm_cut ? '0 : in_rd_q + (IN_IDX_W + 1)'(in_pop);
-  assign in_rd_en = in_pop && in_head_next != in_wr_q;
-  assign in_bypass_en = fsm_cut || in_rd_en || (in_push && in_head_next == in_wr_q);
-  assign in_bypass_d = !fsm_cut && !in_rd_en;
-
-  ptd_ram_2p #(
-      .WORDS(IN_DEPTH),
-      .WIDTH(IN_CODE_W)
-  ) u_in_ram (
-      .clk    (clk),
-      .wr_en  (in_push),
-      .wr_addr(in_wr_q[IN_IDX_W-1:0]),
-      .wr_data(in_wr_code),
-      .rd_en  (in_rd_en),
-      .rd_addr(in_head_next[IN_IDX_W-1:0]),
-      .rd_data(in_ram_code)
-  );
-
-  ptd_tmr_reg u_in_bypass (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .en      (in_bypass_en),
-      .d       (in_bypass_d),
-      .q       (in_bypass_q),
-      .mismatch(in_bypass_mismatch)
-  );
-
-  always_ff @(posedge clk) begin
-    if (in_push && in_head_next == in_wr_q) in_bypass_code_q <= in_wr_code;
-  end
-
-  assign in_head_code = in_bypass_q ? in_bypass_code_q : in_ram_code;
 
   // dispatch by kind, new requests wait for every orphaned write
   assign hold = fsm_cut || filler_q || write_orphan_total_q != '0 || in_bad;
@@ -333,12 +193,11 @@ module ptd_axi_mgr
   assign aw_free = !m_axi_awvalid || m_axi_awready;
   assign w_free = !m_axi_wvalid || m_axi_wready;
 
-  assign ar_load = in_valid && !hold && in_head.kind == KIND_READ && ar_free &&
+  assign ar_load = in_valid && !hold && in_kind == KIND_READ && ar_free &&
       read_total_q < TRACK_W'(AXI_OUTSTANDING);
-  assign aw_load = in_valid && !hold && in_head.kind == KIND_WRITE && in_head.sop && !w_open_q &&
+  assign aw_load = in_valid && !hold && in_kind == KIND_WRITE && in_sop && !w_open_q &&
       aw_free && write_total_q < TRACK_W'(AXI_OUTSTANDING);
-  assign w_load = in_valid && !hold && in_head.kind == KIND_WRITE && !in_head.sop && w_open_q &&
-      w_free;
+  assign w_load = in_valid && !hold && in_kind == KIND_WRITE && !in_sop && w_open_q && w_free;
   assign fill_load = filler_q && w_free;
   assign in_pop = ar_load || aw_load || w_load;
 
@@ -361,7 +220,7 @@ module ptd_axi_mgr
       .clk     (clk),
       .rst_n   (rst_n),
       .en      (ar_load),
-      .d       (in_head.id),
+      .d       (in_id),
       .q       (m_axi_arid),
       .mismatch(ar_id_mismatch)
   );
@@ -370,7 +229,7 @@ module ptd_axi_mgr
     if (!rst_n) begin
       ar_code_q <= '0;
     end else if (ar_load) begin
-      ar_code_q <= in_fix_code[HDR_WORDS*CODE_W-1:0];
+      ar_code_q <= in_head_code[HDR_WORDS*CODE_W-1:0];
     end
   end
 
@@ -403,7 +262,7 @@ module ptd_axi_mgr
       .clk     (clk),
       .rst_n   (rst_n),
       .en      (aw_load),
-      .d       (in_head.id),
+      .d       (in_id),
       .q       (m_axi_awid),
       .mismatch(aw_id_mismatch)
   );
@@ -412,7 +271,7 @@ module ptd_axi_mgr
     if (!rst_n) begin
       aw_code_q <= '0;
     end else if (aw_load) begin
-      aw_code_q <= in_fix_code[HDR_WORDS*CODE_W-1:0];
+      aw_code_q <= in_head_code[HDR_WORDS*CODE_W-1:0];
     end
   end
 
@@ -472,14 +331,14 @@ module ptd_axi_mgr
     end else if (fill_load) begin
       w_code_q <= '0;
     end else if (w_load) begin
-      w_code_q <= {in_fix_strb_code, in_fix_code};
+      w_code_q <= in_head_code;
     end
   end
 
   assign w_full = {
     w_code_q[IN_CODE_W-1-:ECC_W],
-    {(QWORD_W - AXI_STRB_W) {1'b0}},
-    w_code_q[DATA_CODE_W+:AXI_STRB_W],
+    {(QWORD_W - FLAG_USED_W) {1'b0}},
+    w_code_q[DATA_CODE_W+:FLAG_USED_W],
     w_code_q[DATA_CODE_W-1:0]
   };
 
@@ -504,7 +363,7 @@ module ptd_axi_mgr
     filler_d = filler_q;
     if (aw_load) begin
       w_open_d = 1'b1;
-      w_left_d = BURST_W'(in_hdr.len) + 1'b1;
+      w_left_d = BURST_W'(in_len) + 1'b1;
     end else if (w_load || fill_load) begin
       w_open_d = w_left_q != BURST_W'(1);
       w_left_d = w_left_q - 1'b1;
@@ -624,9 +483,9 @@ module ptd_axi_mgr
   always_comb begin
     for (int i = 0; i < IDS; i++) begin
       logic ar_hit, r_hit, aw_hit, b_hit;
-      ar_hit = ar_load && in_head.id == AXI_ID_W'(i);
+      ar_hit = ar_load && in_id == AXI_ID_W'(i);
       r_hit = r_done && m_axi_rid == AXI_ID_W'(i);
-      aw_hit = aw_load && in_head.id == AXI_ID_W'(i);
+      aw_hit = aw_load && in_id == AXI_ID_W'(i);
       b_hit = b_take && m_axi_bid == AXI_ID_W'(i);
       read_track_d[i].count = read_track_q[i].count + TRACK_W'(ar_hit) - TRACK_W'(r_hit);
       read_track_d[i].orphan = read_track_q[i].orphan -
@@ -705,10 +564,10 @@ module ptd_axi_mgr
   assign port_double = (ar_take && |ar_double) || (aw_take && |aw_double) || (w_take && |w_double);
 
   always_comb begin
-    ecc_d.corrected = (in_pop && |in_single) || port_single;
-    ecc_d.uncorrectable = (in_bad && !ecc_q.lost) || port_double;
-    ecc_d.loss = (in_bad || port_double) && !ecc_q.lost;
-    ecc_d.lost = !fsm_cut && (ecc_q.lost || in_bad || port_double);
+    ecc_d.corrected = (in_pop && in_drop_single) || in_push_corrected || port_single;
+    ecc_d.uncorrectable = (in_report && !ecc_q.lost) || port_double;
+    ecc_d.loss = (in_report || port_double) && !ecc_q.lost;
+    ecc_d.lost = !fsm_cut && (ecc_q.lost || in_report || port_double);
   end
 
   ptd_tmr_reg #(
@@ -726,10 +585,9 @@ module ptd_axi_mgr
   assign br_reg_uncorrectable = ecc_q.uncorrectable || rsp_uncorrectable;
   assign br_fsm_loss = ecc_q.loss || rsp_loss;
 
-  assign br_reg_mismatch = |{in_wr_mismatch, in_rd_mismatch, in_ready_mismatch, ar_valid_mismatch,
-      aw_valid_mismatch, w_port_mismatch, w_open_mismatch, w_left_mismatch, filler_mismatch,
-      rsp_port_mismatch, read_total_mismatch, write_total_mismatch, write_orphan_total_mismatch,
-      read_track_mismatch, write_track_mismatch, in_meta_mismatch, in_bypass_mismatch, ar_id_mismatch,
-      aw_id_mismatch, ecc_mismatch, rsp_reg_mismatch};
+  assign br_reg_mismatch = |{ar_valid_mismatch, aw_valid_mismatch, w_port_mismatch,
+      w_open_mismatch, w_left_mismatch, filler_mismatch, rsp_port_mismatch, read_total_mismatch,
+      write_total_mismatch, write_orphan_total_mismatch, read_track_mismatch, write_track_mismatch,
+      ar_id_mismatch, aw_id_mismatch, ecc_mismatch} || in_reg_mismatch || rsp_reg_mismatch;
 
 endmodule

@@ -47,6 +47,9 @@ module ptd_axi_mgr_chk
     input logic                                       w_load,
     input logic                                       w_eop,
     input logic                                       w_last,
+    input logic                                       ar_uncorrectable,
+    input logic                                       aw_uncorrectable,
+    input logic                                       w_uncorrectable,
     input logic                                       fsm_cut
 );
 
@@ -65,25 +68,27 @@ module ptd_axi_mgr_chk
   else $error("ptd_axi_mgr: R and B ready together");
 
   // handshake stability
+  // An uncorrectable output register may change its pins under valid, because a double error
+  // is delivered as it decodes, or as a W beat with null strobes.
   a_aw_stable :
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid && !m_axi_awready |=>
-      m_axi_awvalid && $stable(
+      m_axi_awvalid && ($stable(
       {m_axi_awid, m_axi_awaddr, m_axi_awlen}
-  ))
+  ) || aw_uncorrectable))
   else $error("ptd_axi_mgr: AW changed before AWREADY");
 
   a_w_stable :
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid && !m_axi_wready |=>
-      m_axi_wvalid && $stable(
+      m_axi_wvalid && ($stable(
       {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
-  ))
+  ) || w_uncorrectable))
   else $error("ptd_axi_mgr: W changed before WREADY");
 
   a_ar_stable :
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid && !m_axi_arready |=>
-      m_axi_arvalid && $stable(
+      m_axi_arvalid && ($stable(
       {m_axi_arid, m_axi_araddr, m_axi_arlen}
-  ))
+  ) || ar_uncorrectable))
   else $error("ptd_axi_mgr: AR changed before ARREADY");
 
   a_b_stable :
@@ -183,16 +188,19 @@ endmodule
 
 bind ptd_axi_mgr ptd_axi_mgr_chk u_ptd_axi_mgr_chk (
     .*,
-    .committed  (u_rsp.queue_q.rd != u_rsp.queue_q.commit),
-    .rsp_used   (u_rsp.queue_q.wr - u_rsp.queue_q.rd),
-    .read_total (read_total_q),
-    .write_total(write_total_q),
-    .read_known (read_track_q[m_axi_rid].count != '0),
-    .write_known(write_track_q[m_axi_bid].count != '0),
-    .aw_at_head (in_valid && !hold && in_head.kind == KIND_WRITE && in_head.sop),
-    .w_at_head  (in_valid && !hold && in_head.kind == KIND_WRITE && !in_head.sop),
-    .w_open     (w_open_q),
-    .w_load     (w_load),
-    .w_eop      (in_head.eop),
-    .w_last     (w_left_q == 9'd1)
+    .committed       (u_rsp.queue_q.rd != u_rsp.queue_q.commit),
+    .rsp_used        (u_rsp.queue_q.wr - u_rsp.queue_q.rd),
+    .read_total      (read_total_q),
+    .write_total     (write_total_q),
+    .read_known      (read_track_q[m_axi_rid].count != '0),
+    .write_known     (write_track_q[m_axi_bid].count != '0),
+    .aw_at_head      (in_valid && !hold && in_kind == KIND_WRITE && in_sop),
+    .w_at_head       (in_valid && !hold && in_kind == KIND_WRITE && !in_sop),
+    .w_open          (w_open_q),
+    .w_load          (w_load),
+    .w_eop           (in_eop),
+    .w_last          (w_left_q == 9'd1),
+    .ar_uncorrectable(|ar_double),
+    .aw_uncorrectable(|aw_double),
+    .w_uncorrectable (|w_double)
 );

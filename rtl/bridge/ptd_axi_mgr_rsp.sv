@@ -31,10 +31,12 @@ module ptd_axi_mgr_rsp
   localparam int unsigned LOOK = MAX_SEG_BEATS + 1;
   localparam logic [BYTE_CNT_W-1:0] FULL_BEAT = '1;
   localparam int unsigned RESP_W = 2;
-  localparam int unsigned SIDE_W = ECC_W + RESP_W;
-  localparam int unsigned ENTRY_W = QWORDS_PER_BEAT * CODE_W + SIDE_W;
+  localparam int unsigned DATA_CODE_W = QWORDS_PER_BEAT * CODE_W;
+  localparam int unsigned FLAG_USED_W = RESP_W + 1;
+  localparam int unsigned FLAG_CODE_W = ECC_W + FLAG_USED_W;
+  localparam int unsigned ENTRY_W = DATA_CODE_W + FLAG_CODE_W;
   localparam int unsigned RAM_HALVES = 2;
-  localparam int unsigned HALF_W = ENTRY_W / RAM_HALVES;
+  localparam int unsigned LOW_HALF_W = 2 * CODE_W;
   localparam int unsigned WORDS = QWORDS_PER_BEAT + 1;
 
   typedef struct packed {
@@ -65,9 +67,11 @@ module ptd_axi_mgr_rsp
     logic lost;
   } ecc_t;
 
+  // code words of one entry, the flag qword shortened to its last and response bits
   typedef struct packed {
-    logic [RESP_W-1:0] resp;
-    logic [BEAT_W-1:0] data;
+    logic [ECC_W-1:0]       flag_check;
+    logic [FLAG_USED_W-1:0] flag;
+    beat_code_t             data;
   } stage_t;
 
   typedef struct packed {
@@ -90,20 +94,20 @@ module ptd_axi_mgr_rsp
   logic [SEG_LEN_W-1:0] held;
   logic run_end;
   /* verilator lint_off UNUSEDSIGNAL */  // the chain mark is used only by run detection
-  meta_t pop_meta, head_meta, tail_meta;
+  meta_t head_meta, tail_meta;
   /* verilator lint_on UNUSEDSIGNAL */
   logic push_chained;
 
   logic grant_take, pop_take, seg_eop;
-  mm_hdr_t b_hdr;
-  flag_qword_t r_flag;
+  mm_hdr_t push_hdr;
+  flag_qword_t push_flag, pop_flag;
 
   // protected storage and output stage
   logic [WORDS*QWORD_W-1:0] ram_wr_data;
-  logic [WORDS*CODE_W-1:0] ram_rd_code;
-  /* verilator lint_off UNUSEDSIGNAL */  // zero bits of the shortened response code
+  logic [ WORDS*CODE_W-1:0] ram_rd_code;
+  /* verilator lint_off UNUSEDSIGNAL */  // the read is only checked, and the flag is shortened
   logic [WORDS*QWORD_W-1:0] ram_rd_data;
-  logic [WORDS*CODE_W-1:0] ram_wr_code;
+  logic [ WORDS*CODE_W-1:0] ram_wr_code;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [ENTRY_W-1:0] ram_wr_entry, ram_rd_entry;
   logic [WORDS-1:0] dec_single, dec_double;
@@ -187,26 +191,15 @@ module ptd_axi_mgr_rsp
     end
   end
 
-  assign seg_eop  = br_ta_offer.eop_held && ta_br_grant_len == br_ta_offer.held;
+  assign seg_eop = br_ta_offer.eop_held && ta_br_grant_len == br_ta_offer.held;
 
-  // head committed beat
-  assign pop_meta = meta_q[queue_q.rd[IDX_W-1:0]];
-
+  // code words go to the packer as they were read, and the flag gets back its known bits
   always_comb begin
-    b_hdr = '0;
-    b_hdr.id = pop_meta.id;
-    b_hdr.resp = stage_head_q.resp;
-    r_flag = '0;
-    r_flag.strb = '1;
-    r_flag.resp = stage_head_q.resp;
-    r_flag.last = pop_meta.last;
-    if (pop_meta.is_b) begin
-      br_pk_beat.data = b_hdr;
-      br_pk_beat.flag = '0;
-    end else begin
-      br_pk_beat.data = stage_head_q.data;
-      br_pk_beat.flag = r_flag;
-    end
+    pop_flag = '0;
+    pop_flag.strb = '1;
+    {pop_flag.last, pop_flag.resp} = stage_head_q.flag;
+    br_pk_beat.data = stage_head_q.data;
+    br_pk_beat.flag = {stage_head_q.flag_check, QWORD_W'(pop_flag)};
   end
 
   always_comb begin
@@ -292,8 +285,18 @@ module ptd_axi_mgr_rsp
       .mismatch(meta_mismatch)
   );
 
-  // code words, a B keeps only its response
-  assign ram_wr_data = {{(QWORD_W - RESP_W) {1'b0}}, push_resp, push_b ? '0 : push_data};
+  // encode at the pins, a B as its header beat
+  always_comb begin
+    push_hdr = '0;
+    push_hdr.id = push_id;
+    push_hdr.resp = push_resp;
+    push_flag = '0;
+    push_flag.strb = '1;
+    push_flag.resp = push_resp;
+    push_flag.last = push_b || push_last;
+  end
+
+  assign ram_wr_data = {QWORD_W'(push_flag), push_b ? BEAT_W'(push_hdr) : push_data};
 
   for (genvar q = 0; q < WORDS; q++) begin : g_ecc
     ptd_secded_enc u_enc (
@@ -309,33 +312,38 @@ module ptd_axi_mgr_rsp
     );
   end
 
-  // The response qword is stored shortened, as its check bits and its two used data bits. The
-  // other data bits are known zeros and are restored before the decoder.
+  // The flag qword is stored shortened, as its check bits and its response and last bits. Its
+  // strobes are all ones and its reserved bits zero, and both are restored before the decoder.
   assign ram_wr_entry = {
-    ram_wr_code[QWORDS_PER_BEAT*CODE_W+QWORD_W+:ECC_W],
-    ram_wr_code[QWORDS_PER_BEAT*CODE_W+:RESP_W],
-    ram_wr_code[QWORDS_PER_BEAT*CODE_W-1:0]
+    ram_wr_code[DATA_CODE_W+QWORD_W+:ECC_W],
+    ram_wr_code[DATA_CODE_W+AXI_STRB_W+:FLAG_USED_W],
+    ram_wr_code[DATA_CODE_W-1:0]
   };
   assign ram_rd_code = {
     ram_rd_entry[ENTRY_W-1-:ECC_W],
-    {(QWORD_W - RESP_W) {1'b0}},
-    ram_rd_entry[QWORDS_PER_BEAT*CODE_W+:RESP_W],
-    ram_rd_entry[QWORDS_PER_BEAT*CODE_W-1:0]
+    {(QWORD_W - AXI_STRB_W - FLAG_USED_W) {1'b0}},
+    ram_rd_entry[DATA_CODE_W+:FLAG_USED_W],
+    {AXI_STRB_W{1'b1}},
+    ram_rd_entry[DATA_CODE_W-1:0]
   };
 
-  // two half arrays, each small enough to stay in flops
+  // Two arrays, each small enough to stay in flops. Qwords 0 and 1 go in the lower one and the
+  // rest in the upper one, so every array word starts with a whole code word.
   for (genvar h = 0; h < RAM_HALVES; h++) begin : g_half
+    localparam int unsigned BASE = h == 0 ? 0 : LOW_HALF_W;
+    localparam int unsigned WIDTH = h == 0 ? LOW_HALF_W : ENTRY_W - LOW_HALF_W;
+
     ptd_ram_2p #(
         .WORDS(DEPTH),
-        .WIDTH(HALF_W)
+        .WIDTH(WIDTH)
     ) u_ram (
         .clk    (clk),
         .wr_en  (meta_en),
         .wr_addr(queue_q.wr[IDX_W-1:0]),
-        .wr_data(ram_wr_entry[h*HALF_W+:HALF_W]),
+        .wr_data(ram_wr_entry[BASE+:WIDTH]),
         .rd_en  (ram_rd_en),
         .rd_addr(fetch_q.fetch[IDX_W-1:0]),
-        .rd_data(ram_rd_entry[h*HALF_W+:HALF_W])
+        .rd_data(ram_rd_entry[BASE+:WIDTH])
     );
   end
 
@@ -367,10 +375,7 @@ module ptd_axi_mgr_rsp
   );
 
   assign stage_push = fetch_q.read_valid && !fsm_cut;
-  assign stage_in = '{
-          resp: ram_rd_data[QWORDS_PER_BEAT*QWORD_W+:RESP_W],
-          data: ram_rd_data[BEAT_W-1:0]
-      };
+  assign stage_in = stage_t'(ram_rd_entry);
   assign stage_load_head = pop_take ? fetch_q.stage_count == 2'd2 || stage_push :
       fetch_q.stage_count == 2'd0 && stage_push;
   assign stage_load_tail = stage_push &&
@@ -382,6 +387,8 @@ module ptd_axi_mgr_rsp
   end
 
   // ecc events, an uncorrectable word stops the offer until the cut
+  // The read is decoded beside the stage only to check it. A single error goes on in the code
+  // word and is corrected again in the retry transmitter.
   always_comb begin
     ecc_d.corrected = stage_push && |dec_single;
     ecc_d.uncorrectable = stage_push && |dec_double;
