@@ -294,9 +294,9 @@
 
   task automatic upset_mgr(int unsigned index, int unsigned copy, int unsigned bit_index);
     case (index)
-      0: `TB_UPSET(u_mgr.u_in_wr, copy, bit_index)
-      1: `TB_UPSET(u_mgr.u_in_rd, copy, bit_index)
-      2: `TB_UPSET(u_mgr.u_in_ready, copy, bit_index)
+      0: `TB_UPSET(u_mgr.u_req.u_in_wr, copy, bit_index)
+      1: `TB_UPSET(u_mgr.u_req.u_in_rd, copy, bit_index)
+      2: `TB_UPSET(u_mgr.u_req.u_in_ready, copy, bit_index)
       3: `TB_UPSET(u_mgr.u_ar_valid, copy, bit_index)
       4: `TB_UPSET(u_mgr.u_aw_valid, copy, bit_index)
       5: `TB_UPSET(u_mgr.u_w_port, copy, bit_index)
@@ -311,8 +311,8 @@
       14: `TB_UPSET(u_mgr.u_write_track, copy, bit_index)
       15: `TB_UPSET(u_mgr.u_rsp.u_queue, copy, bit_index)
       16: `TB_UPSET(u_mgr.u_rsp.u_packet, copy, bit_index)
-      17: `TB_UPSET(u_mgr.u_in_meta, copy, bit_index)
-      18: `TB_UPSET(u_mgr.u_in_bypass, copy, bit_index)
+      17: `TB_UPSET(u_mgr.u_req.u_in_meta, copy, bit_index)
+      18: `TB_UPSET(u_mgr.u_req.u_in_bypass, copy, bit_index)
       19: `TB_UPSET(u_mgr.u_ar_id, copy, bit_index)
       20: `TB_UPSET(u_mgr.u_aw_id, copy, bit_index)
       21: `TB_UPSET(u_mgr.u_ecc, copy, bit_index)
@@ -392,97 +392,251 @@
              mgr_upsets - upsets_before, lockstep_checks - checks_before);
   endtask
 
-  // bit errors in the manager's arrays, applied to both copies
-  localparam int unsigned RSP_ENTRY_W = 4 * 72 + 10;
-  localparam int unsigned RSP_HALF_W = RSP_ENTRY_W / 2;
-  localparam int unsigned IN_ENTRY_W = 4 * 72 + 40;
+  // bench encoder from the Hsiao columns: weight-3 patterns in order, then rotations of 8'h1F
+  bit [7:0] bench_columns[64];
+
+  initial begin
+    int unsigned n;
+    n = 0;
+    for (int a = 0; a < 8; a++)
+    for (int b = a + 1; b < 8; b++)
+    for (int c = b + 1; c < 8; c++) begin
+      bench_columns[n] = 8'(1 << a) | 8'(1 << b) | 8'(1 << c);
+      n++;
+    end
+    for (int r = 0; r < 8; r++) bench_columns[56+r] = 8'({8'h1F, 8'h1F} >> (8 - r));
+  end
+
+  function automatic bit [7:0] bench_check(bit [63:0] data);
+    bit [7:0] check;
+    check = '0;
+    for (int j = 0; j < 64; j++) if (data[j]) check ^= bench_columns[j];
+    return check;
+  endfunction
+
+  // 0 for a clean word, 1 for one flipped bit, 2 for anything else
+  function automatic int unsigned bench_errors(bit [71:0] code);
+    bit [7:0] syndrome;
+    syndrome = bench_check(code[63:0]) ^ code[71:64];
+    if (syndrome == '0) return 0;
+    if ($countones(syndrome) == 1) return 1;
+    foreach (bench_columns[j]) if (bench_columns[j] == syndrome) return 1;
+    return 2;
+  endfunction
+
+  function automatic bit [AXI_DATA_W-1:0] beat_data(beat_code_t codes);
+    bit [AXI_DATA_W-1:0] data;
+    for (int q = 0; q < QWORDS_PER_BEAT; q++) data[64*q+:64] = codes[q][63:0];
+    return data;
+  endfunction
+
+  // upsets of stored code words, applied to both copies
+  localparam int unsigned RSP_ENTRY_W = 4 * 72 + 11;
+  localparam int unsigned RSP_LOW_W = 2 * 72;
+  localparam int unsigned IN_ENTRY_W = 4 * 72 + 43;
   localparam int unsigned LOSS_WAIT = 2000;
+
+  typedef enum int unsigned {
+    HIT_RSP_RAM,
+    HIT_IN_RAM,
+    HIT_BYPASS,
+    HIT_AR,
+    HIT_AW,
+    HIT_W,
+    HIT_STAGE_HEAD,
+    HIT_STAGE_TAIL,
+    HIT_KINDS
+  } hit_e;
+
+  localparam int unsigned GROUP_RSP = 0;
+  localparam int unsigned GROUP_REQ = 1;
 
   bit ecc_enable = 1'b0, ecc_double = 1'b0;
   int unsigned rng_ecc;
   int unsigned ecc_injected[2], ecc_corrected[2], ecc_uncorrectable[2];
   int unsigned ecc_losses = 0, ecc_cuts = 0, ecc_singles = 0, ecc_doubles = 0;
-  bit [63:0] poison[$];
+  int unsigned ecc_hits[HIT_KINDS];
+  int unsigned rsp_ram_flips = 0, rsp_flipped_left = 0, rsp_flips = 0;
+  int unsigned pop_checks = 0;
+  bit [63:0] poison[2][$];
+  logic [511:0] flip_word, flip_shadow_word;
 
-  // entry bit to ram bit, the strobe or response qword is stored without its zero bits
+  // entry bit to ram bit, the lower array holds qwords 0 and 1
   task automatic flip_rsp(int unsigned addr, int unsigned index);
-    if (index < RSP_HALF_W) begin
+    if (index < RSP_LOW_W) begin
       u_mgr.u_rsp.g_half[0].u_ram.g_model.memory_q[addr][index] ^= 1'b1;
       u_mgr_shadow.u_rsp.g_half[0].u_ram.g_model.memory_q[addr][index] ^= 1'b1;
     end else begin
-      u_mgr.u_rsp.g_half[1].u_ram.g_model.memory_q[addr][index-RSP_HALF_W] ^= 1'b1;
-      u_mgr_shadow.u_rsp.g_half[1].u_ram.g_model.memory_q[addr][index-RSP_HALF_W] ^= 1'b1;
+      u_mgr.u_rsp.g_half[1].u_ram.g_model.memory_q[addr][index-RSP_LOW_W] ^= 1'b1;
+      u_mgr_shadow.u_rsp.g_half[1].u_ram.g_model.memory_q[addr][index-RSP_LOW_W] ^= 1'b1;
     end
   endtask
 
   task automatic flip_in(int unsigned addr, int unsigned index);
-    u_mgr.u_in_ram.g_model.memory_q[addr][index] ^= 1'b1;
-    u_mgr_shadow.u_in_ram.g_model.memory_q[addr][index] ^= 1'b1;
+    u_mgr.u_req.u_in_ram.g_model.memory_q[addr][index] ^= 1'b1;
+    u_mgr_shadow.u_req.u_in_ram.g_model.memory_q[addr][index] ^= 1'b1;
   endtask
 
-  // stored bit range of code word q of an entry
-  function automatic int unsigned word_base(int unsigned q);
-    return 72 * q;
+`define MGR_FLIP(PATH, MASK) \
+  begin \
+    flip_word = 512'(u_mgr.PATH) ^ (MASK); \
+    flip_shadow_word = 512'(u_mgr_shadow.PATH) ^ (MASK); \
+    force u_mgr.PATH = flip_word[$bits(u_mgr.PATH)-1:0]; \
+    force u_mgr_shadow.PATH = flip_shadow_word[$bits(u_mgr.PATH)-1:0]; \
+    #1; \
+    release u_mgr.PATH; \
+    release u_mgr_shadow.PATH; \
+  end
+
+  task automatic flip_reg(hit_e kind, logic [511:0] mask);
+    case (kind)
+      HIT_BYPASS: `MGR_FLIP(u_req.bypass_code_q, mask)
+      HIT_AR: `MGR_FLIP(ar_code_q, mask)
+      HIT_AW: `MGR_FLIP(aw_code_q, mask)
+      HIT_W: `MGR_FLIP(w_code_q, mask)
+      HIT_STAGE_HEAD: `MGR_FLIP(u_rsp.stage_head_q, mask)
+      default: `MGR_FLIP(u_rsp.stage_tail_q, mask)
+    endcase
+  endtask
+
+  // stored bits of code word q, the flag qword is kept shortened
+  function automatic int unsigned word_bits(hit_e kind, int unsigned q);
+    if (q < 4) return 72;
+    if (kind == HIT_RSP_RAM || kind == HIT_STAGE_HEAD || kind == HIT_STAGE_TAIL) return 11;
+    return 43;
   endfunction
 
-  function automatic int unsigned word_bits(bit in_array, int unsigned q);
-    if (q < 4) return 72;
-    return in_array ? 40 : 10;
+  function automatic int unsigned code_words(hit_e kind);
+    return kind == HIT_AR || kind == HIT_AW ? 2 : 5;
+  endfunction
+
+  function automatic int unsigned group_of(hit_e kind);
+    return kind == HIT_RSP_RAM || kind == HIT_STAGE_HEAD || kind == HIT_STAGE_TAIL ?
+        GROUP_RSP : GROUP_REQ;
   endfunction
 
   // raw data of a data qword after the flips, as a decoder without correction passes it on
-  function automatic bit [63:0] raw_qword(bit in_array, int unsigned addr, int unsigned q);
+  function automatic bit [63:0] raw_qword(hit_e kind, int unsigned addr, int unsigned q);
     bit [RSP_ENTRY_W-1:0] rsp_entry;
     bit [IN_ENTRY_W-1:0] in_entry;
-    if (in_array) begin
-      in_entry = u_mgr.u_in_ram.g_model.memory_q[addr];
-      return in_entry[72*q+:64];
-    end
-    rsp_entry = {
-      u_mgr.u_rsp.g_half[1].u_ram.g_model.memory_q[addr],
-      u_mgr.u_rsp.g_half[0].u_ram.g_model.memory_q[addr]
-    };
-    return rsp_entry[72*q+:64];
+    case (kind)
+      HIT_IN_RAM: in_entry = u_mgr.u_req.u_in_ram.g_model.memory_q[addr];
+      HIT_BYPASS: in_entry = u_mgr.u_req.bypass_code_q;
+      HIT_W: in_entry = u_mgr.w_code_q;
+      default: begin
+        rsp_entry = {
+          u_mgr.u_rsp.g_half[1].u_ram.g_model.memory_q[addr],
+          u_mgr.u_rsp.g_half[0].u_ram.g_model.memory_q[addr]
+        };
+        return rsp_entry[72*q+:64];
+      end
+    endcase
+    return in_entry[72*q+:64];
   endfunction
 
-  // an unread stored word of either array, or none
-  function automatic bit pick_target(output bit in_array, output int unsigned addr);
+  // a live stored word: read later, held in an output register, or waiting in the stage
+  function automatic bit live(hit_e kind, output int unsigned addr);
     int unsigned unread;
-    bit rsp_ok, in_ok;
-    unread = 32'(5'(u_mgr.u_rsp.queue_q.wr - u_mgr.u_rsp.fetch_q.fetch));
-    rsp_ok = unread > 1 && ecc_corrected[0] + ecc_uncorrectable[0] == ecc_injected[0];
-    in_ok = 2'(u_mgr.in_wr_q - u_mgr.in_rd_q) == 2'd2 &&
-        ecc_corrected[1] + ecc_uncorrectable[1] == ecc_injected[1];
-    if (!rsp_ok && !in_ok) return 1'b0;
-    in_array = in_ok && (!rsp_ok || pick(rng_ecc, 2) == 0);
-    if (in_array) addr = u_mgr.in_rd_q[0] ? 0 : 1;
-    else addr = 32'(4'(u_mgr.u_rsp.fetch_q.fetch + 5'(1 + pick(rng_ecc, unread - 1))));
-    return 1'b1;
+    addr = 0;
+    case (kind)
+      HIT_RSP_RAM: begin
+        unread = 32'(5'(u_mgr.u_rsp.queue_q.wr - u_mgr.u_rsp.fetch_q.fetch));
+        if (unread < 2) return 1'b0;
+        addr = 32'(4'(u_mgr.u_rsp.fetch_q.fetch + 5'(1 + pick(rng_ecc, unread - 1))));
+        return 1'b1;
+      end
+      HIT_IN_RAM: begin
+        addr = u_mgr.u_req.rd_q[0] ? 0 : 1;
+        return 2'(u_mgr.u_req.wr_q - u_mgr.u_req.rd_q) == 2'd2;
+      end
+      HIT_BYPASS: return u_mgr.u_req.bypass_q && u_mgr.u_req.head_valid;
+      HIT_AR: return m_arvalid === 1'b1;
+      HIT_AW: return m_awvalid === 1'b1;
+      HIT_W: return m_wvalid === 1'b1;
+      HIT_STAGE_HEAD: return u_mgr.u_rsp.fetch_q.stage_count != 2'd0;
+      default: return u_mgr.u_rsp.fetch_q.stage_count == 2'd2;
+    endcase
   endfunction
 
-  task automatic inject(bit in_array, int unsigned addr, bit two);
-    int unsigned q, first, second;
-    q = pick(rng_ecc, 5);
-    first = pick(rng_ecc, word_bits(in_array, q));
-    second = (first + 1 + pick(rng_ecc, word_bits(in_array, q) - 1)) % word_bits(in_array, q);
-    if (in_array) begin
-      flip_in(addr, word_base(q) + first);
-      if (two) flip_in(addr, word_base(q) + second);
-    end else begin
-      flip_rsp(addr, word_base(q) + first);
-      if (two) flip_rsp(addr, word_base(q) + second);
+  // every earlier error of the group reported, and every flipped response word popped
+  function automatic bit group_quiet(int unsigned group);
+    if (group == GROUP_REQ)
+      return ecc_corrected[GROUP_REQ] + ecc_uncorrectable[GROUP_REQ] == ecc_injected[GROUP_REQ];
+    if (ecc_corrected[GROUP_RSP] + ecc_uncorrectable[GROUP_RSP] != rsp_ram_flips) return 1'b0;
+    return ecc_double || rsp_flipped_left == rsp_flips;
+  endfunction
+
+  // One or two bits of one code word. A double error in an address register flips check bits
+  // only, so the address that must still be delivered is unchanged.
+  task automatic inject(hit_e kind, int unsigned addr, bit two);
+    int unsigned q, bits, first, second;
+    q = pick(rng_ecc, code_words(kind));
+    bits = word_bits(kind, q);
+    first = pick(rng_ecc, bits);
+    second = (first + 1 + pick(rng_ecc, bits - 1)) % bits;
+    if (two && (kind == HIT_AR || kind == HIT_AW)) begin
+      first = 64 + pick(rng_ecc, 8);
+      second = 64 + (first - 64 + 1 + pick(rng_ecc, 7)) % 8;
     end
-    if (two && q < 4 && (first < 64 || second < 64)) poison.push_back(raw_qword(in_array, addr, q));
-    ecc_injected[in_array]++;
+    case (kind)
+      HIT_IN_RAM: begin
+        flip_in(addr, 72 * q + first);
+        if (two) flip_in(addr, 72 * q + second);
+      end
+      HIT_RSP_RAM: begin
+        flip_rsp(addr, 72 * q + first);
+        if (two) flip_rsp(addr, 72 * q + second);
+      end
+      default: begin
+        logic [511:0] mask;
+        mask = 512'(1) << (72 * q + first);
+        if (two) mask |= 512'(1) << (72 * q + second);
+        flip_reg(kind, mask);
+      end
+    endcase
+    if (two && q < 4 && kind != HIT_AR && kind != HIT_AW && (first < 64 || second < 64))
+      poison[group_of(kind)].push_back(raw_qword(kind, addr, q));
+    ecc_hits[kind]++;
+    ecc_injected[group_of(kind)]++;
+    if (kind == HIT_RSP_RAM) rsp_ram_flips++;
+    if (group_of(kind) == GROUP_RSP) rsp_flips++;
   endtask
 
-  // internal event counts per array, and the loss reaction of the link
+  // double errors go to the words that the bridge decodes, in turn
+  localparam hit_e double_order[6] = '{HIT_RSP_RAM, HIT_IN_RAM, HIT_BYPASS, HIT_AR, HIT_AW, HIT_W};
+
+  // the live word least hit so far, of a group that has reported its last error
+  function automatic bit pick_target(bit two, output hit_e kind, output int unsigned addr);
+    int unsigned start, best_hits, best_addr;
+    bit found;
+    found = 1'b0;
+    best_hits = 0;
+    best_addr = 0;
+    kind = HIT_RSP_RAM;
+    start = pick(rng_ecc, HIT_KINDS);
+    for (int k = 0; k < HIT_KINDS; k++) begin
+      hit_e candidate;
+      int unsigned candidate_addr;
+      candidate = hit_e'((start + k) % HIT_KINDS);
+      if (two && candidate != double_order[ecc_doubles%$size(double_order)]) continue;
+      if (found && ecc_hits[candidate] >= best_hits) continue;
+      if (!group_quiet(group_of(candidate)) || !live(candidate, candidate_addr)) continue;
+      found = 1'b1;
+      kind = candidate;
+      best_hits = ecc_hits[candidate];
+      best_addr = candidate_addr;
+    end
+    addr = best_addr;
+    return found;
+  endfunction
+
+  // internal event counts per group, and the loss reaction of the link
   always @(posedge clk) begin
     if (rst_n) begin
-      if (u_mgr.u_rsp.ecc_q.corrected) ecc_corrected[0]++;
-      if (u_mgr.u_rsp.ecc_q.uncorrectable) ecc_uncorrectable[0]++;
-      if (u_mgr.ecc_q.corrected) ecc_corrected[1]++;
-      if (u_mgr.ecc_q.uncorrectable) ecc_uncorrectable[1]++;
+      if (u_mgr.u_rsp.ecc_q.corrected) ecc_corrected[GROUP_RSP]++;
+      if (u_mgr.u_rsp.ecc_q.uncorrectable) ecc_uncorrectable[GROUP_RSP]++;
+      if (u_mgr.ecc_q.corrected) ecc_corrected[GROUP_REQ]++;
+      if (u_mgr.ecc_q.uncorrectable) ecc_uncorrectable[GROUP_REQ]++;
       if (mgr_loss === 1'b1) ecc_losses++;
     end
   end
@@ -502,47 +656,82 @@
     end
   end
 
+  // every popped response word is a clean code word, or carries exactly one injected flip
+  always @(posedge clk) begin
+    if (rst_n && rsp_pop && !ecc_double) begin
+      for (int q = 0; q <= QWORDS_PER_BEAT; q++) begin
+        int unsigned errors;
+        errors = bench_errors(q < QWORDS_PER_BEAT ? rsp_beat.data[q] : rsp_beat.flag);
+        if (errors == 1 && ecc_enable) rsp_flipped_left++;
+        else if (errors != 0)
+          fail($sformatf("response word %0d popped with %0d bit errors at cycle %0d", q, errors, cycle));
+      end
+      pop_checks++;
+    end
+  end
+
   // no uncorrectable word reaches a port before the loss is signaled
-  function automatic bit poisoned(bit [AXI_DATA_W-1:0] data, int unsigned words);
-    foreach (poison[k]) for (int q = 0; q < words; q++) if (data[64*q+:64] == poison[k]) return 1'b1;
+  function automatic bit poisoned(int unsigned group, bit [AXI_DATA_W-1:0] data, int unsigned words);
+    foreach (poison[group][k])
+    for (int q = 0; q < words; q++) if (data[64*q+:64] == poison[group][k]) return 1'b1;
     return 1'b0;
   endfunction
 
+  // an uncorrectable W register is taken with null strobes, from the bench's own decode
+  int unsigned null_w_beats = 0;
+
   always @(posedge clk) begin
-    if (rst_n && poison.size() > 0) begin
-      if (m_wvalid && m_wready && m_wstrb != '0 && poisoned(m_wdata, 4))
+    if (rst_n && m_wvalid && m_wready) begin
+      bit bad;
+      bad = 1'b0;
+      for (int q = 0; q < 4; q++) bad |= bench_errors(u_mgr.w_code_q[72*q+:72]) > 1;
+      bad |= bench_errors({u_mgr.w_code_q[330-:8], 29'd0, u_mgr.w_code_q[288+:35]}) > 1;
+      if (bad && m_wstrb != '0) fail($sformatf("uncorrectable W beat with strobes at cycle %0d", cycle));
+      if (bad) null_w_beats++;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && poison[GROUP_REQ].size() + poison[GROUP_RSP].size() > 0) begin
+      if (m_wvalid && m_wready && m_wstrb != '0 && poisoned(GROUP_REQ, m_wdata, 4))
         fail($sformatf("uncorrectable W beat delivered at cycle %0d", cycle));
-      if (m_arvalid && m_arready && poisoned(AXI_DATA_W'(m_araddr), 1))
+      if (m_arvalid && m_arready && poisoned(GROUP_REQ, AXI_DATA_W'(m_araddr), 1))
         fail($sformatf("uncorrectable AR delivered at cycle %0d", cycle));
-      if (m_awvalid && m_awready && poisoned(AXI_DATA_W'(m_awaddr), 1))
+      if (m_awvalid && m_awready && poisoned(GROUP_REQ, AXI_DATA_W'(m_awaddr), 1))
         fail($sformatf("uncorrectable AW delivered at cycle %0d", cycle));
-      if (rsp_pop && mgr_loss !== 1'b1 && poisoned(rsp_beat.data, 4))
+      if (rsp_pop && mgr_loss !== 1'b1 && poisoned(GROUP_RSP, beat_data(rsp_beat.data), 4))
         fail($sformatf("uncorrectable response beat popped before the loss at cycle %0d", cycle));
     end
   end
 
   task automatic run_mgr_ecc(bit two);
-    int unsigned target, injected_before, losses_before;
+    int unsigned target, losses_before, pops_before;
     rng_ecc = 32'h3C6E_F372 ^ (seed * 32'h1656_67B1);
     for (int a = 0; a < 2; a++) begin
       ecc_injected[a] = 0;
       ecc_corrected[a] = 0;
       ecc_uncorrectable[a] = 0;
     end
+    for (int k = 0; k < HIT_KINDS; k++) ecc_hits[k] = 0;
+    rsp_ram_flips = 0;
+    rsp_flips = 0;
+    rsp_flipped_left = 0;
+    null_w_beats = 0;
+    pops_before = pop_checks;
+    ecc_double = two;
     ecc_enable = 1'b1;
     losses_before = ecc_losses;
-    target = two ? 24 : 400;
+    target = two ? 40 : 400;
     gen_target = two ? 100000 : 600;
     gen_count = 0;
     gen_enable = 1'b1;
-    injected_before = 0;
     while (ecc_injected[0] + ecc_injected[1] < target) begin
-      bit in_array;
+      hit_e kind;
       int unsigned addr;
       @(negedge clk);
       if (!two && gen_count >= gen_target) gen_count = 0;
-      if (fsm_link_up && pick(rng_ecc, 4) == 0 && pick_target(in_array, addr)) begin
-        #1 inject(in_array, addr, two);
+      if (fsm_link_up && pick(rng_ecc, 4) == 0 && pick_target(two, kind, addr)) begin
+        #1 inject(kind, addr, two);
         if (two) begin
           longint unsigned start;
           start = cycle;
@@ -550,7 +739,7 @@
             @(posedge clk);
           ecc_doubles++;
           if (ecc_losses != losses_before + ecc_doubles)
-            fail($sformatf("no loss %0d cycles after a double error", LOSS_WAIT));
+            fail($sformatf("no loss %0d cycles after a double error in %s", LOSS_WAIT, kind.name()));
           wait_cycles(20 + pick(rng_ecc, 100));
           fsm_link_up = 1'b1;
           gen_enable = 1'b0;
@@ -566,27 +755,56 @@
     wait_quiet();
     ecc_enable = 1'b0;
     if (two) resync();
-    for (int a = 0; a < 2; a++) begin
-      if (ecc_injected[a] == 0) fail($sformatf("array group %0d never hit", a));
-      if (two && (ecc_uncorrectable[a] != ecc_injected[a] || ecc_corrected[a] != 0))
-        fail($sformatf(
-             "array group %0d: %0d double errors, %0d uncorrectable and %0d corrected events",
-             a,
-             ecc_injected[a],
-             ecc_uncorrectable[a],
-             ecc_corrected[a]
-             ));
-      if (!two && (ecc_corrected[a] != ecc_injected[a] || ecc_uncorrectable[a] != 0))
-        fail($sformatf(
-             "array group %0d: %0d single errors, %0d corrected and %0d uncorrectable events",
-             a,
-             ecc_injected[a],
-             ecc_corrected[a],
-             ecc_uncorrectable[a]
-             ));
+    for (int k = 0; k < HIT_KINDS; k++) begin
+      hit_e kind;
+      kind = hit_e'(k);
+      if (ecc_hits[k] == 0 && !(two && (kind == HIT_STAGE_HEAD || kind == HIT_STAGE_TAIL)))
+        fail($sformatf("%s never hit", kind.name()));
     end
-    if (two && ecc_cuts == 0) fail("no cut after a loss");
-    $display("ecc case done at cycle %0d, %0d response and %0d request words, %0d losses", cycle,
-             ecc_injected[0], ecc_injected[1], ecc_losses - losses_before);
-    poison.delete();
+    if (two) begin
+      for (int a = 0; a < 2; a++) begin
+        if (ecc_uncorrectable[a] != ecc_injected[a] || ecc_corrected[a] != 0)
+          fail($sformatf(
+               "group %0d: %0d double errors, %0d uncorrectable and %0d corrected events",
+               a,
+               ecc_injected[a],
+               ecc_uncorrectable[a],
+               ecc_corrected[a]
+               ));
+      end
+      if (ecc_cuts == 0) fail("no cut after a loss");
+      if (null_w_beats != ecc_hits[HIT_W])
+        fail($sformatf("%0d W registers with double errors, %0d taken with null strobes",
+                       ecc_hits[HIT_W], null_w_beats));
+    end else begin
+      if (ecc_corrected[GROUP_REQ] != ecc_injected[GROUP_REQ] ||
+          ecc_uncorrectable[GROUP_REQ] != 0)
+        fail($sformatf(
+             "request side: %0d single errors, %0d corrected and %0d uncorrectable events",
+             ecc_injected[GROUP_REQ],
+             ecc_corrected[GROUP_REQ],
+             ecc_uncorrectable[GROUP_REQ]
+             ));
+      if (ecc_corrected[GROUP_RSP] != rsp_ram_flips || ecc_uncorrectable[GROUP_RSP] != 0)
+        fail($sformatf(
+             "response array: %0d single errors, %0d corrected and %0d uncorrectable events",
+             rsp_ram_flips,
+             ecc_corrected[GROUP_RSP],
+             ecc_uncorrectable[GROUP_RSP]
+             ));
+      if (rsp_flipped_left != rsp_flips)
+        fail($sformatf(
+             "response side: %0d single errors, %0d popped words with one flipped bit",
+             rsp_flips,
+             rsp_flipped_left
+             ));
+      if (pop_checks == pops_before) fail("no popped response word was checked");
+    end
+    $display(
+        "ecc case done at cycle %0d, %0d response and %0d request words, %0d losses, hits %p",
+        cycle, ecc_injected[GROUP_RSP], ecc_injected[GROUP_REQ], ecc_losses - losses_before,
+        ecc_hits);
+    ecc_double = 1'b0;
+    poison[GROUP_REQ].delete();
+    poison[GROUP_RSP].delete();
   endtask
