@@ -349,10 +349,11 @@ Manager bridge
 Request path
 ~~~~~~~~~~~~
 
-Receive entries pass through a two-entry ingress with a registered ready and are
-dispatched by kind from its head. The control fields of each entry (sop, eop,
-kind and ID) are held in a voted register, and the payload in the ingress RAM
-described below. A read header loads the AR output register. A
+Receive entries pass through a two-entry ingress (``ptd_axi_mgr_req``, instance
+``u_req``) with a registered ready and are dispatched by kind from its head. The
+tag of each entry is decoded on arrival, and its control fields (sop, eop, kind
+and ID) are held in a voted register. The payload code words go into the
+ingress RAM described below. A read header loads the AR output register. A
 write header loads the AW output register and opens the write packet with
 AWLEN+1 beats to go. A W beat loads the W output register with WSTRB from its
 flag qword and WLAST on the last beat of the packet. A read header at the head
@@ -388,7 +389,7 @@ then leaves without a gap.
 The offer counts an entry from the second cycle after it is written, one cycle
 later than the write pointer. Its RAM read has then been issued, and the beat
 is in the output stage by the first cycle in which it can be popped. The
-output stage holds two decoded beats. A read is issued while the stage,
+output stage holds two entries as code words. A read is issued while the stage,
 counting the read in flight and this cycle's pop, has room, so one beat per
 cycle keeps flowing. A 64-beat burst at full rate is popped in 64 consecutive
 cycles, and its first beat is popped 11 cycles after the fabric delivers it
@@ -397,12 +398,40 @@ cycles, and its first beat is popped 11 cycles after the fabric delivers it
 Memories and ECC
 ~~~~~~~~~~~~~~~~
 
-Every payload word of the manager bridge is stored as a (72,64) SECDED code
-word. It is encoded where it enters an array or an output register and decoded
-where it leaves. Single errors are corrected. A strobe or response qword keeps
-only its used bits (32 strobes or 2 response bits) and its eight check bits,
-because the other data bits are known to be zero and are restored as zeros in
-front of the decoder. This is a shortened code with the same correction.
+Every payload qword of the manager bridge is carried as a (72,64) SECDED code
+word, with the check bits above the data. Request code words arrive from the
+receive buffer and response code words are made at the fabric pins. From there
+they are stored and registered unchanged, and decoders beside them only check
+the words or drive the pins. No word is decoded and encoded again inside the
+bridge.
+
+.. list-table:: Code words in the manager bridge
+   :header-rows: 1
+
+   * - Word
+     - Made
+     - Decoded
+   * - request data, header and flag qwords
+     - far subordinate bridge, arrive in ``vb_br_entry``
+     - head check of the ingress, and the pins (AR, AW and W registers)
+   * - request tag
+     - far unpacker
+     - on arrival, into the voted ingress control fields
+   * - R data
+     - encoder on RDATA before the response RAM
+     - RAM read check, then the retry transmitter
+   * - B header qword 1 (BID and BRESP)
+     - encoder on BID and BRESP before the response RAM
+     - RAM read check, then the retry transmitter
+   * - response flag qword (RRESP, RLAST, all strobes)
+     - encoder on RRESP and RLAST before the response RAM
+     - RAM read check, then the retry transmitter
+
+A flag qword is stored shortened, as its eight check bits and the data bits
+that can be set. The reserved bits, and the strobes of a response flag, have a
+known value and are restored before a decoder. This is a shortened code with
+the same correction. A B entry carries a flag qword like an R beat with RLAST
+set, which the packer does not send because a B segment uses implied flags.
 
 .. list-table:: Arrays and code registers of the manager bridge
    :header-rows: 1
@@ -411,52 +440,85 @@ front of the decoder. This is a shortened code with the same correction.
      - Words x bits
      - Contents
      - Built as
-   * - request ingress (``u_in_ram``)
-     - 2 x 328
-     - four data code words and the strobe code
+   * - request ingress (``u_req.u_in_ram``)
+     - 2 x 331
+     - four data code words, then the flag code (strobes, response and last)
      - ``ptd_ram_2p``, flops
-   * - ingress bypass
-     - 328
+   * - ingress bypass (``u_req.bypass_code_q``)
+     - 331
      - the entry that becomes the head in the cycle it is written
      - flops
-   * - response ingress (``u_rsp.g_half[0..1].u_ram``)
-     - 2 arrays of 16 x 149
-     - four data code words and the response code, split in halves
+   * - response ingress (``u_rsp.g_half[0].u_ram``)
+     - 16 x 144
+     - code words of qwords 0 and 1
      - ``ptd_ram_2p``, flops
-   * - AR and AW registers
+   * - response ingress (``u_rsp.g_half[1].u_ram``)
+     - 16 x 155
+     - code words of qwords 2 and 3, then the flag code (response and last)
+     - ``ptd_ram_2p``, flops
+   * - AR and AW registers (``ar_code_q``, ``aw_code_q``)
      - 2 x 144
      - header qwords 0 and 1
      - flops
-   * - W register
-     - 328
-     - data and strobe codes
+   * - W register (``w_code_q``)
+     - 331
+     - data and flag codes
+     - flops
+   * - response output stage (``u_rsp.stage_head_q``, ``u_rsp.stage_tail_q``)
+     - 2 x 299
+     - data and flag codes of the next two beats to pop
      - flops
 
-The response entry is 298 bits, and 16 entries (4,768 bits) would exceed the
-4,096-bit limit above which the RAM wrapper maps an array to SRAM macros. The
-entry is split into two arrays of 149 bits (2,384 bits each), which stay in
-flops. A macro of this depth would use nine or ten dual-port 64-word macros
-with three quarters of every macro unused, which costs more area than the
-flops, and the stream ingress is split in the same way.
+Bits 71:0 of every array word hold the whole code word of qword 0 (or qword 2
+in the upper response array). The response entry is split into two arrays
+because 16 entries of 299 bits would exceed the 4,096-bit limit above which the
+RAM wrapper maps an array to SRAM macros. A macro of this depth would use nine
+or ten dual-port 64-word macros with three quarters of every macro unused,
+which costs more area than the flops.
 
 The ingress RAM reads the head one cycle ahead, at the address that the head
 will have after the current cycle's pop. The RAM must not read the word it
 writes, so an entry that becomes the head in the cycle it is written is also
-loaded into the bypass register, and the head is taken from there. The
-request path therefore keeps the timing it had with a flop array. The head is
-decoded, and the corrected words are encoded again when they are loaded into
-an output register, so errors do not accumulate along the path.
+loaded into the bypass register, and the head is taken from there. The head
+is decoded beside the code words to find uncorrectable words and to read the
+burst length. The code words themselves are loaded into the output registers
+as they are, and the pins are driven by decoders on those registers.
+
+A single error is corrected and counted on ``br_reg_corrected`` where a decoder
+of the bridge sees it, as listed below. Because no word is corrected in place,
+a single error in the response RAM or the output stage leaves the bridge in
+``br_pk_beat`` with exactly one flipped bit and is corrected again in the retry
+transmitter.
+
+.. list-table:: Where the manager bridge counts a corrected word
+   :header-rows: 1
+
+   * - Word
+     - Counted
+   * - request tag
+     - when the entry is written into the ingress
+   * - header qwords 2 and 3 and the flag of a header beat
+     - when the header leaves the ingress head
+   * - header qwords 0 and 1, W data and W flag
+     - at the fabric handshake of the AR, AW or W register
+   * - response word
+     - when it is read from the response RAM into the output stage
+   * - response output stage
+     - not in this bridge (the retry transmitter counts it)
 
 Uncorrectable words
 ~~~~~~~~~~~~~~~~~~~
 
-A double error in a manager array word is a loss. The bridge asserts
-``br_fsm_loss`` for one cycle, and the link state machine cuts the session in
-the next cycle. The bridge holds the bad word until the cut.
+A double error found by a decoder of the manager bridge is a loss. The bridge
+asserts ``br_fsm_loss`` for one cycle, and the link state machine cuts the
+session in the next cycle. The bridge holds the bad word until the cut.
 
-* A request ingress head with an uncorrectable word is not dispatched. The
-  cut empties the ingress, and the filler completes a write burst that had
-  started.
+* A request ingress head with an uncorrectable data, header or flag qword, or
+  with an uncorrectable tag, is not dispatched. The cut empties the ingress, and
+  the filler completes a write burst that had started. An entry that arrives
+  with ``data_bad`` or ``tag_bad`` set is held in the same way, but the bridge
+  does not raise ``br_fsm_loss`` or ``br_reg_uncorrectable`` for it, because the
+  receive buffer has already signaled that loss.
 * An uncorrectable response word is found when it is read into the output
   stage, which is at least one cycle before it can be popped. The offer is
   empty from the next cycle until the cut. A beat that had already been
@@ -465,9 +527,12 @@ the next cycle. The bridge holds the bad word until the cut.
   ``br_fsm_loss`` must reach the loss input of the link state machine without
   another register.
 * An uncorrectable W register goes out with all strobes low, so it writes
-  nothing. An uncorrectable AR or AW register is delivered, because AXI4 does
-  not allow ARVALID or AWVALID to fall before the handshake. It is counted and
-  signaled as a loss in the cycle of its handshake.
+  nothing. An uncorrectable AR or AW register is delivered as it decodes,
+  because AXI4 does not allow ARVALID or AWVALID to fall before the handshake.
+  It is counted and signaled as a loss in the cycle of its handshake. In both
+  cases the pins can change while the valid is high.
+* A double error in the response output stage is not seen by the bridge. The
+  retry transmitter finds it and ends the session.
 
 Only the first uncorrectable word before a cut raises ``br_fsm_loss``.
 
@@ -481,8 +546,8 @@ Only the first uncorrectable word before a cut raises ``br_fsm_loss``.
    * - ``br_reg_corrected``
      - out
      - 1
-     - a corrected word was read in the cycle before (ingress dispatch,
-       response stage load, or fabric handshake of an output register)
+     - a corrected word was seen in the cycle before, at one of the points
+       listed above
    * - ``br_reg_uncorrectable``
      - out
      - 1
@@ -521,16 +586,17 @@ The control state of the manager bridge is held in voted registers
    * - Register
      - Bits
      - Contents
-   * - ``u_in_wr``, ``u_in_rd``
+   * - ``u_req.u_in_wr``, ``u_req.u_in_rd``
      - 2 + 2
      - request ingress write and read pointers
-   * - ``u_in_ready``
+   * - ``u_req.u_in_ready``
      - 1
      - ``br_vb_ready``
-   * - ``u_in_meta``
-     - 2 x 9
-     - sop, eop, kind and ID of each ingress entry
-   * - ``u_in_bypass``
+   * - ``u_req.u_in_meta``
+     - 2 x 11
+     - sop, eop, kind and ID of each ingress entry, its bad mark from the
+       receive buffer and its uncorrectable tag
+   * - ``u_req.u_in_bypass``
      - 1
      - head taken from the bypass register
    * - ``u_ar_id``, ``u_aw_id``
@@ -577,22 +643,9 @@ The control state of the manager bridge is held in voted registers
      - 7
      - open response packet and its ID
 
-The voted registers hold 1,811 bits, or 5,433 flops with their three copies.
-The following flops stay plain.
-
-.. list-table:: Plain flops of the manager bridge
-   :header-rows: 1
-
-   * - Flops
-     - Bits
-     - Reason
-   * - arrays and code registers listed above
-     - 2,600
-     - SECDED code words
-   * - response output stage
-     - 2 x 258
-     - decoded beats, one or two cycles before their pop (plain in this
-       release, as the output stages of the other bridges)
+The voted registers hold 1,815 bits, or 5,445 flops with their three copies.
+The arrays and code registers listed under memories and ECC stay plain
+(6,994 bits), because every bit of them belongs to a SECDED code word.
 
 Manager tests
 ~~~~~~~~~~~~~
@@ -617,9 +670,9 @@ voted register must have been upset. The upset paths are the following.
 
 .. code-block:: text
 
-   ptd_axi_tb.u_mgr.u_in_wr
-   ptd_axi_tb.u_mgr.u_in_rd
-   ptd_axi_tb.u_mgr.u_in_ready
+   ptd_axi_tb.u_mgr.u_req.u_in_wr
+   ptd_axi_tb.u_mgr.u_req.u_in_rd
+   ptd_axi_tb.u_mgr.u_req.u_in_ready
    ptd_axi_tb.u_mgr.u_ar_valid
    ptd_axi_tb.u_mgr.u_aw_valid
    ptd_axi_tb.u_mgr.u_w_port
@@ -634,8 +687,8 @@ voted register must have been upset. The upset paths are the following.
    ptd_axi_tb.u_mgr.u_write_track
    ptd_axi_tb.u_mgr.u_rsp.u_queue
    ptd_axi_tb.u_mgr.u_rsp.u_packet
-   ptd_axi_tb.u_mgr.u_in_meta
-   ptd_axi_tb.u_mgr.u_in_bypass
+   ptd_axi_tb.u_mgr.u_req.u_in_meta
+   ptd_axi_tb.u_mgr.u_req.u_in_bypass
    ptd_axi_tb.u_mgr.u_ar_id
    ptd_axi_tb.u_mgr.u_aw_id
    ptd_axi_tb.u_mgr.u_ecc
@@ -643,22 +696,57 @@ voted register must have been upset. The upset paths are the following.
    ptd_axi_tb.u_mgr.u_rsp.u_fetch
    ptd_axi_tb.u_mgr.u_rsp.u_ecc
 
-The ``x`` and ``y`` phases run random traffic while bits of stored words are
-inverted in the arrays (``g_model.memory_q`` of ``u_in_ram``,
-``u_rsp.g_half[0].u_ram`` and ``u_rsp.g_half[1].u_ram``), in the same place in
-both ``u_mgr`` and its lockstep copy, at random cycles. Only words that have
-not been read yet are chosen (the second entry of a full request ingress, or a
-response entry after the prefetch pointer), and an array gets its next error
-only after the previous one has been reported. The ``x`` phase inverts one
-random bit of 400 words. All traffic must be delivered exactly, and the
-corrected events of each array must equal its errors, with no uncorrectable
-event and no loss. The ``y`` phase inverts two bits of one code word of 24
-words, one at a time. Each must give exactly one ``br_fsm_loss`` within 2,000
-cycles and one uncorrectable event, and the bench then cuts the session as the
-link state machine would, in the cycle after the loss. No AR or AW address, W
-beat with strobes, or response beat popped before the loss may hold a
-corrupted qword, and every transaction must complete with its normal response
-or SLVERR.
+The ``x`` and ``y`` phases run random traffic while bits of payload code words
+are inverted in ``u_mgr`` and, at the same place, in its lockstep copy, at
+random cycles. A word is chosen only while it is live (read later, held in an
+output register before its handshake, or waiting in the output stage to be
+popped), and the request and the response side each get their next error only
+after the previous one has been reported or has left the bridge. The testbench
+decodes with its own encoder, built from the Hsiao columns of the code, and
+never with the design's functions.
+
+The ``x`` phase inverts one bit of 400 words and hits every array and code
+register. All traffic must be delivered exactly at the fabric pins and, after
+the far subordinate, at the local master. On the request side the corrected
+events must equal the errors. On the response side the corrected events must
+equal the errors in the response RAM, and every popped word of ``br_pk_beat``
+must be a clean code word or carry exactly one flipped bit, with one such word
+for each error of the response RAM or the output stage. No uncorrectable event
+or loss may occur. Outside these phases every popped word must be clean.
+
+The ``y`` phase inverts two bits of one code word of 40 words, one at a time,
+in turn in the response RAM, the request ingress RAM, the bypass register and
+the AR, AW and W registers. In the AR and AW registers the two bits are check
+bits, so the address that is delivered is the one sent. Each must give exactly
+one ``br_fsm_loss`` within 2,000 cycles and one uncorrectable event, and the
+testbench then cuts the session as the link state machine would, in the cycle
+after the loss. Every W beat whose register decodes as uncorrectable must be
+taken with all strobes low, and their number must equal the double errors of
+the W register. No AR or AW address, W beat with strobes, or response beat
+popped before the loss may hold a corrupted qword, and every transaction must
+complete with its normal response or SLVERR.
+
+Forced payload paths
+~~~~~~~~~~~~~~~~~~~~
+
+Registers are inverted with ``force`` and ``release``. Array words are written
+through the hierarchical path of the RAM model, because a word of an unpacked
+array cannot be forced with a variable address.
+
+.. code-block:: text
+
+   ptd_axi_tb.u_mgr.u_req.u_in_ram.g_model.memory_q
+   ptd_axi_tb.u_mgr.u_req.bypass_code_q
+   ptd_axi_tb.u_mgr.ar_code_q
+   ptd_axi_tb.u_mgr.aw_code_q
+   ptd_axi_tb.u_mgr.w_code_q
+   ptd_axi_tb.u_mgr.u_rsp.g_half[0].u_ram.g_model.memory_q
+   ptd_axi_tb.u_mgr.u_rsp.g_half[1].u_ram.g_model.memory_q
+   ptd_axi_tb.u_mgr.u_rsp.stage_head_q
+   ptd_axi_tb.u_mgr.u_rsp.stage_tail_q
+
+The same paths under ``ptd_axi_tb.u_mgr_shadow`` are inverted in the same
+cycle.
 
 .. list-table:: Manager tests
    :header-rows: 1
@@ -674,7 +762,11 @@ or SLVERR.
      - passes on both simulators
    * - ``axi_mgr_ecc``
      - random traffic, single errors, random traffic, double errors (seed 9)
-     - passes on both simulators
+     - passes on both simulators, 400 single and 40 double errors
+
+These results were taken with the subordinate bridge joined to the code-word
+ports through a test-only adapter, because the subordinate was not yet carrying
+code words.
 
 Ordering
 --------
@@ -725,10 +817,10 @@ Buffers
      - 32 slots each
    * - Manager request ingress
      - code words of receive entries, and their control fields
-     - 2 x 328 bits
+     - 2 x 331 bits
    * - Manager response ingress
-     - code words of R data and response, and the control fields
-     - 2 arrays of 16 x 149 bits
+     - code words of R data, B headers and flags, and the control fields
+     - 16 x 144 and 16 x 155 bits
 
 The subordinate arrays are built from flops because the head committed beat
 must come from flops. The subordinate write data buffer is above 4,096 bits and
