@@ -59,12 +59,26 @@ module ptd_axi_sub
     input logic fsm_link_up,  // requests wait in the queues while the link is down
     // verilator lint_on UNUSEDSIGNAL
     input logic fsm_failed,
+    output logic br_reg_corrected,
+    output logic br_reg_uncorrectable,
+    output logic br_fsm_loss,
     output logic br_reg_mismatch
 );
 
+  localparam int unsigned HDR_QWORDS = 2;
+  localparam int unsigned HDR_CODE_W = HDR_QWORDS * CODE_W;
+
+  /* verilator lint_off UNUSEDSIGNAL */  // the upper header qwords are zero
   mm_hdr_t aw_hdr, ar_hdr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  flag_qword_t w_flag;
+  logic [HDR_CODE_W-1:0] aw_code, ar_code;
+  txc_beat_t w_code;
   logic aw_take, ar_take, w_last_take;
   logic req_reg_mismatch, rsp_reg_mismatch;
+  logic [2:0] loss_mismatch;
+  logic req_corrected, req_uncorrectable, rsp_corrected, rsp_uncorrectable, rsp_loss;
+  logic loss_d, corrected_q, uncorrectable_q;
 
   assign aw_take = s_axi_awvalid && s_axi_awready;
   assign ar_take = s_axi_arvalid && s_axi_arready;
@@ -93,61 +107,121 @@ module ptd_axi_sub
     ar_hdr.prot = s_axi_arprot;
     ar_hdr.qos = s_axi_arqos;
     ar_hdr.region = s_axi_arregion;
+    w_flag = '0;
+    w_flag.strb = s_axi_wstrb;
+    w_flag.last = s_axi_wlast;
   end
+
+  // encoders at the pins
+  for (genvar q = 0; q < HDR_QWORDS; q++) begin : g_hdr_enc
+    ptd_secded_enc u_aw_enc (
+        .data(aw_hdr[q*QWORD_W+:QWORD_W]),
+        .code(aw_code[q*CODE_W+:CODE_W])
+    );
+
+    ptd_secded_enc u_ar_enc (
+        .data(ar_hdr[q*QWORD_W+:QWORD_W]),
+        .code(ar_code[q*CODE_W+:CODE_W])
+    );
+  end
+
+  for (genvar q = 0; q < QWORDS_PER_BEAT; q++) begin : g_w_enc
+    ptd_secded_enc u_enc (
+        .data(s_axi_wdata[q*QWORD_W+:QWORD_W]),
+        .code(w_code.data[q])
+    );
+  end
+
+  ptd_secded_enc u_w_flag_enc (
+      .data(w_flag),
+      .code(w_code.flag)
+  );
 
   // requests toward the far die
   ptd_axi_sub_req u_req (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .axi_aw_hdr     (aw_hdr),
-      .axi_aw_take    (aw_take),
-      .axi_ar_hdr     (ar_hdr),
-      .axi_ar_take    (ar_take),
-      .axi_w_data     (s_axi_wdata),
-      .axi_w_strb     (s_axi_wstrb),
-      .axi_w_last     (s_axi_wlast),
-      .axi_w_valid    (s_axi_wvalid),
-      .axi_w_ready_q  (s_axi_wready),
-      .br_ta_offer    (br_ta_offer),
-      .br_pk_beat     (br_pk_beat),
-      .ta_br_grant    (ta_br_grant),
-      .ta_br_grant_len(ta_br_grant_len),
-      .pk_br_pop      (pk_br_pop),
-      .fsm_cut        (fsm_cut),
-      .fsm_failed     (fsm_failed),
-      .reg_mismatch   (req_reg_mismatch)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .axi_aw_id        (s_axi_awid),
+      .axi_aw_len       (s_axi_awlen),
+      .axi_aw_take      (aw_take),
+      .axi_ar_id        (s_axi_arid),
+      .axi_ar_take      (ar_take),
+      .axi_aw_code      (aw_code),
+      .axi_ar_code      (ar_code),
+      .axi_w_code       (w_code),
+      .axi_w_strb       (s_axi_wstrb),
+      .axi_w_last       (s_axi_wlast),
+      .axi_w_valid      (s_axi_wvalid),
+      .axi_w_ready_q    (s_axi_wready),
+      .br_ta_offer      (br_ta_offer),
+      .br_pk_beat       (br_pk_beat),
+      .ta_br_grant      (ta_br_grant),
+      .ta_br_grant_len  (ta_br_grant_len),
+      .pk_br_pop        (pk_br_pop),
+      .fsm_cut          (fsm_cut),
+      .fsm_failed       (fsm_failed),
+      .reg_corrected    (req_corrected),
+      .reg_uncorrectable(req_uncorrectable),
+      .reg_mismatch     (req_reg_mismatch)
   );
 
   // tracker and responses
   ptd_axi_sub_rsp u_rsp (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .axi_aw_take    (aw_take),
-      .axi_aw_id      (s_axi_awid),
-      .axi_ar_take    (ar_take),
-      .axi_ar_id      (s_axi_arid),
-      .axi_ar_len     (s_axi_arlen),
-      .axi_w_last_take(w_last_take),
-      .axi_aw_ready_q (s_axi_awready),
-      .axi_ar_ready_q (s_axi_arready),
-      .axi_b_id_q     (s_axi_bid),
-      .axi_b_resp_q   (s_axi_bresp),
-      .axi_b_valid_q  (s_axi_bvalid),
-      .axi_b_ready    (s_axi_bready),
-      .axi_r_id_q     (s_axi_rid),
-      .axi_r_data_q   (s_axi_rdata),
-      .axi_r_resp_q   (s_axi_rresp),
-      .axi_r_last_q   (s_axi_rlast),
-      .axi_r_valid_q  (s_axi_rvalid),
-      .axi_r_ready    (s_axi_rready),
-      .vb_br_entry    (vb_br_entry),
-      .vb_br_valid    (vb_br_valid),
-      .br_vb_ready    (br_vb_ready),
-      .fsm_cut        (fsm_cut),
-      .fsm_failed     (fsm_failed),
-      .reg_mismatch   (rsp_reg_mismatch)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .axi_aw_take      (aw_take),
+      .axi_aw_id        (s_axi_awid),
+      .axi_ar_take      (ar_take),
+      .axi_ar_id        (s_axi_arid),
+      .axi_ar_len       (s_axi_arlen),
+      .axi_w_last_take  (w_last_take),
+      .axi_aw_ready_q   (s_axi_awready),
+      .axi_ar_ready_q   (s_axi_arready),
+      .axi_b_id_q       (s_axi_bid),
+      .axi_b_resp_q     (s_axi_bresp),
+      .axi_b_valid_q    (s_axi_bvalid),
+      .axi_b_ready      (s_axi_bready),
+      .axi_r_id_q       (s_axi_rid),
+      .axi_r_data       (s_axi_rdata),
+      .axi_r_resp_q     (s_axi_rresp),
+      .axi_r_last_q     (s_axi_rlast),
+      .axi_r_valid_q    (s_axi_rvalid),
+      .axi_r_ready      (s_axi_rready),
+      .vb_br_entry      (vb_br_entry),
+      .vb_br_valid      (vb_br_valid),
+      .br_vb_ready      (br_vb_ready),
+      .fsm_cut          (fsm_cut),
+      .fsm_failed       (fsm_failed),
+      .reg_corrected    (rsp_corrected),
+      .reg_uncorrectable(rsp_uncorrectable),
+      .reg_loss         (rsp_loss),
+      .reg_mismatch     (rsp_reg_mismatch)
   );
 
-  assign br_reg_mismatch = req_reg_mismatch || rsp_reg_mismatch;
+  // error events, the loss asks the link to cut the session
+  assign loss_d = req_uncorrectable || rsp_loss;
+
+  ptd_tmr_reg u_loss (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (1'b1),
+      .d       (loss_d),
+      .q       (br_fsm_loss),
+      .mismatch(loss_mismatch)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      corrected_q <= 1'b0;
+      uncorrectable_q <= 1'b0;
+    end else begin
+      corrected_q <= req_corrected || rsp_corrected;
+      uncorrectable_q <= req_uncorrectable || rsp_uncorrectable || (rsp_loss && !br_fsm_loss);
+    end
+  end
+
+  assign br_reg_corrected = corrected_q;
+  assign br_reg_uncorrectable = uncorrectable_q;
+  assign br_reg_mismatch = req_reg_mismatch || rsp_reg_mismatch || (|loss_mismatch);
 
 endmodule

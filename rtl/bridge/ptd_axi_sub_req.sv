@@ -1,6 +1,7 @@
 module ptd_axi_sub_req
   import ptd_pkg::*;
 #(
+    parameter int unsigned HDR_CODE_W = 2 * CODE_W,
     parameter int unsigned ADDR_DEPTH = AXI_OUTSTANDING,
     parameter int unsigned W_DEPTH    = INGRESS_DEPTH,
     parameter int unsigned SEG_DEPTH  = 8
@@ -8,13 +9,14 @@ module ptd_axi_sub_req
     input  logic                        clk,
     input  logic                        rst_n,
     // address and write data ingress
-    /* verilator lint_off UNUSEDSIGNAL */  // reserved header bits are not stored
-    input  mm_hdr_t                     axi_aw_hdr,
+    input  logic       [  AXI_ID_W-1:0] axi_aw_id,
+    input  logic       [           7:0] axi_aw_len,
     input  logic                        axi_aw_take,
-    input  mm_hdr_t                     axi_ar_hdr,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic       [  AXI_ID_W-1:0] axi_ar_id,
     input  logic                        axi_ar_take,
-    input  logic       [AXI_DATA_W-1:0] axi_w_data,
+    input  logic       [HDR_CODE_W-1:0] axi_aw_code,
+    input  logic       [HDR_CODE_W-1:0] axi_ar_code,
+    input  txc_beat_t                   axi_w_code,
     input  logic       [AXI_STRB_W-1:0] axi_w_strb,
     input  logic                        axi_w_last,
     input  logic                        axi_w_valid,
@@ -28,6 +30,8 @@ module ptd_axi_sub_req
     // control
     input  logic                        fsm_cut,
     input  logic                        fsm_failed,
+    output logic                        reg_corrected,
+    output logic                        reg_uncorrectable,
     output logic                        reg_mismatch
 );
 
@@ -37,7 +41,9 @@ module ptd_axi_sub_req
   localparam int unsigned BURST_W = 9;
   localparam int unsigned BURST_SEQ_W = 7;
   localparam logic [BYTE_CNT_W-1:0] FULL_BEAT = '1;
-  localparam int unsigned HDR_USED_W = 2 + AXI_ID_W + 4 + 4 + 3 + 4 + 1 + 2 + 3 + 8 + AXI_ADDR_W;
+  localparam int unsigned W_CODE_W = BEAT_CODE_W + CODE_W;
+  localparam int unsigned BEAT_QWORDS = QWORDS_PER_BEAT + 1;
+  localparam int unsigned HDR_QWORDS = HDR_CODE_W / CODE_W;
 
   typedef struct packed {
     logic                 read;
@@ -88,9 +94,9 @@ module ptd_axi_sub_req
   } burst_count_t;
 
   // address queues, the header beats are payload
-  logic [HDR_USED_W-1:0] aw_mem_q[ADDR_DEPTH];
-  logic [HDR_USED_W-1:0] ar_mem_q[ADDR_DEPTH];
-  mm_hdr_t aw_pop_hdr, ar_pop_hdr;
+  logic [HDR_CODE_W-1:0] aw_head_code, ar_head_code;
+  logic [ADDR_IDX_W:0] aw_head_next, ar_head_next;
+  logic aw_pop, ar_pop;
   logic [ADDR_DEPTH-1:0][AXI_ID_W-1:0] ar_id_q, ar_id_d;
   aw_ctrl_t [ADDR_DEPTH-1:0] aw_ctrl_q, aw_ctrl_d;
   aw_ctrl_t write_ctrl;
@@ -100,9 +106,9 @@ module ptd_axi_sub_req
   logic [ADDR_IDX_W:0] aw_wr_q, aw_commit_q, aw_rd_q;
   logic [ADDR_IDX_W:0] ar_wr_q, ar_commit_q, ar_rd_q;
 
-  // write data queue
-  logic [AXI_DATA_W-1:0] w_data_q[W_DEPTH];
-  logic [AXI_STRB_W-1:0] w_strb_q[W_DEPTH];
+  // write data queue, flag code above the data codes
+  logic [W_CODE_W-1:0] w_head_code;
+  logic [W_IDX_W:0] w_head_next;
   logic [W_DEPTH-1:0] w_last_q, w_partial_q;
   logic [W_IDX_W:0] w_wr_q, w_commit_q, w_rd_q;
   w_state_t w_state_q, w_state_d;
@@ -128,6 +134,12 @@ module ptd_axi_sub_req
   logic [2:0] aw_ptr_mismatch, ar_ptr_mismatch, aw_ctrl_mismatch, ar_id_mismatch;
   logic [2:0] w_state_mismatch, w_side_mismatch, seg_mem_mismatch, seg_state_mismatch;
   logic [2:0] open_state_mismatch, burst_count_mismatch;
+  logic [2:0] aw_queue_mismatch, ar_queue_mismatch, w_queue_mismatch;
+  logic [W_CODE_W-1:0] beat_code;
+  logic [BEAT_QWORDS-1:0] beat_single, beat_double;
+  /* verilator lint_off UNUSEDSIGNAL */  // the copy is decoded only for its error flags
+  logic [BEAT_QWORDS*QWORD_W-1:0] beat_data;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [BURST_SEQ_W-1:0] w_out_count_next, drop_count_next;
   logic dropping, w_out_last;
 
@@ -155,8 +167,6 @@ module ptd_axi_sub_req
   assign w_uncommitted = w_wr_q - w_commit_q;
   assign write_ctrl = aw_ctrl_q[aw_commit_q[ADDR_IDX_W-1:0]];
   assign ar_commit_id = ar_id_q[ar_commit_q[ADDR_IDX_W-1:0]];
-  assign aw_pop_hdr = mm_hdr_t'(aw_mem_q[aw_rd_q[ADDR_IDX_W-1:0]]);
-  assign ar_pop_hdr = mm_hdr_t'(ar_mem_q[ar_rd_q[ADDR_IDX_W-1:0]]);
 
   always_comb begin
     write_header = 1'b0;
@@ -226,18 +236,32 @@ module ptd_axi_sub_req
   assign pop_w  = pop_take && !seg_head.read && !(seg_head.header && seg_beat_q == '0);
   assign drop_w = dropping && (w_rd_q != w_wr_q);
 
+  // the unused header qwords and flags are zero, which is their code word
   always_comb begin
     br_pk_beat = '0;
     if (seg_head.read) begin
-      br_pk_beat.data = ar_pop_hdr;
+      br_pk_beat.data[HDR_QWORDS-1:0] = ar_head_code;
     end else if (seg_head.header && seg_beat_q == '0) begin
-      br_pk_beat.data = aw_pop_hdr;
+      br_pk_beat.data[HDR_QWORDS-1:0] = aw_head_code;
     end else begin
-      br_pk_beat.data = w_data_q[w_rd_q[W_IDX_W-1:0]];
-      br_pk_beat.flag[AXI_STRB_W-1:0] = w_strb_q[w_rd_q[W_IDX_W-1:0]];
-      br_pk_beat.flag[AXI_STRB_W+2] = w_last_q[w_rd_q[W_IDX_W-1:0]];
+      {br_pk_beat.flag, br_pk_beat.data} = w_head_code;
     end
   end
+
+  // check of the popped beat, the code words go on unchanged
+  assign beat_code = {br_pk_beat.flag, br_pk_beat.data};
+
+  for (genvar q = 0; q < BEAT_QWORDS; q++) begin : g_beat_check
+    ptd_secded_dec u_dec (
+        .code  (beat_code[q*CODE_W+:CODE_W]),
+        .data  (beat_data[q*QWORD_W+:QWORD_W]),
+        .single(beat_single[q]),
+        .double(beat_double[q])
+    );
+  end
+
+  assign reg_corrected = pop_take && (|beat_single);
+  assign reg_uncorrectable = pop_take && (|beat_double);
 
   // address queue pointers
   always_comb begin
@@ -291,8 +315,8 @@ module ptd_axi_sub_req
   always_comb begin
     aw_ctrl_d = aw_ctrl_q;
     ar_id_d = ar_id_q;
-    aw_ctrl_d[aw_wr_q[ADDR_IDX_W-1:0]] = '{id: axi_aw_hdr.id, len: axi_aw_hdr.len};
-    ar_id_d[ar_wr_q[ADDR_IDX_W-1:0]] = axi_ar_hdr.id;
+    aw_ctrl_d[aw_wr_q[ADDR_IDX_W-1:0]] = '{id: axi_aw_id, len: axi_aw_len};
+    ar_id_d[ar_wr_q[ADDR_IDX_W-1:0]] = axi_ar_id;
   end
 
   ptd_tmr_reg #(
@@ -317,10 +341,41 @@ module ptd_axi_sub_req
       .mismatch(ar_id_mismatch)
   );
 
-  always_ff @(posedge clk) begin
-    if (aw_push) aw_mem_q[aw_wr_q[ADDR_IDX_W-1:0]] <= axi_aw_hdr[HDR_USED_W-1:0];
-    if (ar_push) ar_mem_q[ar_wr_q[ADDR_IDX_W-1:0]] <= axi_ar_hdr[HDR_USED_W-1:0];
-  end
+  // header code words
+  assign aw_pop = pop_take && !seg_head.read && seg_head.header && seg_beat_q == '0;
+  assign ar_pop = pop_take && seg_head.read;
+  assign aw_head_next = fsm_cut ? '0 : aw_rd_q + (ADDR_IDX_W + 1)'(aw_pop);
+  assign ar_head_next = fsm_cut ? '0 : ar_rd_q + (ADDR_IDX_W + 1)'(ar_pop);
+
+  ptd_axi_sub_queue #(
+      .WORDS(ADDR_DEPTH),
+      .WIDTH(HDR_CODE_W)
+  ) u_aw_queue (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .push         (aw_push),
+      .push_ptr     (aw_wr_q),
+      .push_code    (axi_aw_code),
+      .head_move    (aw_pop || fsm_cut),
+      .head_ptr_next(aw_head_next),
+      .head_code    (aw_head_code),
+      .reg_mismatch (aw_queue_mismatch)
+  );
+
+  ptd_axi_sub_queue #(
+      .WORDS(ADDR_DEPTH),
+      .WIDTH(HDR_CODE_W)
+  ) u_ar_queue (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .push         (ar_push),
+      .push_ptr     (ar_wr_q),
+      .push_code    (axi_ar_code),
+      .head_move    (ar_pop || fsm_cut),
+      .head_ptr_next(ar_head_next),
+      .head_code    (ar_head_code),
+      .reg_mismatch (ar_queue_mismatch)
+  );
 
   // write data queue
   always_comb begin
@@ -379,12 +434,22 @@ module ptd_axi_sub_req
   assign w_last_q = w_side_q.last;
   assign w_partial_q = w_side_q.partial;
 
-  always_ff @(posedge clk) begin
-    if (w_push) begin
-      w_data_q[w_wr_q[W_IDX_W-1:0]] <= axi_w_data;
-      w_strb_q[w_wr_q[W_IDX_W-1:0]] <= axi_w_strb;
-    end
-  end
+  assign w_head_next = w_rd_q + (W_IDX_W + 1)'(pop_w || drop_w);
+
+  ptd_axi_sub_queue #(
+      .WORDS(W_DEPTH),
+      .WIDTH(W_CODE_W)
+  ) u_w_queue (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .push         (w_push),
+      .push_ptr     (w_wr_q),
+      .push_code    ({axi_w_code.flag, axi_w_code.data}),
+      .head_move    (pop_w || drop_w),
+      .head_ptr_next(w_head_next),
+      .head_code    (w_head_code),
+      .reg_mismatch (w_queue_mismatch)
+  );
 
   // write bursts accepted and retired, for the discard after a cut
   assign aw_count_next = aw_count_q + BURST_SEQ_W'(axi_aw_take);
@@ -508,7 +573,10 @@ module ptd_axi_sub_req
       seg_mem_mismatch,
       seg_state_mismatch,
       open_state_mismatch,
-      burst_count_mismatch
+      burst_count_mismatch,
+      aw_queue_mismatch,
+      ar_queue_mismatch,
+      w_queue_mismatch
   };
 
 endmodule

@@ -20,18 +20,23 @@ module ptd_axi_sub_rsp
     output logic                       axi_b_valid_q,
     input  logic                       axi_b_ready,
     output logic      [  AXI_ID_W-1:0] axi_r_id_q,
-    output logic      [AXI_DATA_W-1:0] axi_r_data_q,
+    output logic      [AXI_DATA_W-1:0] axi_r_data,
     output logic      [           1:0] axi_r_resp_q,
     output logic                       axi_r_last_q,
     output logic                       axi_r_valid_q,
     input  logic                       axi_r_ready,
     // incoming receive buffer
+    /* verilator lint_off UNUSEDSIGNAL */  // a memory-mapped buffer never passes a bad entry
     input  rx_entry_t                  vb_br_entry,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                       vb_br_valid,
     output logic                       br_vb_ready,
     // control
     input  logic                       fsm_cut,
     input  logic                       fsm_failed,
+    output logic                       reg_corrected,
+    output logic                       reg_uncorrectable,
+    output logic                       reg_loss,
     output logic                       reg_mismatch
 );
 
@@ -40,6 +45,9 @@ module ptd_axi_sub_rsp
   localparam int unsigned READ_INFO_W = 9;
   localparam int unsigned WRITE_INFO_W = 7;
   localparam int unsigned TRACK_W = $clog2(AXI_OUTSTANDING + 1);
+  localparam int unsigned ENTRY_QWORDS = QWORDS_PER_BEAT + 1;
+  localparam int unsigned ENTRY_CODE_W = ENTRY_QWORDS * CODE_W;
+  localparam int unsigned TAG_W = $bits(rx_tag_t);
 
   typedef struct packed {
     logic [IN_IDX_W:0] wr;
@@ -51,6 +59,12 @@ module ptd_axi_sub_rsp
     logic [WRITE_INFO_W-1:0] aw;
     logic [WRITE_INFO_W-1:0] w_in;
   } write_seq_t;
+
+  typedef struct packed {
+    logic                bad;
+    logic                kind;
+    logic [AXI_ID_W-1:0] id;
+  } in_meta_t;
 
   typedef struct packed {
     logic                valid;
@@ -65,16 +79,27 @@ module ptd_axi_sub_rsp
     logic [1:0]          resp;
   } b_port_t;
 
-  // response ingress
-  rx_entry_t in_mem_q[IN_DEPTH];
-  logic [IN_IDX_W:0] in_wr_q, in_rd_q, in_used_next;
+  // response ingress, code words in the queue and the decoded tag voted beside them
+  logic [IN_IDX_W:0] in_wr_q, in_rd_q, in_used_next, in_head_next;
   in_state_t in_state_q, in_state_d;
-  logic in_push, in_pop, in_valid;
+  logic in_push, in_pop, in_valid, in_bad;
+  in_meta_t [IN_DEPTH-1:0] in_meta_q, in_meta_d;
+  in_meta_t in_head;
+  logic [ENTRY_CODE_W-1:0] in_head_code;
+  logic [ENTRY_QWORDS*QWORD_W-1:0] in_head_data;
+  logic [ENTRY_QWORDS-1:0] in_single, in_double, in_counted;
   /* verilator lint_off UNUSEDSIGNAL */  // stream fields and reserved bits do not apply
-  rx_entry_t in_head;
   flag_qword_t in_flag;
   mm_hdr_t in_hdr;
+  rx_tag_t tag_fixed;
+  logic [QWORD_W-1:0] tag_data;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic tag_single, tag_double, tag_outside;
+
+  // r data codes held for the pins
+  beat_code_t r_code_q;
+  logic [QWORDS_PER_BEAT-1:0] r_single, r_double;
+  logic r_take;
 
   // trackers
   logic read_room, write_room;
@@ -106,13 +131,11 @@ module ptd_axi_sub_rsp
   logic r_port_en, b_port_en;
 
   logic read_tracker_mismatch, write_tracker_mismatch;
-  logic [2:0] in_mismatch, write_seq_mismatch;
+  logic [2:0] in_mismatch, in_meta_mismatch, in_queue_mismatch, write_seq_mismatch;
   logic [2:0] write_blocked_mismatch, r_held_mismatch, r_port_mismatch, b_port_mismatch;
 
   assign in_valid = in_wr_q != in_rd_q;
-  assign in_head  = in_mem_q[in_rd_q[IN_IDX_W-1:0]];
-  assign in_flag  = flag_qword_t'(in_head.flag);
-  assign in_hdr   = mm_hdr_t'(in_head.data);
+  assign in_head  = in_meta_q[in_rd_q[IN_IDX_W-1:0]];
   assign in_push  = vb_br_valid && br_vb_ready && !fsm_cut;
 
   always_comb begin
@@ -150,14 +173,69 @@ module ptd_axi_sub_rsp
   assign in_rd_q = in_state_q.rd;
   assign br_vb_ready = in_state_q.ready;
 
-  // entries are payload and tag, not voted
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int i = 0; i < IN_DEPTH; i++) in_mem_q[i] <= '0;
-    end else if (in_push) begin
-      in_mem_q[in_wr_q[IN_IDX_W-1:0]] <= vb_br_entry;
-    end
+  // tag decoded on entry, a correction that names a bit outside the tag is uncorrectable
+  ptd_secded_dec u_tag_dec (
+      .code  ({vb_br_entry.tag.check, QWORD_W'(vb_br_entry.tag.tag)}),
+      .data  (tag_data),
+      .single(tag_single),
+      .double(tag_double)
+  );
+
+  assign tag_fixed   = rx_tag_t'(tag_data[TAG_W-1:0]);
+  assign tag_outside = |tag_data[QWORD_W-1:TAG_W];
+
+  always_comb begin
+    in_meta_d = in_meta_q;
+    in_meta_d[in_wr_q[IN_IDX_W-1:0]] = '{
+        bad: tag_double || tag_outside,
+        kind: tag_fixed.kind,
+        id: tag_fixed.id
+    };
   end
+
+  ptd_tmr_reg #(
+      .WIDTH($bits(in_meta_q))
+  ) u_in_meta (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (in_push),
+      .d       (in_meta_d),
+      .q       (in_meta_q),
+      .mismatch(in_meta_mismatch)
+  );
+
+  // data and flag codes, flag above the data
+  assign in_head_next = fsm_cut ? '0 : in_rd_q + (IN_IDX_W + 1)'(in_pop);
+
+  ptd_axi_sub_queue #(
+      .WORDS(IN_DEPTH),
+      .WIDTH(ENTRY_CODE_W)
+  ) u_in_queue (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .push         (in_push),
+      .push_ptr     (in_wr_q),
+      .push_code    ({vb_br_entry.flag, vb_br_entry.data}),
+      .head_move    (in_pop || fsm_cut),
+      .head_ptr_next(in_head_next),
+      .head_code    (in_head_code),
+      .reg_mismatch (in_queue_mismatch)
+  );
+
+  // A copy of the head is decoded beside the tracker lookup. The flag and the B header feed
+  // the voted port registers corrected, and R data goes on as codes.
+  for (genvar q = 0; q < ENTRY_QWORDS; q++) begin : g_in_check
+    ptd_secded_dec u_dec (
+        .code  (in_head_code[q*CODE_W+:CODE_W]),
+        .data  (in_head_data[q*QWORD_W+:QWORD_W]),
+        .single(in_single[q]),
+        .double(in_double[q])
+    );
+  end
+
+  assign in_flag = flag_qword_t'(in_head_data[BEAT_W+:QWORD_W]);
+  assign in_hdr  = mm_hdr_t'(in_head_data[BEAT_W-1:0]);
+  assign in_bad  = in_valid && (in_head.bad || (|in_double));
 
   // outstanding reads
   ptd_axi_sub_tracker #(
@@ -267,10 +345,10 @@ module ptd_axi_sub_rsp
 
   assign r_drain_go = read_drain_valid && r_free;
   assign r_resp_go = in_valid && in_head.kind == KIND_READ && !fsm_cut && r_free && !r_drain_go &&
-      !read_doomed;
+      !read_doomed && !in_bad;
   assign b_drain_go = write_drain_valid && write_data_done && b_free;
   assign b_resp_go = in_valid && in_head.kind == KIND_WRITE && !fsm_cut && b_free &&
-      !b_drain_go && !write_doomed;
+      !b_drain_go && !write_doomed && !in_bad;
   assign in_pop = r_resp_go || b_resp_go;
 
   always_comb begin
@@ -334,11 +412,29 @@ module ptd_axi_sub_rsp
   assign axi_r_resp_q  = r_port_q.resp;
   assign axi_r_last_q  = r_port_q.last;
 
+  // the all-zero word is a code word
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) axi_r_data_q <= '0;
-    else if (r_drain_go) axi_r_data_q <= '0;
-    else if (r_resp_go) axi_r_data_q <= in_head.data;
+    if (!rst_n) r_code_q <= '0;
+    else if (r_drain_go) r_code_q <= '0;
+    else if (r_resp_go) r_code_q <= in_head_code[BEAT_CODE_W-1:0];
   end
+
+  for (genvar q = 0; q < QWORDS_PER_BEAT; q++) begin : g_r_dec
+    ptd_secded_dec u_dec (
+        .code  (r_code_q[q]),
+        .data  (axi_r_data[q*QWORD_W+:QWORD_W]),
+        .single(r_single[q]),
+        .double(r_double[q])
+    );
+  end
+
+  // error events, r data is counted at the pins and every other word at the ingress head
+  assign r_take = axi_r_valid_q && axi_r_ready;
+  assign in_counted = {1'b1, {QWORDS_PER_BEAT{in_head.kind == KIND_WRITE}}};
+  assign reg_corrected = (in_push && tag_single && !tag_outside) ||
+      (in_pop && (|(in_single & in_counted))) || (r_take && (|r_single));
+  assign reg_uncorrectable = r_take && (|r_double);
+  assign reg_loss = in_bad || reg_uncorrectable;
 
   // b port
   assign b_port_en = b_drain_go || b_resp_go || axi_b_ready;
@@ -375,6 +471,8 @@ module ptd_axi_sub_rsp
 
   assign reg_mismatch = |{
       in_mismatch,
+      in_meta_mismatch,
+      in_queue_mismatch,
       read_tracker_mismatch,
       write_tracker_mismatch,
       write_seq_mismatch,

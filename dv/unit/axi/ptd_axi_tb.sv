@@ -78,6 +78,7 @@ module ptd_axi_tb;
   int unsigned pop_rate = 80;
   bit req_grant_stop = 1'b0;
   logic mgr_corrected, mgr_uncorrectable, mgr_loss;
+  logic sub_corrected, sub_uncorrectable, sub_loss;
 
   ptd_axi_sub u_sub (
       .clk            (clk),
@@ -129,9 +130,12 @@ module ptd_axi_tb;
       .vb_br_entry    (rsp_entry),
       .vb_br_valid    (rsp_entry_valid),
       .br_vb_ready    (rsp_entry_ready),
-      .fsm_cut        (fsm_cut),
-      .fsm_link_up    (fsm_link_up),
-      .fsm_failed     (fsm_failed)
+      .fsm_cut             (fsm_cut),
+      .fsm_link_up         (fsm_link_up),
+      .fsm_failed          (fsm_failed),
+      .br_reg_corrected    (sub_corrected),
+      .br_reg_uncorrectable(sub_uncorrectable),
+      .br_fsm_loss         (sub_loss)
   );
 
   ptd_axi_mgr u_mgr (

@@ -8,6 +8,7 @@ logic [AXI_ID_W-1:0] sub_ref_bid, sub_ref_rid;
 logic [1:0] sub_ref_bresp, sub_ref_rresp;
 logic sub_ref_awready, sub_ref_wready, sub_ref_arready, sub_ref_bvalid, sub_ref_rvalid;
 logic sub_ref_rlast, sub_ref_vb_ready, sub_ref_mismatch;
+logic sub_ref_corrected, sub_ref_uncorrectable, sub_ref_loss;
 logic [AXI_DATA_W-1:0] sub_ref_rdata;
 txc_offer_t sub_ref_offer;
 txc_beat_t sub_ref_beat;
@@ -65,6 +66,9 @@ ptd_axi_sub u_sub_ref (
     .fsm_cut        (u_sub.fsm_cut),
     .fsm_link_up    (u_sub.fsm_link_up),
     .fsm_failed     (u_sub.fsm_failed),
+    .br_reg_corrected    (sub_ref_corrected),
+    .br_reg_uncorrectable(sub_ref_uncorrectable),
+    .br_fsm_loss         (sub_ref_loss),
     .br_reg_mismatch(sub_ref_mismatch)
 );
 
