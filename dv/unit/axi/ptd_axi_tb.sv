@@ -81,55 +81,55 @@ module ptd_axi_tb;
   logic sub_corrected, sub_uncorrectable, sub_loss;
 
   ptd_axi_sub u_sub (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .s_axi_awid     (s_awid),
-      .s_axi_awaddr   (s_awaddr),
-      .s_axi_awlen    (s_awlen),
-      .s_axi_awsize   (s_awsize),
-      .s_axi_awburst  (s_awburst),
-      .s_axi_awlock   (1'b0),
-      .s_axi_awcache  (4'h3),
-      .s_axi_awprot   (3'h2),
-      .s_axi_awqos    (4'h5),
-      .s_axi_awregion (4'h9),
-      .s_axi_awvalid  (s_awvalid),
-      .s_axi_awready  (s_awready),
-      .s_axi_wdata    (s_wdata),
-      .s_axi_wstrb    (s_wstrb),
-      .s_axi_wlast    (s_wlast),
-      .s_axi_wvalid   (s_wvalid),
-      .s_axi_wready   (s_wready),
-      .s_axi_bid      (s_bid),
-      .s_axi_bresp    (s_bresp),
-      .s_axi_bvalid   (s_bvalid),
-      .s_axi_bready   (s_bready),
-      .s_axi_arid     (s_arid),
-      .s_axi_araddr   (s_araddr),
-      .s_axi_arlen    (s_arlen),
-      .s_axi_arsize   (s_arsize),
-      .s_axi_arburst  (s_arburst),
-      .s_axi_arlock   (1'b1),
-      .s_axi_arcache  (4'hA),
-      .s_axi_arprot   (3'h5),
-      .s_axi_arqos    (4'hC),
-      .s_axi_arregion (4'h6),
-      .s_axi_arvalid  (s_arvalid),
-      .s_axi_arready  (s_arready),
-      .s_axi_rid      (s_rid),
-      .s_axi_rdata    (s_rdata),
-      .s_axi_rresp    (s_rresp),
-      .s_axi_rlast    (s_rlast),
-      .s_axi_rvalid   (s_rvalid),
-      .s_axi_rready   (s_rready),
-      .br_ta_offer    (req_offer),
-      .br_pk_beat     (req_beat),
-      .ta_br_grant    (req_grant),
-      .ta_br_grant_len(req_grant_len),
-      .pk_br_pop      (req_pop),
-      .vb_br_entry    (rsp_entry),
-      .vb_br_valid    (rsp_entry_valid),
-      .br_vb_ready    (rsp_entry_ready),
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .s_axi_awid          (s_awid),
+      .s_axi_awaddr        (s_awaddr),
+      .s_axi_awlen         (s_awlen),
+      .s_axi_awsize        (s_awsize),
+      .s_axi_awburst       (s_awburst),
+      .s_axi_awlock        (1'b0),
+      .s_axi_awcache       (4'h3),
+      .s_axi_awprot        (3'h2),
+      .s_axi_awqos         (4'h5),
+      .s_axi_awregion      (4'h9),
+      .s_axi_awvalid       (s_awvalid),
+      .s_axi_awready       (s_awready),
+      .s_axi_wdata         (s_wdata),
+      .s_axi_wstrb         (s_wstrb),
+      .s_axi_wlast         (s_wlast),
+      .s_axi_wvalid        (s_wvalid),
+      .s_axi_wready        (s_wready),
+      .s_axi_bid           (s_bid),
+      .s_axi_bresp         (s_bresp),
+      .s_axi_bvalid        (s_bvalid),
+      .s_axi_bready        (s_bready),
+      .s_axi_arid          (s_arid),
+      .s_axi_araddr        (s_araddr),
+      .s_axi_arlen         (s_arlen),
+      .s_axi_arsize        (s_arsize),
+      .s_axi_arburst       (s_arburst),
+      .s_axi_arlock        (1'b1),
+      .s_axi_arcache       (4'hA),
+      .s_axi_arprot        (3'h5),
+      .s_axi_arqos         (4'hC),
+      .s_axi_arregion      (4'h6),
+      .s_axi_arvalid       (s_arvalid),
+      .s_axi_arready       (s_arready),
+      .s_axi_rid           (s_rid),
+      .s_axi_rdata         (s_rdata),
+      .s_axi_rresp         (s_rresp),
+      .s_axi_rlast         (s_rlast),
+      .s_axi_rvalid        (s_rvalid),
+      .s_axi_rready        (s_rready),
+      .br_ta_offer         (req_offer),
+      .br_pk_beat          (req_beat),
+      .ta_br_grant         (req_grant),
+      .ta_br_grant_len     (req_grant_len),
+      .pk_br_pop           (req_pop),
+      .vb_br_entry         (rsp_entry),
+      .vb_br_valid         (rsp_entry_valid),
+      .br_vb_ready         (rsp_entry_ready),
       .fsm_cut             (fsm_cut),
       .fsm_link_up         (fsm_link_up),
       .fsm_failed          (fsm_failed),
@@ -1158,17 +1158,21 @@ module ptd_axi_tb;
     order_watch = 1'b0;
 
     // a read grant is never followed by another read while the write holds a whole segment
-    last_write = 0;
+    last_write  = 0;
     foreach (grant_kinds[k]) if (!grant_kinds[k]) last_write = k;
     reads_between = 0;
     for (int k = 0; k < last_write; k++) begin
       if (grant_kinds[k]) reads_between++;
       if (k > 0 && grant_kinds[k] && grant_kinds[k-1])
-        fail($sformatf("read granted twice in a row with a whole write segment held, grant %0d", k));
+        fail($sformatf("read granted twice in a row with a whole write segment held, grant %0d", k
+             ));
     end
     if (grant_kinds.size() < 6 || reads_between < 2)
-      fail($sformatf("offer order not exercised: %0d grants, %0d reads before the last write segment",
-                     grant_kinds.size(), reads_between));
+      fail($sformatf(
+           "offer order not exercised: %0d grants, %0d reads before the last write segment",
+           grant_kinds.size(),
+           reads_between
+           ));
     $display("order case done at cycle %0d, %0d grants", cycle, grant_kinds.size());
   endtask
 
@@ -1242,6 +1246,8 @@ module ptd_axi_tb;
         "m": run_mgr_upset();
         "x": run_mgr_ecc(1'b0);
         "y": run_mgr_ecc(1'b1);
+        "p": run_sub_payload();
+        "q": run_sub_double();
         default: fail("unknown phase");
       endcase
     end
