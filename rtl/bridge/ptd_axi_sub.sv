@@ -78,7 +78,14 @@ module ptd_axi_sub
   logic req_reg_mismatch, rsp_reg_mismatch;
   logic [2:0] loss_mismatch;
   logic req_corrected, req_uncorrectable, rsp_corrected, rsp_uncorrectable, rsp_loss;
-  logic loss_d, corrected_q, uncorrectable_q;
+  logic corrected_q, uncorrectable_q;
+
+  typedef struct packed {
+    logic held;
+    logic pulse;
+  } loss_t;
+
+  loss_t loss_d, loss_q;
 
   assign aw_take = s_axi_awvalid && s_axi_awready;
   assign ar_take = s_axi_arvalid && s_axi_arready;
@@ -198,17 +205,22 @@ module ptd_axi_sub
       .reg_mismatch     (rsp_reg_mismatch)
   );
 
-  // error events, the loss asks the link to cut the session
-  assign loss_d = req_uncorrectable || rsp_loss;
+  // error events, a held response entry gives one loss pulse until the cut flushes it
+  assign loss_d.pulse = req_uncorrectable || rsp_uncorrectable || (rsp_loss && !loss_q.held);
+  assign loss_d.held  = rsp_loss;
 
-  ptd_tmr_reg u_loss (
+  ptd_tmr_reg #(
+      .WIDTH($bits(loss_t))
+  ) u_loss (
       .clk     (clk),
       .rst_n   (rst_n),
       .en      (1'b1),
       .d       (loss_d),
-      .q       (br_fsm_loss),
+      .q       (loss_q),
       .mismatch(loss_mismatch)
   );
+
+  assign br_fsm_loss = loss_q.pulse;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -216,7 +228,7 @@ module ptd_axi_sub
       uncorrectable_q <= 1'b0;
     end else begin
       corrected_q <= req_corrected || rsp_corrected;
-      uncorrectable_q <= req_uncorrectable || rsp_uncorrectable || (rsp_loss && !br_fsm_loss);
+      uncorrectable_q <= loss_d.pulse;
     end
   end
 

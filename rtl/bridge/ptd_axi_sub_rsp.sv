@@ -434,7 +434,7 @@ module ptd_axi_sub_rsp
   assign reg_corrected = (in_push && tag_single && !tag_outside) ||
       (in_pop && (|(in_single & in_counted))) || (r_take && (|r_single));
   assign reg_uncorrectable = r_take && (|r_double);
-  assign reg_loss = in_bad || reg_uncorrectable;
+  assign reg_loss = in_bad;
 
   // b port
   assign b_port_en = b_drain_go || b_resp_go || axi_b_ready;
