@@ -69,8 +69,10 @@ Request path
 ~~~~~~~~~~~~
 
 Accepted AW and AR requests are written into two address queues of 32 entries
-each, which hold the 101 used bits of the header beat. W beats are written into
-a 16-entry write data buffer together with WSTRB, WLAST and a partial-strobe bit.
+each, which hold the two used qwords of the header beat as code words. W beats
+are written into a 16-entry write data buffer as four data code words and a flag
+code word that holds WSTRB and WLAST. WLAST and a partial-strobe bit are also
+kept in a voted register, because they steer the offer.
 W beats can arrive before their AW. They wait in the buffer, and WREADY is low
 only while the buffer is full. AWREADY never depends on W.
 
@@ -90,8 +92,16 @@ without a grant, so a grant always refers to the offer of the same cycle. On a g
 by the granted length and a segment record (read or write, header present,
 length) is written into an eight-entry segment order queue. The offer is empty
 while that queue is full. A pop takes the head beat of the head segment from the
-AR queue, the AW queue or the write data buffer. Every source is a flop array,
-so ``br_pk_beat`` comes from flops through a multiplexer.
+AR queue, the AW queue or the write data buffer.
+
+Each queue is a ``ptd_axi_sub_queue``: a ``ptd_ram_2p`` with its head word held
+in the RAM output register. The head is read one cycle ahead, from the pointer
+that the head will have after the current cycle. A word written where the head
+will be is kept in a bypass register instead, because the RAM returns the old
+word when the address being written is read. A voted bit selects the bypass
+register or the RAM output. ``br_pk_beat`` therefore comes from registers
+through a multiplexer, and a word can be popped in the cycle after it is
+written, as before.
 
 Outstanding tracker
 ~~~~~~~~~~~~~~~~~~~
@@ -111,7 +121,11 @@ from the port.
 Response path
 ~~~~~~~~~~~~~
 
-Receive entries pass through a two-entry ingress with a registered ready. A B
+Receive entries pass through a two-entry ingress with a registered ready. The
+tag of each entry is decoded as it is written, and its kind, ID and a bad flag
+are kept in a voted register (``u_in_meta``), so the tracker lookup starts from
+voted state. The data and flag code words are kept in a ``ptd_axi_sub_queue``.
+A B
 entry pops the head of the write list of its ID and is issued on the B channel.
 An R entry decrements the head of the read list of its ID and is issued on the R
 channel with RRESP and RLAST from its flag qword. R beats leave in arrival order,
@@ -213,10 +227,26 @@ from its vote. Related fields share one register, and a table of the tracker
      - ``u_open_state``
      - 17
      - open write packet (open flag, beats left, ID) and the read preference
+   * -
+     - ``u_aw_queue.u_bypass``, ``u_ar_queue.u_bypass``, ``u_w_queue.u_bypass``
+     - 1 each
+     - head taken from the bypass register
+   * - ``ptd_axi_sub``
+     - ``u_loss``
+     - 2
+     - loss pulse and a held response entry
    * - ``ptd_axi_sub_rsp``
      - ``u_in_state``
      - 5
      - response ingress pointers and its ready
+   * -
+     - ``u_in_meta``
+     - 16
+     - kind, ID and bad flag of each ingress entry, from its decoded tag
+   * -
+     - ``u_in_queue.u_bypass``
+     - 1
+     - ingress head taken from the bypass register
    * -
      - ``u_write_seq``
      - 14
@@ -266,35 +296,107 @@ from its vote. Related fields share one register, and a table of the tracker
      - 12
      - drain candidate (valid, ID, head slot)
 
-The voted state totals 4,675 bits, held in 14,025 flops. The flops below stay
-plain because they hold payload, which will carry (72,64) SECDED codes from pin
-to pin. The queued header beats include the AWID and AWLEN that the bridge
-also keeps voted in ``u_aw_ctrl``, because the beat travels as payload while the
-voted copy steers the offer. The bridge has no statistics counters.
+The voted state totals 4,697 bits, held in 14,091 flops.
 
-.. list-table:: Plain flops
+Payload code words
+~~~~~~~~~~~~~~~~~~
+
+Payload carries (72,64) SECDED code words through the bridge, with the check
+bits above the data and qword 0 in the low bits. Every RAM word keeps a whole
+code word in bits 71:0.
+
+.. list-table:: Code words in the subordinate bridge
    :header-rows: 1
-   :widths: 30 15 55
+   :widths: 25 35 40
 
-   * - Flops
+   * - Payload
+     - Encoded
+     - Decoded
+   * - AW and AR header qwords 0 and 1
+     - at the pins, before the queue
+     - copy of the popped beat, for the error outputs only
+   * - W data and the flag qword (WSTRB, WLAST)
+     - at the pins, before the buffer
+     - copy of the popped beat, for the error outputs only
+   * - header qwords 2 and 3, flag qword of a header beat
+     - all zero, which is a code word
+     - copy of the popped beat
+   * - response entry tag
+     - by the unpacker
+     - as the entry is written, into ``u_in_meta``
+   * - response entry data and flag qwords
+     - by the retry receiver
+     - copy of the ingress head, every qword
+   * - R data
+     - by the retry receiver, or all zero for an error completion
+     - combinationally from the R code register to RDATA
+
+The code words go to the packer unchanged, and a popped beat with a single
+error leaves with that error, which the retry transmitter corrects. RRESP,
+RLAST and BRESP are loaded into the voted port registers from the corrected
+flag qword and header, and RDATA is decoded from the R code register.
+
+A single error is counted once, on ``br_reg_corrected``, where the word is
+consumed: when a request beat is popped, when a response entry is written (tag)
+or popped (flag qword, and every qword of a B entry), and when an R beat is
+taken at the port (R data). A double error is a loss. In a popped request beat
+it raises ``br_fsm_loss`` and ``br_reg_uncorrectable``, and the beat still goes
+to the packer, where the retry transmitter inverts the CRC of its flit. A tag
+with a double error, or with a correction that names a bit outside the tag, and
+a response entry with a double error in any qword are held at the ingress head,
+which raises one loss pulse. The cut flushes the entry, and its transaction
+completes with SLVERR. A double error in the R code register is found when the
+beat is taken and raises the loss in the next cycle.
+
+.. list-table:: Error outputs of ``ptd_axi_sub``
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``br_reg_corrected``
+     - out
+     - 1
+     - a single error was corrected in the cycle before
+   * - ``br_reg_uncorrectable``
+     - out
+     - 1
+     - an uncorrectable word was found in the cycle before
+   * - ``br_fsm_loss``
+     - out
+     - 1
+     - one-cycle loss event for the link state machine
+
+All three outputs are registered. Events in one cycle give one pulse.
+
+.. list-table:: Plain payload registers and arrays
+   :header-rows: 1
+   :widths: 35 15 50
+
+   * - Registers
      - Bits
      - Contents
-   * - ``aw_mem_q``, ``ar_mem_q``
-     - 3,232 each
-     - AW and AR header beats (101 used bits, 32 entries)
-   * - ``w_data_q``, ``w_strb_q``
-     - 4,096 and 512
-     - W data and WSTRB (16 entries)
-   * - ``in_mem_q``
-     - 670
-     - response ingress entries, data, flag qword and side fields
-   * - ``axi_r_data_q``
-     - 256
-     - RDATA
+   * - ``u_aw_queue``, ``u_ar_queue``
+     - 32 x 144 each
+     - AW and AR header code words, RAM output and bypass register
+   * - ``u_w_queue``
+     - 16 x 360
+     - W data and flag code words, RAM output and bypass register
+   * - ``u_rsp.u_in_queue``
+     - 2 x 360
+     - response ingress data and flag code words, RAM output and bypass
+       register
+   * - ``u_rsp.r_code_q``
+     - 288
+     - R data code words
 
-A voter follows every voted flop and adds about two gate levels to each path
-that starts there. The next-state logic is unchanged, so the longest paths
-remain those listed under Reset and timing.
+The queued header beats include the AWID and AWLEN that the bridge also keeps
+voted in ``u_aw_ctrl``, because the beat travels as payload while the voted
+copy steers the offer. The bridge has no statistics counters. A voter follows
+every voted flop and adds about two gate levels to each path that starts there.
+The ingress head decode runs beside the tracker lookup and only gates the
+response at its end.
 
 Upset test
 ~~~~~~~~~~
@@ -307,7 +409,7 @@ and popped request beats wherever their valid qualifies them. The
 second bridge's ``br_reg_mismatch`` must stay low. During the run the test
 flips one random bit of one random copy of a voted register, at a random
 cycle 1 to 24 cycles after the previous upset. Every register is hit once
-per round, in a new order, for 50 rounds. The number of cycles in which
+per round, in a new order, for 50 rounds (40 registers). The number of cycles in which
 ``br_reg_mismatch`` is high must equal the number of upsets, every register and
 every copy index must have been used, and the campaign must finish before the
 test ends.
@@ -317,8 +419,10 @@ The upset paths, relative to the subordinate bridge, are:
 * ``u_req.u_aw_ptr``, ``u_req.u_ar_ptr``, ``u_req.u_aw_ctrl``,
   ``u_req.u_ar_id``, ``u_req.u_w_state``, ``u_req.u_w_side``,
   ``u_req.u_burst_count``, ``u_req.u_seg_mem``, ``u_req.u_seg_state``,
-  ``u_req.u_open_state``
-* ``u_rsp.u_in_state``, ``u_rsp.u_write_seq``, ``u_rsp.u_write_blocked``,
+  ``u_req.u_open_state``, and ``u_bypass`` of ``u_req.u_aw_queue``,
+  ``u_req.u_ar_queue`` and ``u_req.u_w_queue``
+* ``u_loss``
+* ``u_rsp.u_in_state``, ``u_rsp.u_in_meta``, ``u_rsp.u_in_queue.u_bypass``, ``u_rsp.u_write_seq``, ``u_rsp.u_write_blocked``,
   ``u_rsp.u_r_held``, ``u_rsp.u_r_port``, ``u_rsp.u_b_port``
 * ``u_rsp.u_read_tracker`` and ``u_rsp.u_write_tracker``, each with
   ``u_total``, ``u_count``, ``u_doomed``, ``u_slot_busy``, ``u_slot_next``,
@@ -333,14 +437,65 @@ The upset paths, relative to the subordinate bridge, are:
      - Lockstep checks
      - Result
    * - Poppy
-     - 1,700
-     - 1,700
-     - 21,429
+     - 2,000
+     - 2,000
+     - 25,020
      - pass
    * - Verilator
-     - 1,700
-     - 1,700
-     - 21,429
+     - 2,000
+     - 2,000
+     - 25,020
+     - pass
+
+Payload upset test
+~~~~~~~~~~~~~~~~~~
+
+``axi_sub_payload`` runs the unit testbench with phases random, payload, double
+and random (seed 13). The payload phase keeps random traffic running and flips
+one bit of one qword code in one payload word at a time. The word must hold an
+entry that is still to be consumed and must equal the same word of the lockstep
+bridge. The next flip waits until the flip before it has been counted. Each
+flip must give exactly one ``br_reg_corrected`` pulse within 30,000 cycles. The
+thirteen targets are hit in a new order in each of eight rounds, and each must
+be hit at least once. Every popped request beat may differ from the lockstep
+beat by at most one bit per qword code, and the check bits of every lockstep
+beat must match an encoder written in the testbench. RDATA must equal the
+lockstep bridge and the reference memory exactly.
+
+The double phase flips two bits of one qword code in a W buffer RAM word, an AR
+queue RAM word and the ingress RAM output register, in both bridges, in three
+separate cases. Each must raise ``br_fsm_loss`` and ``br_reg_uncorrectable``.
+The testbench then cuts the session, and every transaction open at the cut must
+complete, with at least one SLVERR.
+
+Forced payload paths
+^^^^^^^^^^^^^^^^^^^^
+
+RAM words are changed by assignment and registers with ``force`` and
+``release``. The paths, relative to the subordinate bridge, are:
+
+* ``u_req.u_aw_queue``, ``u_req.u_ar_queue``, ``u_req.u_w_queue`` and
+  ``u_rsp.u_in_queue``, each with ``u_ram.g_model.memory_q[i]`` (a live word
+  behind the head), ``u_ram.g_model.rd_data_q`` and ``bypass_code_q`` (the head)
+* ``u_rsp.r_code_q``, while RVALID is high and RREADY low
+
+.. list-table:: Payload upset test results
+   :header-rows: 1
+
+   * - Simulator
+     - Flips
+     - Corrections
+     - Flipped request beats
+     - Result
+   * - Poppy
+     - 103
+     - 103
+     - 71
+     - pass
+   * - Verilator
+     - 103
+     - 103
+     - 71
      - pass
 
 Manager bridge
@@ -798,20 +953,20 @@ Buffers
      - Contents
      - Size
    * - Subordinate AW queue
-     - accepted AW fields, held, committed or waiting to be popped
-     - 32 x 101 bits
+     - code words of the accepted AW fields
+     - 32 x 144 bits
    * - Subordinate AR queue
-     - accepted AR fields
-     - 32 x 101 bits
+     - code words of the accepted AR fields
+     - 32 x 144 bits
    * - Subordinate write data buffer
-     - W data, WSTRB, WLAST, partial-strobe bit
-     - 16 x 290 bits
+     - code words of W data and of WSTRB with WLAST
+     - 16 x 360 bits
    * - Subordinate segment order queue
      - granted segments (read or write, header, length)
      - 8 x 6 bits
    * - Subordinate response ingress
-     - receive entries
-     - 2 entries
+     - code words of data and flag qword, and the voted kind and ID
+     - 2 x 360 bits
    * - Subordinate trackers
      - two sets of 32 slots, with per-ID head, tail, count and doomed count
      - 32 slots each
@@ -822,10 +977,9 @@ Buffers
      - code words of R data, B headers and flags, and the control fields
      - 16 x 144 and 16 x 155 bits
 
-The subordinate arrays are built from flops because the head committed beat
-must come from flops. The subordinate write data buffer is above 4,096 bits and
-is a candidate for a RAM with a prefetch register. The manager arrays are
-described in its own section.
+The subordinate arrays sit behind ``ptd_ram_2p``. The AW, AR and W arrays are
+above 4,096 bits and become macros where the macros are built in. The manager
+arrays are described in its own section.
 
 Reset and timing
 ----------------
@@ -895,6 +1049,8 @@ issued. Per-ID order, RLAST and every response code are checked.
        order, response rate (seed 1)
    * - ``axi_bridges_slow``
      - slow link, failed, cut, slow link, copying DMA (seed 7)
+   * - ``axi_sub_payload``
+     - random traffic, payload upsets, double errors, random traffic (seed 13)
 
 The limits phase makes every memory response take 300 cycles and issues short
 transactions, first writes only and then mixed, and fails unless the manager port
