@@ -732,7 +732,7 @@ Link states: 0 disabled, 1 HELLO, 2 LANE_TEST, 3 LANE_REPORT, 4 DESKEW, 5 LINK_U
    * - 8
      - retrain
    * - 9
-     - corrected memory word
+     - corrected payload word
    * - 10
      - upset in a voted register outside the link state machine
 
@@ -765,7 +765,7 @@ Link states: 0 disabled, 1 HELLO, 2 LANE_TEST, 3 LANE_REPORT, 4 DESKEW, 5 LINK_U
      - losses of channel 0 to 3: cuts that found data of the channel, and uncorrectable stream buffer
        entries
    * - 16
-     - replayed words corrected
+     - beats sent, new or replayed, in which the retry transmitter corrected a word
    * - 17
      - training attempts
    * - 18
@@ -773,7 +773,7 @@ Link states: 0 disabled, 1 HELLO, 2 LANE_TEST, 3 LANE_REPORT, 4 DESKEW, 5 LINK_U
    * - 19
      - flits received with a good CRC
    * - 20
-     - receive and ingress buffer words corrected
+     - cycles in which a buffer, the unpacker or a bridge corrected a payload word
    * - 21
      - cycles in which a copy of a voted register outside the link state machine differed from the vote
 

@@ -196,7 +196,7 @@ one cycle later.
      - retrain
    * - 9
      - ``ERR_CORRECTED``
-     - corrected memory word
+     - corrected payload word
    * - 10
      - ``ERR_UPSET``
      - upset in a voted register outside the link state machine
@@ -249,7 +249,7 @@ to the counter clears it. An event in the cycle of the clearing write is counted
      - cuts that found data of channel 0 to 3
    * - 16
      - ``CNT_REPLAY_CORRECT``
-     - replayed words corrected
+     - beats sent, new or replayed, in which the retry transmitter corrected a word
    * - 17
      - ``CNT_TRAIN_ATTEMPT``
      - training attempts
@@ -261,7 +261,7 @@ to the counter clears it. An event in the cycle of the clearing write is counted
      - flits received with a good CRC
    * - 20
      - ``CNT_BUFFER_CORRECT``
-     - receive and ingress buffer words corrected
+     - cycles in which a buffer, the unpacker or a bridge corrected a payload word
    * - 21
      - ``CNT_UPSET``
      - cycles in which a copy of a voted register outside the link state machine differed from the vote
