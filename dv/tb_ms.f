@@ -12,3 +12,4 @@ dv/tb/tb_upset.sv
 dv/tb/tb_test.sv
 dv/tb/tb_top_ms.sv
 dv/tb/tb_upset_ms.sv
+dv/tb/tb_ecc_ms.sv

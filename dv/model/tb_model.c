@@ -14,10 +14,14 @@ enum { RESP_OKAY = 0, RESP_SLVERR = 2, RESP_DECERR = 3 };
 
 /* stream scoreboard */
 
+enum { DAMAGE_NONE = 0, DAMAGE_DATA = 1, DAMAGE_TAG = 2 };
+
 typedef struct packet {
   uint8_t *bytes;
   int len, cap, complete;
   int maybe_lost, truncated, stale;
+  long long first_beat;
+  int damage, damage_beat, damage_qword;
   struct packet *next;
 } packet_t;
 
@@ -25,6 +29,7 @@ typedef struct {
   packet_t *head, *tail;
   packet_t *open;
   int in_packet, offset, detached;
+  long long sent_beats, damaged, damage_seen;
   long long sent_packets, recv_packets, recv_beats, aborted, dropped, errors, abandoned, reset_dropped;
 } stream_t;
 
@@ -219,6 +224,8 @@ void tbm_axis_sent(int die, int ch, const svBitVecVal *data, int keep, int last,
   packet_t *p = s->open;
   int k;
 
+  s->sent_beats++;
+
   /* the rest of a packet that was cut while the source still sent it is dropped by the adapter */
   if (s->detached) {
     if (last) {
@@ -232,6 +239,7 @@ void tbm_axis_sent(int die, int ch, const svBitVecVal *data, int keep, int last,
   if (!p) {
     p = (packet_t *)calloc(1, sizeof(packet_t));
     p->maybe_lost = loss_window || now <= lossy_until[die];
+    p->first_beat = s->sent_beats - 1;
     if (s->tail)
       s->tail->next = p;
     else
@@ -251,6 +259,43 @@ void tbm_axis_sent(int die, int ch, const svBitVecVal *data, int keep, int last,
     s->open = NULL;
     s->sent_packets++;
   }
+}
+
+/* beats are counted from the first one that the source of the die handed over, which is also the order in which
+   they are written to the receive buffer of the far die as long as no session was cut */
+static packet_t *beat_packet(stream_t *s, long long beat, int *index) {
+  packet_t *p;
+  for (p = s->head; p; p = p->next) {
+    long long beats = (p->len + 31) / 32;
+    if (beat >= p->first_beat && beat < p->first_beat + beats) {
+      *index = (int)(beat - p->first_beat);
+      return p;
+    }
+  }
+  return NULL;
+}
+
+int tbm_axis_beat_bytes(int die, int ch, long long beat) {
+  int index, n;
+  packet_t *p = beat_packet(&streams[die][ch], beat, &index);
+  if (!p) return -1;
+  n = p->len - 32 * index;
+  return n > 32 ? 32 : n;
+}
+
+/* an uncorrectable word in the receive buffer: a bad data qword lets the packet run to its end with TUSER on
+   its last beat, and a bad tag replaces that beat with the abort beat and drops the rest of the packet */
+int tbm_axis_damage(int die, int ch, long long beat, int kind, int qword) {
+  stream_t *s = &streams[die][ch];
+  int index;
+  packet_t *p = beat_packet(s, beat, &index);
+  if (!p || p->damage != DAMAGE_NONE || p->maybe_lost) return 0;
+  if (s->head == p && s->in_packet && s->offset > 32 * index) return 0;
+  p->damage = kind;
+  p->damage_beat = index;
+  p->damage_qword = qword;
+  s->damaged++;
+  return 1;
 }
 
 /* the source of a die in reset leaves its open packet unfinished */
@@ -287,6 +332,15 @@ static int beat_matches(const packet_t *p, int offset, const uint8_t *bytes) {
   return 1;
 }
 
+/* the qword whose code took a double error may arrive with any value */
+static int damaged_beat_matches(const packet_t *p, int offset, const uint8_t *bytes) {
+  int n = p->len - offset, k;
+  if (n > 32) n = 32;
+  for (k = 0; k < n; k++)
+    if (k / 8 != p->damage_qword && p->bytes[offset + k] != bytes[k]) return 0;
+  return 1;
+}
+
 int tbm_axis_recv(int die, int ch, const svBitVecVal *data, int keep, int last, int user) {
   stream_t *s = &streams[1 - die][ch];
   const uint8_t *bytes = (const uint8_t *)data;
@@ -295,7 +349,22 @@ int tbm_axis_recv(int die, int ch, const svBitVecVal *data, int keep, int last, 
   uint32_t want_keep;
 
   s->recv_beats++;
-  if (user) {
+  p = s->head;
+  if (user && p && p->damage == DAMAGE_TAG && s->offset == 32 * p->damage_beat) {
+    for (k = 0; k < 32; k++)
+      if (bytes[k]) bad = 1;
+    if (bad || !last || keep != 0) {
+      if (report())
+        printf("Error: stream %d to die %d: abort beat for a bad tag with last %d keep %08x%s\n", ch, die, last, keep,
+               bad ? " and non-zero TDATA" : "");
+      s->errors++;
+      bad = 1;
+    }
+    s->damage_seen++;
+    stream_pop(s);
+    return bad;
+  }
+  if (user && !(p && p->damage == DAMAGE_DATA)) {
     if (!s->in_packet || !s->head || !s->head->maybe_lost || !last || keep != 0) {
       if (report())
         printf("Error: stream %d to die %d: TUSER beat (last %d keep %08x) without a loss of an open packet\n", ch,
@@ -336,12 +405,29 @@ int tbm_axis_recv(int die, int ch, const svBitVecVal *data, int keep, int last, 
   }
 
   p = s->head;
+  if (p->damage == DAMAGE_TAG && s->offset == 32 * p->damage_beat) {
+    if (report())
+      printf("Error: stream %d to die %d: packet %lld byte %d: a data beat where the bad tag must end the packet\n", ch,
+             die, s->recv_packets, s->offset);
+    s->errors++;
+    bad = 1;
+  }
   n = p->len - s->offset;
   if (n > 32) n = 32;
   if (n < 0) n = 0;
   want_keep = n == 32 ? 0xffffffffu : ((1u << n) - 1);
   want_last = p->complete && !p->truncated && s->offset + 32 >= p->len;
-  if (n == 0 || !beat_matches(p, s->offset, bytes) || (uint32_t)keep != want_keep || last != want_last) {
+  if (p->damage == DAMAGE_DATA && user != (want_last && last)) {
+    if (report())
+      printf("Error: stream %d to die %d: packet %lld byte %d with a bad data qword: TUSER %d on a beat with last %d\n",
+             ch, die, s->recv_packets, s->offset, user, last);
+    s->errors++;
+    bad = 1;
+  }
+  if (n == 0 ||
+      !(p->damage == DAMAGE_DATA && s->offset == 32 * p->damage_beat ? damaged_beat_matches(p, s->offset, bytes)
+                                                                     : beat_matches(p, s->offset, bytes)) ||
+      (uint32_t)keep != want_keep || last != want_last) {
     if (report()) {
       printf("Error: stream %d to die %d: packet %lld (length %d%s) byte %d: keep %08x want %08x, last %d want %d\n",
              ch, die, s->recv_packets, p->len, p->complete ? "" : " so far", s->offset, keep, want_keep, last,
@@ -368,6 +454,7 @@ int tbm_axis_recv(int die, int ch, const svBitVecVal *data, int keep, int last, 
   s->offset += 32;
   if (last && p->complete) {
     s->recv_packets++;
+    if (p->damage == DAMAGE_DATA) s->damage_seen++;
     stream_pop(s);
   }
   return bad;
@@ -773,6 +860,8 @@ long long tbm_stream_count(int die, int ch, int what) {
     case 4: return s->dropped;
     case 6: return s->abandoned;
     case 7: return s->reset_dropped;
+    case 8: return s->damaged;
+    case 9: return s->damage_seen;
     default: return s->recv_beats;
   }
 }

@@ -62,6 +62,7 @@ package tb_pkg;
   localparam int CountReplayCorrect = 16;
   localparam int CountAttempts = 17;
   localparam int CountGoodFlits = 19;
+  localparam int CountBufferCorrect = 20;
   localparam int CountUpset = 21;
 
   // upsets forced into one die
@@ -188,6 +189,18 @@ package tb_pkg;
     input int keep,
     input int last,
     input int user
+  );
+  import "DPI-C" function int tbm_axis_beat_bytes(
+    input int die,
+    input int ch,
+    input longint beat
+  );
+  import "DPI-C" function int tbm_axis_damage(
+    input int die,
+    input int ch,
+    input longint beat,
+    input int kind,
+    input int qword
   );
   import "DPI-C" function int tbm_axis_pending(
     input int die,

@@ -400,6 +400,7 @@ module tb_test #(
 
   `include "tb_test_rate.svh"
   `include "tb_test_upset.svh"
+  `include "tb_test_ecc.svh"
 
   task automatic test_bit_errors();
     real clean, noisy;
@@ -2040,6 +2041,7 @@ module tb_test #(
       "repair_second": test_repair_second();
       "reset_traffic": test_reset_traffic();
       "stuck_traffic": test_stuck_traffic();
+      "ecc": test_ecc();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
