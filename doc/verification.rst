@@ -131,6 +131,9 @@ Features and tests
        packet, loss bit and interrupt on both dies, a new session, exact delivery afterwards
      - ``top_loss_traffic_*``, ``top_replay_double_*``, ``top_repair_second_*``, ``top_reset_traffic0_*``,
        ``top_reset_traffic1_*``
+   * - single and double errors in stored words of the stream receive and ingress buffers, the request and
+       response buffers of MS and the AXI4 manager's arrays, with their counters, TUSER, loss bit and interrupt
+     - ``top_ecc_stream_*``, ``top_ecc_ingress_*``, ``top_ecc_mm_receive_ms``, ``top_ecc_manager_ms``
    * - single upsets in one copy of the voted registers of every unit of both dies under full traffic,
        single-bit errors in stored receive, ingress and replay words, and the upset counters
      - ``top_upset_ms``, ``top_upset_s4``
@@ -279,6 +282,89 @@ flit in slot ``s`` (its sequence number modulo 32) lives in bank ``(k mod 4 + s)
 Flits are corrupted on the wire by the PHY model, which inverts one CRC bit of a chosen flit: the first
 transmission of a sequence number, a given flit of the next replay, or the next flit that carries a NAK.
 
+Buffer code words
+-----------------
+
+The ``top_ecc_*`` tests flip one or two bits of a stored code word in every buffer class except the replay RAM,
+under the background traffic of the fault tests. The injector (``tb_ecc_ms`` or ``tb_ecc_s4``, bound into the
+testbench top) follows the write and read ports of each RAM wrapper below, and a word is pending from its write
+until the next read of its address. The test holds off whatever drains the buffer, so that entries wait, flips
+the newest pending word on a falling clock edge, releases the stall, and then requires a read of that word.
+
+Every error is placed in one code, except that a single error in a request, response or ingress buffer word may
+fall anywhere in the word. In a stream receive buffer it goes into the code of a data qword that holds valid bytes,
+or into the tag's eight check bits, and in the other buffers into bits 71:0. A single error must raise
+``CNT_BUFFER_CORRECT`` by exactly one and set the corrected bit, while ``CNT_UNCORRECTABLE``, the loss bit, the
+interrupt and delivery stay unchanged.
+
+.. list-table:: Outcome of a double error
+   :header-rows: 1
+   :widths: 30 70
+
+   * - word
+     - checked outcome
+   * - stream receive buffer, data qword
+     - the packet arrives whole with TUSER on its TLAST beat, and only the bad qword is not compared
+   * - stream receive buffer, tag
+     - the packet ends at that beat with the abort beat, or is the abort beat alone when the beat started it,
+       and the rest of the packet is dropped
+   * - stream ingress buffer, request and response buffers of MS, manager input and response arrays
+     - a loss, which the reference model predicts as for ``top_replay_double``: both dies cut the session with
+       the loss bit, the interrupt and a loss counter, outstanding transactions end with SLVERR, a new session
+       starts at sequence 0 and later traffic is exact
+
+After a stream receive buffer error the session must go on, with the loss bit, the uncorrectable bit, the interrupt,
+the channel's loss counter and ``CNT_UNCORRECTABLE`` each raised by one, and the interrupt must fall when
+``ERR_STATUS`` is cleared. After a loss ``CNT_UNCORRECTABLE`` of the die that read the word must rise by exactly one.
+Every other packet and response must match the reference model exactly.
+
+The reference model learns which packet a flip damages from the write count of the flipped word, less the writes
+counted before traffic started. That count is the index of the beat in the order in which the source handed its
+beats over, which holds only while no session has been cut, so the stream receive buffer test cuts none.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - forced path, relative to ``g_die[d].u_dut``
+     - words
+   * - ``u_link_core.g_vc_buffer[v].u_rx_vc_buffer.u_ram``, ``v`` 0 to 3
+     - 128, the codes of data qwords 0 to 3 (qword ``q`` at bits ``72q+71:72q``), the tag, and its eight check
+       bits at the top
+   * - ``u_axis_tx<c>.g_half[h].u_ram``, ``h`` 0 and 1
+     - 16, the codes of qwords ``2h`` (bits 71:0) and ``2h+1``
+   * - ``u_axi_mgr.u_in_ram`` (MS)
+     - 2, a code in bits 71:0
+   * - ``u_axi_mgr.u_rsp.g_half[h].u_ram`` (MS)
+     - 16, a code in bits 71:0
+
+Each wrapper is read at ``wr_en``, ``wr_addr``, ``rd_en`` and ``rd_addr``, and a flip inverts bits of
+``g_model.memory_q[address]``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 30
+
+   * - test
+     - words flipped, and what is held off
+     - result
+   * - ``top_ecc_stream_ms``, ``top_ecc_stream_s4``
+     - a single error in a data code and in the tag, then a double error in each, in the receive buffer of
+       every stream channel with the direction alternating; the sink of that channel
+     - RESULT_STREAM
+   * - ``top_ecc_ingress_ms``, ``top_ecc_ingress_s4``
+     - a single and a double error in the ingress buffer of a random channel, from die 0 and then from die 1;
+       the far sink of that channel
+     - RESULT_INGRESS
+   * - ``top_ecc_mm_receive_ms``
+     - a single and a double error in the request buffer of die 1, with its far memory not ready, and in the
+       response buffer of die 0, with BREADY and RREADY of its manager model low
+     - RESULT_MM
+   * - ``top_ecc_manager_ms``
+     - a single and a double error in the manager input array of die 1, with its memory not ready, and in a
+       manager response array of die 1, with BREADY and RREADY of the manager model of die 0 low
+     - RESULT_MANAGER
+
 Cover points
 ------------
 
@@ -304,8 +390,8 @@ Not yet covered
   errors and transients in the next-state cores of the link state machine are injected only in the unit
   tests, and plain flops are not upset at the top level.
 - The synthesized netlist is not simulated.
-- Double errors in the receive buffers and in the AXI4 manager's arrays are injected only in the unit tests
-  (``flit_buffer``, ``stream``, ``axi_mgr_ecc``), not at the top level.
+- Double errors in the AXI4 subordinate bridge's arrays are injected only in its unit tests, and a double error in
+  a buffer word is injected at most twice per test.
 - A double upset is injected only into the first replayed flit, and single upsets only into one word per replay.
 - The RAM upsets use the RAM model of the simulation build, so the macro build is not upset.
 - A die reset is tested once per die and test, at a random point of the traffic, but not during a training or

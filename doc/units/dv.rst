@@ -38,6 +38,10 @@ Structure
    * - ``tb_upset_ms``, ``tb_upset_s4``
      - upset injector, bound into the testbench top, which inverts one bit of one copy of a voted register or
        one bit of a stored RAM word of either die on request from ``tb_test``
+   * - ``tb_ecc_ms``, ``tb_ecc_s4``
+     - bound into the testbench top, follows the write and read ports of the receive, ingress and AXI4 manager
+       RAMs of both dies, so that a test knows which words wait to be read, and inverts bits of a stored word on
+       request from ``tb_test``
    * - ``tb_pkg``
      - testbench constants, control structures and the DPI-C imports
    * - ``dv/model/tb_model.c``
@@ -165,6 +169,13 @@ following rules, with a slack of 8 cycles around the cut for the pipeline betwee
 - While the link of a die is failed, every transaction accepted at its subordinate port must end with SLVERR.
 - A reset of a die drops its own packets and transactions, drops the packet it was delivering, and no packet that
   the other die started before its own cut may be delivered after the reset.
+
+A test can mark one beat of a queued stream packet as read from an uncorrectable receive buffer word. The beat is
+named by its index among the beats that the source handed over, counted from the start of the test. With a bad
+data qword the packet must arrive whole, with TUSER on its TLAST beat only, and that qword of the beat is not
+compared. With a bad tag the packet must end at that beat with the abort beat, and the rest of it is dropped, so
+the next packet must start exactly. The model counts the marked packets and those that arrived as predicted, and a
+marked packet that never arrives is a mismatch.
 
 The model records the time a response was first offered and the time of the last W beat, so it also measures
 how long a failed link takes to answer.
@@ -337,6 +348,12 @@ sources valid 80%, and on MS reads and writes with IDs 0 to 63 and 32 of each ou
      - die 0 or die 1 reset for 20 to 60 cycles at a random point of a cycle; no ready output may be high in
        reset, every stream input, AW, W and AR must be offered in the first cycle after it and an APB read of ID
        must start there, the other die must see a loss, and a new session must carry later traffic exactly
+   * - ``top_ecc_stream``, ``top_ecc_ingress``, ``top_ecc_mm_receive_ms``, ``top_ecc_manager_ms``
+     - one or two bits flipped in a waiting word of a stream receive buffer, a stream ingress buffer, a request or
+       response buffer of MS or an array of the AXI4 manager bridge (white-box, see the buffer code word section
+       of the verification plan); a single error must be corrected and counted once, a double error in a stream
+       receive buffer must mark or end its packet with TUSER while the session goes on, and any other double
+       error must be a loss
    * - ``top_stuck_traffic``
      - a used lane stuck while only the other direction carries traffic, then a lane stuck under full traffic;
        detection within 2,048 cycles and active and repaired within 20,000, both printed
