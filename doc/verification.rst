@@ -351,19 +351,20 @@ Each wrapper is read at ``wr_en``, ``wr_addr``, ``rd_en`` and ``rd_addr``, and a
    * - ``top_ecc_stream_ms``, ``top_ecc_stream_s4``
      - a single error in a data code and in the tag, then a double error in each, in the receive buffer of
        every stream channel with the direction alternating; the sink of that channel
-     - RESULT_STREAM
+     - passes on both simulators
    * - ``top_ecc_ingress_ms``, ``top_ecc_ingress_s4``
      - a single and a double error in the ingress buffer of a random channel, from die 0 and then from die 1;
        the far sink of that channel
-     - RESULT_INGRESS
+     - the single errors are corrected, but the double error is not a loss and the far die delivers the packet
+       with the two bits wrong (a known issue), on both simulators
    * - ``top_ecc_mm_receive_ms``
      - a single and a double error in the request buffer of die 1, with its far memory not ready, and in the
        response buffer of die 0, with BREADY and RREADY of its manager model low
-     - RESULT_MM
+     - passes on both simulators
    * - ``top_ecc_manager_ms``
      - a single and a double error in the manager input array of die 1, with its memory not ready, and in a
        manager response array of die 1, with BREADY and RREADY of the manager model of die 0 low
-     - RESULT_MANAGER
+     - passes on both simulators
 
 Cover points
 ------------

@@ -362,7 +362,8 @@ Results
 -------
 
 Every test passes on both simulators, except ``top_upset_*``, ``top_tmr_*`` and ``top_tmr_window_*``, which fail
-on Verilator only and are listed in the README's known issues. The measured figures are the same on both. The burst rates count data beats, whatever their width, against one beat per cycle, and have
+on Verilator only, and ``top_ecc_ingress_*``, which fail on both. All of them are listed in the README's known
+issues. The measured figures are the same on both. The burst rates count data beats, whatever their width, against one beat per cycle, and have
 no target. A 16-byte W beat carries a flag qword for its partial strobes, which explains the lower write rate
 of the 256-beat bursts. R beats that the far memory interleaves across IDs must travel in segments of one beat,
 because a segment carries one ID. Beside a full-rate stream such reads got about one seventh of the stream's
