@@ -358,7 +358,7 @@ Each wrapper is read at ``wr_en``, ``wr_addr``, ``rd_en`` and ``rd_addr``, and a
      - the single errors are corrected, but the double error is not a loss and the far die delivers the packet
        with the two bits wrong (a known issue), on both simulators
    * - ``top_ecc_mm_receive_ms``
-     - a single and a double error in the request buffer of die 1, with its far memory not ready, and in the
+     - a single and a double error in the request buffer of die 1, with the memory model of die 1 not ready, and in the
        response buffer of die 0, with BREADY and RREADY of its manager model low
      - passes on both simulators
    * - ``top_ecc_manager_ms``
