@@ -183,49 +183,66 @@ The following flops are left plain, each for the reason given.
      - as above
    * - lane data on the way to the retry receiver, deskew FIFO words, sideband message shift registers
      - an upset fails the flit CRC or the sideband CRC, and the flit is replayed or the message repeated
-   * - payload registers of the bridges, the packer residue, the replay read queue, the unpacker's partial beats
-       and the output stages
-     - covered by the end-to-end code below once it is built; plain in this release (README, known issues)
+   * - payload registers and arrays of the bridges, the packer, the replay read queue, the unpacker and the
+       receive buffers
+     - they hold (72,64) code words, see End-to-end code below
    * - the two flops of each sideband synchronizer (``ptd_sync``)
      - a standard synchronizer cell pattern, and an upset there only corrupts one sideband bit, which the
        sideband CRC catches
 
-Uncorrectable words
-~~~~~~~~~~~~~~~~~~~
-
-Every buffer that stores payload as code words decodes it at its read port, corrects a single error and counts
-it. A double error is handled where it is found.
-
-* In the replay buffer, a double error or a poisoned slot in a replayed flit inverts that flit's CRC and ends
-  DATA, which is a loss.
-* In a stream receive buffer, a bad data qword lets the packet run to its own end with TUSER set on its last
-  beat. A bad side word ends the packet at that beat with TLAST and TUSER and drops entries up to the next start
-  of packet or abort marker, and a marker met while dropping emits nothing. Both set ``ERR_LOSS``, count the
-  channel's loss counter and raise the interrupt, and the session goes on.
-* In a memory-mapped receive buffer and in the arrays of the AXI4 manager bridge, the bad entry is held back and
-  the session is cut, with the SLVERR completions of any other loss.
-* In a stream ingress buffer, the bad word is counted and sent as it is, which is a known gap (README).
-
 End-to-end code on payload
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The scheme below carries the code from the fabric input pins to the fabric output pins, so that no payload
-register sits outside both the code and the flit CRC. It is not yet built.
+Payload carries (72,64) SECDED code words from the fabric input pins to the fabric output pins, and the
+hand-over to and from the flit CRC overlaps, so no payload register sits outside both the code and the CRC. The
+check bits sit above the data in a 72-bit word (``qword_code_t``), and a beat is four such words
+(``beat_code_t``).
 
-* A bridge encodes each input qword from the pins before its first register. Codes travel unchanged through the
-  ingress buffer, the output stage and the packer, and into the replay buffer.
-* The side fields of a buffer entry (start and end of packet, valid bytes, ID, kind, strobes or flags, abort
-  mark) form a tag. The tag is zero-extended to 64 bits and encoded with the same Hsiao code, and only its eight
+* Each bridge encodes every input qword from its pins before its first register: stream TDATA, W data and the
+  W flag qword, AW and AR header qwords in the subordinate, B and R data and their header and flag qwords in the
+  manager. Codes then travel unchanged through the ingress buffers, the output stages and the packer, and into
+  the replay buffer. Every bridge array sits behind a RAM wrapper and stores code words.
+* The packer encodes each segment header qword from the voted segment descriptor. Padding is the zero code
+  word.
+* The retry transmitter decodes each beat, new or replayed, in the cycle in which it takes the beat's CRC step,
+  and sends the corrected data.
+* The retry receiver encodes each qword beside its CRC step and holds codes until the CRC is known. The flit
+  header is held in a voted register.
+* The unpacker parses corrected copies of the segment headers and passes the codes of data and flag qwords on.
+  It encodes the implied flag qword of a segment without flags, and the entry's tag.
+* The side fields of a receive-buffer entry (start and end of packet, valid bytes, ID, kind, abort mark) form a
+  tag (``rx_tag_t``). The tag is zero-extended to 64 bits and encoded with the same code, and only its eight
   check bits are stored beside it. A syndrome that names a bit outside the tag is uncorrectable.
-* The packer encodes each segment header qword, which it builds from the voted segment descriptor.
-* The retry transmitter decodes each beat in the cycle in which it takes the beat's CRC step, so a word is never
-  outside both the code and the CRC. A double error in any beat of any flit, new or replayed, inverts that
-  flit's CRC and ends DATA.
-* The retry receiver encodes each qword beside its CRC step and holds codes until the CRC is known. The unpacker
-  parses decoded copies and passes the codes on. The receive buffers store codes, and the bridges register codes
-  and decode them combinationally to the output pins.
-* The AXI4 subordinate bridge stores its queued headers and write and read data behind the RAM wrappers as code
-  words, as the manager bridge already does.
+* The receive buffers store codes as they arrive and pass them on unchanged. They decode copies on read to mark
+  a bad entry and to count corrections. The marks are voted.
+* The bridges register codes and decode them combinationally to their output pins.
+
+Decoders correct single errors and report them. A decoder that only checks a copy leaves the word as it is, so
+one upset can be counted by every decoder that the word passes (for example at a stream ingress read and again
+in the retry transmitter), and a single error that reaches the replay buffer stays there until the scrubber
+rewrites the word. The counters therefore count corrections, not upsets.
+
+Uncorrectable words
+~~~~~~~~~~~~~~~~~~~
+
+A double error is handled where it is found.
+
+* In the retry transmitter, a double error or a poisoned slot in any beat of any flit, new or replayed, inverts
+  that flit's CRC at its last beat and ends DATA. Only IDLE flits follow until the cut, which is a loss. The
+  poison mark is checked on replays only, because a new flit overwrites its slot.
+* In a stream receive buffer, a bad data qword lets the packet run to its own end with TUSER set on its last
+  beat. A bad tag ends the packet at that beat with TLAST and TUSER and drops entries up to the next start of
+  packet or abort marker, and a marker met while dropping emits nothing. Both set ``ERR_LOSS``, count the
+  channel's loss counter and raise the interrupt, and the session goes on.
+* In the unpacker, a double error in a segment header being parsed stops all parsing and writes until the cut,
+  so no entry is made from a bad header, and the session is cut.
+* In a stream ingress buffer, a memory-mapped receive buffer and the arrays and registers of the AXI4 bridges,
+  the session is cut, with the SLVERR completions of any other loss.
+
+A double error in a word that a bridge has already put on its output pins (a registered R, W, AW or AR code, or
+a stream output code) needs two upsets of one word. The subordinate and manager raise the loss at the handshake
+(the manager sends a bad W beat with zero strobes), and the stream output decodes it as it is. The design does
+not protect against that case.
 
 Budgets
 -------

@@ -283,3 +283,64 @@ found the following.
      - minor
      - Documents updated.
      - documents
+
+The end-to-end code on payload (code words between units, the coded tag of a receive-buffer entry, the loss
+outputs of the bridges and the unpacker) was reviewed in the same way. The reviewer worked single and double
+errors in every register and array on the payload path, an uncorrectable header in mid-flit, a stale poison mark
+on a reused slot, and the counting of one upset by several decoders, and found the following.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - E1
+     - A beat waits in the stream output register with TREADY low, and its code word takes two errors (one
+       carried from the receive buffer, one in the register). The pins show wrong TDATA with TUSER clear.
+     - serious
+     - Not fixed. The case needs two upsets of one word. It is stated as a limit in the architecture document.
+     - none
+   * - E2
+     - The AW header code of the manager takes two errors while AWVALID waits for AWREADY. The fabric takes a
+       write to the wrong address, or a wrong AWLEN, and the burst never ends.
+     - serious
+     - Partly fixed. The loss is raised at the handshake and a bad W beat leaves with zero strobes, but the
+       address and length still come from the decoded word. The case needs two upsets of one word and is stated
+       as a limit.
+     - ``axi_mgr_upset``
+   * - E3
+     - A segment header with a double error is parsed as a header of another channel and length, and its beats
+       overflow that channel's receive buffer before the cut arrives.
+     - serious
+     - Fixed. A double error in a parsed header sets a voted halt bit, and nothing is parsed or written until
+       the cut.
+     - ``flit_payload_upset``
+   * - E4
+     - The received flit header waits in a plain register while its CRC result is pending, and an upset of its
+       credit count grants 128 credits too many.
+     - serious
+     - No change needed. The header is taken in the cycle of the CRC compare into a voted register.
+     - ``retry_upset``
+   * - E5
+     - One upset in a stream ingress word is counted at the ingress read and again in the retry transmitter, and
+       the flipped word is stored in the replay buffer, where one more upset would make it uncorrectable.
+     - minor
+     - Not changed. Decoders that check a copy leave the word as it is, the counters count corrections rather
+       than upsets, and the scrubber rewrites the replay word. Stated in the architecture document.
+     - ``retry_payload_upset``, ``stream``
+   * - E6
+     - A slot is marked poisoned while its flit is acknowledged without a replay, and the new flit written into
+       the slot finds the old mark and is sent as a loss.
+     - minor
+     - No change needed. The poison mark is checked on replays only.
+     - ``retry_new_double``, ``retry_scrub``
+   * - E7
+     - The interface specification listed neither the new loss causes nor a sideband cause code for them, and
+       the architecture document still said an ingress double error was only counted.
+     - minor
+     - Documents updated (Loss and sessions, the sideband cause field, Upset protection).
+     - documents
