@@ -67,9 +67,9 @@ module tb_upset_ms;
         endcase
       else if (upset_die == d && upset_unit == UnitAxiMgr)
         case (upset_index)
-          0: `TB_UPSET(g_die[d].u_dut.u_axi_mgr.u_in_wr, upset_copy, upset_bit)
-          1: `TB_UPSET(g_die[d].u_dut.u_axi_mgr.u_in_rd, upset_copy, upset_bit)
-          2: `TB_UPSET(g_die[d].u_dut.u_axi_mgr.u_in_ready, upset_copy, upset_bit)
+          0: `TB_UPSET(g_die[d].u_dut.u_axi_mgr.u_req.u_in_wr, upset_copy, upset_bit)
+          1: `TB_UPSET(g_die[d].u_dut.u_axi_mgr.u_req.u_in_rd, upset_copy, upset_bit)
+          2: `TB_UPSET(g_die[d].u_dut.u_axi_mgr.u_req.u_in_ready, upset_copy, upset_bit)
           3: `TB_UPSET(g_die[d].u_dut.u_axi_mgr.u_ar_valid, upset_copy, upset_bit)
           4: `TB_UPSET(g_die[d].u_dut.u_axi_mgr.u_aw_valid, upset_copy, upset_bit)
           5: `TB_UPSET(g_die[d].u_dut.u_axi_mgr.u_w_port, upset_copy, upset_bit)
