@@ -9,7 +9,7 @@ module tb_ecc_ms;
       `TB_ECC_ABSENT(d, RamIngress + 6 + h)
       `TB_ECC_RAM(d, RamManagerResponse + h, g_die[d].u_dut.u_axi_mgr.u_rsp.g_half[h].u_ram)
     end
-    `TB_ECC_RAM(d, RamManagerIn, g_die[d].u_dut.u_axi_mgr.u_in_ram)
+    `TB_ECC_RAM(d, RamManagerIn, g_die[d].u_dut.u_axi_mgr.u_req.u_in_ram)
   end
 
 endmodule

@@ -3,6 +3,7 @@ rtl/common/ptd_tmr_voter.sv
 rtl/common/ptd_tmr_reg.sv
 rtl/common/ptd_secded_pkg.sv
 rtl/common/ptd_secded_enc.sv
+rtl/common/ptd_secded_fix.sv
 rtl/common/ptd_secded_dec.sv
 rtl/common/ptd_crc32.sv
 rtl/common/ptd_sync.sv

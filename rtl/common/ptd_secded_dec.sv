@@ -1,6 +1,4 @@
-module ptd_secded_dec
-  import ptd_secded_pkg::*;
-(
+module ptd_secded_dec (
     input  logic [71:0] code,
     output logic [63:0] data,
     output logic        single,
@@ -9,24 +7,16 @@ module ptd_secded_dec
     // verilator lint_on SYMRSVDWORD
 );
 
-  column_t                      syndrome;
-  logic    [ SECDED_DATA_W-1:0] data_flip;
-  logic    [SECDED_CHECK_W-1:0] check_flip;
+  // verilator lint_off UNUSEDSIGNAL // the corrected code word is only wanted where it is passed on
+  logic [71:0] fixed;
+  // verilator lint_on UNUSEDSIGNAL
 
-  assign syndrome = code[71:64] ^ check_bits(code[63:0]);
-
-  // error location
-  always_comb begin
-    for (int j = 0; j < SECDED_DATA_W; j++) begin
-      data_flip[j] = (syndrome == DATA_COLUMNS[j]);
-    end
-    for (int i = 0; i < SECDED_CHECK_W; i++) begin
-      check_flip[i] = (syndrome == column_t'(1 << i));
-    end
-  end
-
-  assign data   = code[63:0] ^ data_flip;
-  assign single = |data_flip | |check_flip;
-  assign double = (syndrome != '0) && !single;
+  ptd_secded_fix u_fix (
+      .code  (code),
+      .fixed (fixed),
+      .data  (data),
+      .single(single),
+      .double(double)
+  );
 
 endmodule

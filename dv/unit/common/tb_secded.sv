@@ -27,6 +27,10 @@ module tb_secded;
   logic        [63:0] dec_data;
   logic               dec_single;
   logic               dec_double;
+  logic        [71:0] fix_code;
+  logic        [63:0] fix_data;
+  logic               fix_single;
+  logic               fix_double;
 
   int unsigned        checks;
   int unsigned        errors;
@@ -43,6 +47,14 @@ module tb_secded;
       .data  (dec_data),
       .single(dec_single),
       .double(dec_double)
+  );
+
+  ptd_secded_fix u_fix (
+      .code  (dec_code),
+      .fixed (fix_code),
+      .data  (fix_data),
+      .single(fix_single),
+      .double(fix_double)
   );
 
   always #5 clk = ~clk;
@@ -90,6 +102,9 @@ module tb_secded;
     checks++;
 
     if (dec_single && dec_double) fail("single and double both set");
+    if ({fix_data, fix_single, fix_double} !== {dec_data, dec_single, dec_double}) begin
+      fail("the correcting decoder differs from the plain decoder");
+    end
     if (outcome != expected || ref_outcome != expected) begin
       fail($sformatf(
            "code %018x flips %018x: outcome %s, reference %s, expected %s",
@@ -102,6 +117,7 @@ module tb_secded;
     end
     if (expected != UNCORRECTABLE) begin
       if (dec_data !== code[63:0] && !use_reference) fail("data not restored");
+      if (fix_code !== code && !use_reference) fail("code word not restored");
       if (dec_data !== ref_data) begin
         fail($sformatf(
              "code %018x flips %018x: data %016x, reference %016x", code, flips, dec_data, ref_data
