@@ -65,24 +65,33 @@ package tb_pkg;
   localparam int CountBufferCorrect = 20;
   localparam int CountUpset = 21;
 
-  // upsets forced into one die
-  localparam logic [1:0] UpsetFsm = 2'd1;
-  localparam logic [1:0] UpsetWindow = 2'd2;
-  localparam logic [1:0] UpsetRam = 2'd3;
+  // units of the upset injector, in the order of its register table
+  localparam int UnitReset = 0;
+  localparam int UnitLaneTx = 1;
+  localparam int UnitLaneRx = 2;
+  localparam int UnitSideband = 3;
+  localparam int UnitLinkFsm = 4;
+  localparam int UnitRetryTx = 5;
+  localparam int UnitRetryRx = 6;
+  localparam int UnitArbiter = 7;
+  localparam int UnitPacker = 8;
+  localparam int UnitUnpacker = 9;
+  localparam int UnitRxBuffer = 10;
+  localparam int UnitRegs = 11;
+  localparam int UnitStreamTx = 12;
+  localparam int UnitStreamRx = 13;
+  localparam int UnitAxiSub = 14;
+  localparam int UnitAxiMgr = 15;
+  localparam int UpsetUnits = 16;
+
+  // stored words of the upset injector
+  localparam int WordRx = 0;
+  localparam int WordIngress = 1;
+  localparam int WordReplay = 2;
+  localparam int WordWidthMax = 512;
   localparam int ReplayBanks = 4;
-  localparam int ReplayRows = 128;
   localparam int ReplaySlots = 32;
   localparam int SlotQwords = 15;
-
-  typedef struct packed {
-    logic [15:0] serial;
-    logic [1:0]  kind;
-    logic [1:0]  copy;
-    logic [6:0]  bit_index;
-    logic [1:0]  bank;
-    logic [6:0]  row;
-    logic [71:0] mask;
-  } upset_t;
 
   // stream source and sink control
   typedef struct packed {

@@ -28,11 +28,9 @@ module tb_test #(
     input  logic                      [1:0][                  31:0] bench_errors,
     output logic                      [1:0]                         shared_ready,
     input  logic                      [1:0]                         irq,
-    output tb_pkg::upset_t            [1:0]                         upset_request,
     input  logic                      [1:0][                   3:0] link_state,
     input  logic                      [1:0]                         copies_agree,
-    input  int                                                      upsets_applied[2],
-    input  int                                                      reset_checked [2],
+    input  int                                                      reset_checked[2],
     input  logic                      [1:0][                   7:0] first_offers
 );
   import tb_pkg::*;
@@ -781,7 +779,6 @@ module tb_test #(
   int failed_run[2] = '{0, 0};
   int held_checks[2] = '{0, 0};
   longint held_beats[2];
-  int upset_serial[2] = '{0, 0};
 
   typedef struct {
     int die;
@@ -839,29 +836,18 @@ module tb_test #(
     held_beats[die] = beats;
   endfunction
 
-  task automatic upset_start(input int die, input logic [1:0] kind, input int copy,
-                             input int bit_index, input int bank, input int row,
-                             input logic [71:0] mask);
-    upset_serial[die]++;
-    upset_request[die] = '{
-        serial: 16'(upset_serial[die]),
-        kind: kind,
-        copy: 2'(copy),
-        bit_index: 7'(bit_index),
-        bank: 2'(bank),
-        row: 7'(row),
-        mask: mask
-    };
-  endtask
-
-  task automatic upset(input int die, input logic [1:0] kind, input int copy, input int bit_index,
-                       input int bank, input int row, input logic [71:0] mask);
-    int prior;
-    prior = upsets_applied[die];
-    upset_start(die, kind, copy, bit_index, bank, row, mask);
+  // the injector makes a posted upset on the die's next falling edge
+  task automatic expect_applied(input int die, input int prior);
     tick(die, 3);
     checks++;
-    if (upsets_applied[die] == prior) fail($sformatf("die %0d: upset not applied", die));
+    if (u_upset.applied[die] == prior) fail($sformatf("die %0d: upset not applied", die));
+  endtask
+
+  task automatic upset_window(input int die, input int copy, input int bit_index);
+    int prior;
+    prior = u_upset.applied[die];
+    u_upset.post_hit(die, UnitRetryTx, 0, copy, bit_index);
+    expect_applied(die, prior);
   endtask
 
   function automatic logic [71:0] random_mask(input int bits);
@@ -882,6 +868,7 @@ module tb_test #(
   task automatic ram_upset(input int die, input int seq, input int qword, input int bits,
                            input bit replayed = 1'b0, input bit live = 1'b0);
     ram_upset_t record;
+    int prior;
     record.die = die;
     record.seq = seq & 255;
     record.bank = (qword % 4 + seq % ReplaySlots) % ReplayBanks;
@@ -890,7 +877,9 @@ module tb_test #(
     record.flits = tbw_tx_stat(die, TxFlits);
     record.replayed = replayed;
     record.live = live;
-    upset(die, UpsetRam, 0, 0, record.bank, record.row, random_mask(bits));
+    prior = u_upset.applied[die];
+    u_upset.post_flip(die, WordReplay, record.bank, record.row, WordWidthMax'(random_mask(bits)));
+    expect_applied(die, prior);
     ram_upsets.push_back(record);
     $display(
         "die %0d: %0d-bit upset in qword %0d of the flit with sequence %0d (bank %0d row %0d) at cycle %0d",
@@ -1344,7 +1333,7 @@ module tb_test #(
         end else if (copies_agree[d] && (tmr_hits[phase][d][state] < 3 || rng.chance(1))) begin
           int copy;
           copy = int'(rng.draw() % 3);
-          upset_start(d, UpsetFsm, copy, int'(rng.draw() % 128), 0, 0, '0);
+          u_upset.post_hit(d, UnitLinkFsm, 0, copy, int'(rng.draw() % 128));
           tmr_hits[phase][d][state]++;
           tmr_copy[d][copy]++;
           cooldown[d] = 16 + int'(rng.draw() % 48);
@@ -1385,7 +1374,7 @@ module tb_test #(
     error_ppm = {32'd500, 32'd500};
     for (int n = 0; n < 40; n++) begin
       tick(0, 50 + int'(rng.draw() % 100));
-      upset(n % 2, UpsetWindow, int'(rng.draw() % 3), int'(rng.draw() % 128), 0, 0, '0);
+      upset_window(n % 2, int'(rng.draw() % 3), int'(rng.draw() % 128));
       window_upsets[n%2]++;
     end
     error_ppm = '0;
@@ -2003,7 +1992,6 @@ module tb_test #(
     stuck_zero = '0;
     stuck_one = '0;
     error_ppm = '0;
-    upset_request = '0;
     source_cfg = '0;
     manager_cfg = '0;
     memory_cfg = '0;

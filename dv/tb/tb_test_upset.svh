@@ -13,11 +13,6 @@
   localparam int ErrRetrain = 8;
   localparam int ErrCorrected = 9;
   localparam int ErrUpset = 10;
-  localparam int UpsetUnits = 16;
-  localparam int UnitLinkFsm = 4;
-  localparam int WordRx = 0;
-  localparam int WordIngress = 1;
-  localparam int WordReplay = 2;
 
   random_source rng_upset;
   bit upset_traffic_done;
@@ -50,8 +45,8 @@
     end
     checks++;
     if (now != old + 1)
-      fail($sformatf("die %0d: %s counter went from %0d to %0d in %0d cycles", die, what, old, now,
-                     waited));
+      fail($sformatf(
+           "die %0d: %s counter went from %0d to %0d in %0d cycles", die, what, old, now, waited));
   endtask
 
   task automatic upset_registers();
@@ -99,12 +94,11 @@
       end
       if (!written) continue;
       die_negedge(die);
-      u_upset.flip(die, kind, index, address, int'(rng_upset.draw() % width));
+      u_upset.flip(die, kind, index, address, WordWidthMax'(1) << (rng_upset.draw() % width));
       word_flips[die][kind]++;
       done++;
       expect_one_more(die, CountBufferCorrect, old, 20000,
-                      kind == WordRx ? "receive buffer correction" :
-                      "ingress buffer correction");
+                      kind == WordRx ? "receive buffer correction" : "ingress buffer correction");
     end
   endtask
 
@@ -123,7 +117,7 @@
       reg_read(die, count_addr(CountScrubCorrect), old);
       die_negedge(die);
       u_upset.flip(die, WordReplay, bank, row,
-                   int'(rng_upset.draw() % u_upset.replay_width[die][bank]));
+                   WordWidthMax'(1) << (rng_upset.draw() % u_upset.replay_width[die][bank]));
       word_flips[die][WordReplay]++;
       expect_one_more(die, CountScrubCorrect, old, 9000, "scrub correction");
     end
@@ -156,8 +150,8 @@
       reg_read(d, count_addr(CountReplays), replays_before[d]);
       expect_reg(d, count_addr(CountUpset), '1, 0, "CNT_UPSET before upsets");
       for (int k = 0; k < 3; k++)
-        expect_reg(d, count_addr(CountTmrMismatch + k), '1, 0,
-                   $sformatf("CNT_TMR_MISMATCH%0d before upsets", k));
+      expect_reg(d, count_addr(CountTmrMismatch + k), '1, 0, $sformatf(
+                 "CNT_TMR_MISMATCH%0d before upsets", k));
     end
 
     // traffic with upsets
@@ -183,15 +177,30 @@
     // report
     for (int u = 0; u < UpsetUnits; u++)
       if (u_upset.registers[u] != 0)
-        $display("%s: %0d registers, upsets die 0 %0d, die 1 %0d, copies %0d/%0d/%0d",
-                 u_upset.unit_name(u), u_upset.registers[u], upset_hits[0][u], upset_hits[1][u],
-                 upset_copy_hits[u][0], upset_copy_hits[u][1], upset_copy_hits[u][2]);
+        $display(
+            "%s: %0d registers, upsets die 0 %0d, die 1 %0d, copies %0d/%0d/%0d",
+            u_upset.unit_name(
+                u
+            ),
+            u_upset.registers[u],
+            upset_hits[0][u],
+            upset_hits[1][u],
+            upset_copy_hits[u][0],
+            upset_copy_hits[u][1],
+            upset_copy_hits[u][2]
+        );
     for (int d = 0; d < 2; d++)
       $display(
           "die %0d: %0d upsets outside the link state machine, %0d/%0d/%0d in its copies, %0d receive, %0d ingress and %0d replay words flipped",
-          d, upset_outside[d], upset_fsm[d][0], upset_fsm[d][1], upset_fsm[d][2],
-          word_flips[d][WordRx], word_flips[d][WordIngress],
-          word_flips[d][WordReplay]);
+          d,
+          upset_outside[d],
+          upset_fsm[d][0],
+          upset_fsm[d][1],
+          upset_fsm[d][2],
+          word_flips[d][WordRx],
+          word_flips[d][WordIngress],
+          word_flips[d][WordReplay]
+      );
     if (HasAxi)
       for (int d = 0; d < 2; d++) begin
         $display("die %0d: at most %0d reads and %0d writes outstanding", d,
@@ -207,8 +216,8 @@
         for (int d = 0; d < 2; d++) begin
           checks++;
           if (upset_hits[d][u] < least)
-            fail($sformatf("die %0d: only %0d upsets in %s", d, upset_hits[d][u],
-                           u_upset.unit_name(u)));
+            fail($sformatf(
+                 "die %0d: only %0d upsets in %s", d, upset_hits[d][u], u_upset.unit_name(u)));
         end
         for (int k = 0; k < 3; k++) begin
           checks++;
@@ -218,8 +227,7 @@
       end
     for (int d = 0; d < 2; d++) begin
       checks++;
-      if (word_flips[d][WordRx] + word_flips[d][WordIngress] == 0 ||
-          word_flips[d][WordReplay] == 0)
+      if (word_flips[d][WordRx] + word_flips[d][WordIngress] == 0 || word_flips[d][WordReplay] == 0)
         fail($sformatf("die %0d: a buffer kind got no flipped word", d));
     end
 
@@ -228,11 +236,10 @@
       logic [31:0] errors;
       expect_reg(d, count_addr(CountUpset), '1, 32'(upset_outside[d]), "CNT_UPSET");
       for (int k = 0; k < 3; k++)
-        expect_reg(d, count_addr(CountTmrMismatch + k), '1, 32'(upset_fsm[d][k]),
-                   $sformatf("CNT_TMR_MISMATCH%0d", k));
+      expect_reg(d, count_addr(CountTmrMismatch + k), '1, 32'(upset_fsm[d][k]), $sformatf(
+                 "CNT_TMR_MISMATCH%0d", k));
       expect_reg(d, count_addr(CountBufferCorrect), '1,
-                 32'(word_flips[d][WordRx] + word_flips[d][WordIngress]),
-                 "CNT_BUFFER_CORRECT");
+                 32'(word_flips[d][WordRx] + word_flips[d][WordIngress]), "CNT_BUFFER_CORRECT");
       expect_reg(d, count_addr(CountScrubCorrect), '1, 32'(word_flips[d][WordReplay]),
                  "CNT_SCRUB_CORRECT");
       expect_reg(d, count_addr(CountReplayCorrect), '1, 0, "CNT_REPLAY_CORRECT");
@@ -246,8 +253,9 @@
       errors[ErrCorrected] = 1'b1;
       expect_reg(d, RegErrStatus,
                  32'(1 << ErrSessionLost | 1 << ErrLinkFailed | 1 << ErrUncorrectable |
-                     1 << ErrCrc | 1 << ErrTmr | 1 << ErrSideband | 1 << ErrRetrain |
-                     1 << ErrCorrected | 1 << ErrUpset), errors, "ERR_STATUS");
+                   1 << ErrCrc | 1 << ErrTmr | 1 << ErrSideband | 1 << ErrRetrain |
+                   1 << ErrCorrected | 1 << ErrUpset),
+                 errors, "ERR_STATUS");
       expect_reg(d, RegStatus, 32'h1F, {27'd0, 1'b1, StateActive}, "STATUS");
     end
   endtask

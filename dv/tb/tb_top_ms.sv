@@ -29,10 +29,8 @@ module tb_top_ms;
   axi_memory_cfg_t [1:0] memory_cfg;
   logic [1:0][31:0] bench_errors;
   logic [1:0] shared_ready;
-  upset_t [1:0] upset_request;
   logic [1:0][3:0] link_state;
   logic [1:0] copies_agree;
-  int upsets_applied[2];
   int reset_checked[2];
   logic [1:0][7:0] first_offers;
 
@@ -55,36 +53,34 @@ module tb_top_ms;
       .Streams(Streams),
       .HasAxi (1'b1)
   ) u_test (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .apb_psel      (apb_psel),
-      .apb_penable   (apb_penable),
-      .apb_pwrite    (apb_pwrite),
-      .apb_paddr     (apb_paddr),
-      .apb_pwdata    (apb_pwdata),
-      .apb_pstrb     (apb_pstrb),
-      .apb_prdata    (apb_prdata),
-      .apb_pready    (apb_pready),
-      .apb_pslverr   (apb_pslverr),
-      .stuck_zero    (stuck_zero),
-      .stuck_one     (stuck_one),
-      .error_ppm     (error_ppm),
-      .source_cfg    (source_cfg),
-      .source_stat   (source_stat),
-      .sink_cfg      (sink_cfg),
-      .sink_stat     (sink_stat),
-      .manager_cfg   (manager_cfg),
-      .manager_stat  (manager_stat),
-      .memory_cfg    (memory_cfg),
-      .bench_errors  (bench_errors),
-      .shared_ready  (shared_ready),
-      .irq           (irq),
-      .upset_request (upset_request),
-      .link_state    (link_state),
-      .copies_agree  (copies_agree),
-      .upsets_applied(upsets_applied),
-      .reset_checked (reset_checked),
-      .first_offers  (first_offers)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .apb_psel     (apb_psel),
+      .apb_penable  (apb_penable),
+      .apb_pwrite   (apb_pwrite),
+      .apb_paddr    (apb_paddr),
+      .apb_pwdata   (apb_pwdata),
+      .apb_pstrb    (apb_pstrb),
+      .apb_prdata   (apb_prdata),
+      .apb_pready   (apb_pready),
+      .apb_pslverr  (apb_pslverr),
+      .stuck_zero   (stuck_zero),
+      .stuck_one    (stuck_one),
+      .error_ppm    (error_ppm),
+      .source_cfg   (source_cfg),
+      .source_stat  (source_stat),
+      .sink_cfg     (sink_cfg),
+      .sink_stat    (sink_stat),
+      .manager_cfg  (manager_cfg),
+      .manager_stat (manager_stat),
+      .memory_cfg   (memory_cfg),
+      .bench_errors (bench_errors),
+      .shared_ready (shared_ready),
+      .irq          (irq),
+      .link_state   (link_state),
+      .copies_agree (copies_agree),
+      .reset_checked(reset_checked),
+      .first_offers (first_offers)
   );
 
   // lanes, one model per direction
@@ -485,16 +481,12 @@ module tb_top_ms;
         .checked(reset_checked[d]),
         .first_offers(first_offers[d])
     );
-
-    tb_upset #(
-        .Die(d)
-    ) u_upset (
-        .clk         (clk[d]),
-        .request     (upset_request[d]),
-        .link_state  (link_state[d]),
-        .copies_agree(copies_agree[d]),
-        .applied     (upsets_applied[d])
-    );
   end
+
+  tb_upset_ms u_upset (
+      .clk         (clk),
+      .link_state  (link_state),
+      .copies_agree(copies_agree)
+  );
 
 endmodule

@@ -1,4 +1,8 @@
-module tb_upset_s4;
+module tb_upset_s4 (
+    input  logic [1:0]      clk,
+    output logic [1:0][3:0] link_state,
+    output logic [1:0]      copies_agree
+);
   localparam int Streams = 4;
   localparam bit HasAxi = 1'b0;
 
@@ -10,5 +14,3 @@ module tb_upset_s4;
   `TB_UPSET_STREAM(3)
 
 endmodule
-
-bind tb_top_s4 tb_upset_s4 u_upset ();
