@@ -159,9 +159,12 @@ overwritten by a new flit before the scrubber reads it, so replay words are flip
 the link idle, at distinct rows. ``CNT_SCRUB_CORRECT`` must then rise by one within 9,000 cycles. The
 receive and ingress flips are made in 40 words and the replay flips in 24 words, spread over both dies.
 
-The injector is ``tb_upset_ms`` or ``tb_upset_s4``, bound into the testbench top. The forced paths are given
-below, relative to ``g_die[d].u_dut`` for both dies. Each ``ptd_tmr_reg`` path takes ``copy0_q`` to
-``copy2_q``, and so does ``u_link_core.u_link_fsm``, whose copies are plain registers of the state struct.
+The injector is ``tb_upset_ms`` or ``tb_upset_s4``, placed in the testbench top (see the upset injector section
+of the top-level verification document). The upset paths are given below, relative to ``g_die[d].u_dut`` for
+both dies. Each ``ptd_tmr_reg`` path takes ``copy0_q`` to ``copy2_q``, and so does ``u_link_core.u_link_fsm``,
+whose copies are plain registers of the state struct. The index of a register within its unit follows the order
+of the table, with lanes, banks and channels counting up within each path. Registers are forced, and RAM words
+are written.
 
 .. list-table::
    :header-rows: 1
@@ -238,36 +241,36 @@ below, relative to ``g_die[d].u_dut`` for both dies. Each ``ptd_tmr_reg`` path t
      - words flipped
      - checks
    * - ``top_upset_ms``
-     - 28,356
+     - 28,359
      - 1,715 and 1,775
      - 104 and 106
      - 16 and 24 buffer words, 15 and 9 replay words
-     - 197
+     - 199
    * - ``top_upset_s4``
-     - 14,193
+     - 14,199
      - 792 and 725
      - 64 and 45
      - 26 and 14 buffer words, 13 and 11 replay words
-     - 187
+     - 189
 
-The cycles are those until the traffic has drained. Every unit took at least 45 upsets on each die, and every
-copy index of every unit was used. Both tests pass on the primary simulator and fail on Verilator, where the
-mismatch counters count from reset before any upset (a known issue).
+The figures are those of the simulator of record, and the cycles are those until the traffic has drained.
+Every unit took at least 45 upsets on each die, and every copy index of every unit was used. Both tests also
+pass on Verilator. There ``top_upset_s4`` gives the same figures, and ``top_upset_ms``, which starts from
+another random state, drains at cycle 28,493 after 1,723 and 1,784 register upsets.
 
 Fault injection
 ---------------
 
-Top-level tests force upsets through ``tb_upset``, one instance per die. A forced register takes its new value
-between two clock edges for 1 ns and is then released, so it keeps the value until the design writes it. A
-replay RAM word is forced through one statement per word, because a forced word needs a constant index. Each path
-below is relative to ``g_die[d].u_dut`` of ``tb_top_ms`` or ``tb_top_s4``, and a path that does not exist stops
-the build.
+The fault tests use the same injector, through the sites below. A forced register takes its new value between
+two clock edges for 1 ns and is then released, so it keeps the value until the design writes it. A replay RAM
+word is written with its one or two bits inverted. Each path below is relative to ``g_die[d].u_dut`` of
+``tb_top_ms`` or ``tb_top_s4``, and a path that does not exist stops the build.
 
 .. list-table::
    :header-rows: 1
    :widths: 60 40
 
-   * - forced path
+   * - upset path
      - upset
    * - ``u_link_core.u_link_fsm.copy0_q``, ``copy1_q``, ``copy2_q``
      - one bit of one copy of the link state machine

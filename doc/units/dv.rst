@@ -32,12 +32,9 @@ Structure
      - checks that every ready and valid output, the sideband wires and ``irq`` are low in reset and at the
        first clock edge after it, counts the cycles it checked, and records which fabric inputs offered a
        transfer at that first edge
-   * - ``tb_upset``
-     - upsets of one die, forced into one copy of the link state machine or of the retry window, or into a
-       replay RAM word, and the link state voted from the three copies in every cycle
    * - ``tb_upset_ms``, ``tb_upset_s4``
-     - upset injector, bound into the testbench top, which inverts one bit of one copy of a voted register or
-       one bit of a stored RAM word of either die on request from ``tb_test``
+     - upset injector of both dies, which inverts bits of one copy of a voted register or of a stored RAM word
+       on request from ``tb_test``, and votes the link state from the three copies of the link state machine
    * - ``tb_ecc_ms``, ``tb_ecc_s4``
      - bound into the testbench top, follows the write and read ports of the receive, ingress and AXI4 manager
        RAMs of both dies, so that a test knows which words wait to be read, and inverts bits of a stored word on
@@ -202,6 +199,45 @@ must carry sequence 0. It keeps the flit count at which each replay slot was las
 whether an upset word was written again. A test can ask it to corrupt the first transmission of a sequence
 number, a given flit of the next replay, or the next flit that carries a NAK.
 
+Upset injector
+--------------
+
+One injector module per build (``tb_upset_ms``, ``tb_upset_s4``) is placed in the testbench top and serves
+every test that upsets state. Both modules include ``tb_upset_top.svh``, which holds the registers and RAMs
+common to the builds, and add their own stream channels and, on MS, the AXI4 bridges. Each register is a site
+named by a unit and an index within the unit, and each RAM by a word kind and an index. The site list is given
+in the upset injection section of the verification plan.
+
+.. list-table:: Injector tasks
+   :header-rows: 1
+   :widths: 36 64
+
+   * - task
+     - effect
+   * - ``hit(die, unit, index, copy, bit)``
+     - forces copy ``copy`` of the register with bit ``bit`` (modulo its width) inverted, releases it 1 ns later
+       and returns after 2 ns, so the copy keeps the value until the design next writes it
+   * - ``flip(die, kind, index, address, mask)``
+     - inverts the bits of ``mask`` in word ``address`` of the RAM model and returns after 1 ns
+   * - ``post_hit``, ``post_flip``
+     - the same, made on the next falling edge of the die's clock while the caller goes on, and counted in
+       ``applied[die]``
+
+``hit`` and ``flip`` must be called on a falling clock edge, so no clock edge falls inside the force. Both
+check that exactly one site took the request and report an error otherwise. Each die has its own request
+variables and events, so requests of the two dies can overlap. A register is forced through the ``TB_UPSET``
+macro of ``tb_upset.svh``, which the unit testbenches share. A RAM word is written rather than forced,
+because a forced array word needs a constant index and thus one force statement per word. Both leave the
+upset in place until the design writes the register or the word again.
+
+The width of a design register is never taken with ``$bits`` of its hierarchical path in a constant expression
+(a localparam or a part-select bound). Verilator 5.052 then gives the variable of that path the width from the
+module's default parameters, in every instance of the module. A localparam with ``$bits`` of
+``u_retry_tx.u_window.copy0_q``, for example, makes ``copy0_q`` of every ``ptd_tmr_reg`` one bit wide in the
+Verilator build. The mismatch counters then count from reset, and a single forced copy can change the vote. The
+macro therefore lets the force truncate its word, and the link state is voted from copies declared with the
+state type of the link state machine package.
+
 Passing a test
 --------------
 
@@ -361,9 +397,7 @@ sources valid 80%, and on MS reads and writes with IDs 0 to 63 and 32 of each ou
 Results
 -------
 
-Every test passes on both simulators, except ``top_upset_*``, ``top_tmr_*`` and ``top_tmr_window_*``, which fail
-on Verilator only, and ``top_ecc_ingress_*``, which fail on both. All of them are listed in the README's known
-issues. The measured figures are the same on both. The burst rates count data beats, whatever their width, against one beat per cycle, and have
+Every test passes on both simulators. The measured figures are the same on both. The burst rates count data beats, whatever their width, against one beat per cycle, and have
 no target. A 16-byte W beat carries a flag qword for its partial strobes, which explains the lower write rate
 of the 256-beat bursts. R beats that the far memory interleaves across IDs must travel in segments of one beat,
 because a segment carries one ID. Beside a full-rate stream such reads got about one seventh of the stream's
