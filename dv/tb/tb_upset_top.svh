@@ -97,8 +97,8 @@
       $error("die %0d: %s has no voted register %0d", die, unit_name(unit), index);
   endtask
 
-  // inverts the bits of mask in a stored word, called on a falling edge; the index of an ingress word is
-  // 2 * channel + half, that of a replay word the bank
+  // inverts mask in one stored word, called on a falling edge. An ingress word is indexed by 2 * channel + half
+  // and a replay word by its bank.
   task automatic flip(input int die, input int kind, input int index, input int address,
                       input logic [WordWidthMax-1:0] mask);
     int prior;
