@@ -46,9 +46,9 @@ module tb_upset_ms (
     `TB_UPSET_SITE(UnitAxiSub, 30, u_axi_sub.u_rsp.u_write_tracker.u_head)
     `TB_UPSET_SITE(UnitAxiSub, 31, u_axi_sub.u_rsp.u_write_tracker.u_tail)
 
-    `TB_UPSET_SITE(UnitAxiMgr, 0, u_axi_mgr.u_in_wr)
-    `TB_UPSET_SITE(UnitAxiMgr, 1, u_axi_mgr.u_in_rd)
-    `TB_UPSET_SITE(UnitAxiMgr, 2, u_axi_mgr.u_in_ready)
+    `TB_UPSET_SITE(UnitAxiMgr, 0, u_axi_mgr.u_req.u_in_wr)
+    `TB_UPSET_SITE(UnitAxiMgr, 1, u_axi_mgr.u_req.u_in_rd)
+    `TB_UPSET_SITE(UnitAxiMgr, 2, u_axi_mgr.u_req.u_in_ready)
     `TB_UPSET_SITE(UnitAxiMgr, 3, u_axi_mgr.u_ar_valid)
     `TB_UPSET_SITE(UnitAxiMgr, 4, u_axi_mgr.u_aw_valid)
     `TB_UPSET_SITE(UnitAxiMgr, 5, u_axi_mgr.u_w_port)
