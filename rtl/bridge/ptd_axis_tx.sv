@@ -93,9 +93,10 @@ module ptd_axis_tx
   fetch_state_t                                         fetch_next;
 
   // read check
-  // verilator lint_off UNUSEDSIGNAL // only the error flags are used
+  // verilator lint_off UNUSEDSIGNAL // the stage takes the corrected codes, not the data
   logic           [QWORDS_PER_BEAT-1:0][   QWORD_W-1:0] check_data;
   // verilator lint_on UNUSEDSIGNAL
+  beat_code_t                                           check_fixed;
   logic           [QWORDS_PER_BEAT-1:0]                 check_single;
   logic           [QWORDS_PER_BEAT-1:0]                 check_double;
 
@@ -259,11 +260,13 @@ module ptd_axis_tx
   end
 
   // read check
-  // The stage takes the codes as read and only a copy is decoded for the event flags, to keep the
-  // decoder off the path from the array to the stage.
+  // The stage loads the corrected codes, so a stored upset is counted here once and never reaches the
+  // retry unit. The decoder sits between the array read and the stage, which is the only register on
+  // the way to the packer.
   for (genvar q = 0; q < QWORDS_PER_BEAT; q++) begin : g_check
-    ptd_secded_dec u_dec (
+    ptd_secded_fix u_fix (
         .code  (ram_rd_code[q]),
+        .fixed (check_fixed[q]),
         .data  (check_data[q]),
         .single(check_single[q]),
         .double(check_double[q])
@@ -305,10 +308,10 @@ module ptd_axis_tx
 
   always_ff @(posedge clk) begin
     if (stage_load_head) begin
-      stage_head_q <= (fetch_q.stage_count == 2'd2) ? stage_tail_q : ram_rd_code;
+      stage_head_q <= (fetch_q.stage_count == 2'd2) ? stage_tail_q : check_fixed;
     end
     if (stage_load_tail) begin
-      stage_tail_q <= ram_rd_code;
+      stage_tail_q <= check_fixed;
     end
   end
 

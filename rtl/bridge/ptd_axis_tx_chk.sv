@@ -4,29 +4,32 @@ module ptd_axis_tx_chk
     parameter int unsigned DEPTH = INGRESS_DEPTH,
     parameter int unsigned PTR_W = $clog2(DEPTH) + 1
 ) (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic        [    BEAT_W-1:0] s_axis_tdata,
-    input logic        [BEAT_BYTES-1:0] s_axis_tkeep,
-    input logic                         s_axis_tlast,
-    input logic                         s_axis_tvalid,
-    input logic                         s_axis_tready,
-    input txc_offer_t                   br_ta_offer,
-    input qword_code_t                  br_pk_flag,
-    input logic                         ta_br_grant,
-    input logic        [ SEG_LEN_W-1:0] ta_br_grant_len,
-    input logic                         pk_br_pop,
-    input logic                         fsm_failed,
-    input logic                         br_reg_uncorrectable,
-    input logic                         br_fsm_loss,
-    input logic        [     PTR_W-1:0] write_ptr_q,
-    input logic        [     PTR_W-1:0] visible_ptr_q,
-    input logic        [     PTR_W-1:0] grant_ptr_q,
-    input logic        [     PTR_W-1:0] fetch_ptr_q,
-    input logic        [     PTR_W-1:0] pop_ptr_q,
-    input logic        [           1:0] stage_count_q,
-    input logic                         ram_rd_valid_q,
-    input logic                         in_store
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic        [         BEAT_W-1:0] s_axis_tdata,
+    input logic        [     BEAT_BYTES-1:0] s_axis_tkeep,
+    input logic                              s_axis_tlast,
+    input logic                              s_axis_tvalid,
+    input logic                              s_axis_tready,
+    input txc_offer_t                        br_ta_offer,
+    input qword_code_t                       br_pk_flag,
+    input logic                              ta_br_grant,
+    input logic        [      SEG_LEN_W-1:0] ta_br_grant_len,
+    input logic                              pk_br_pop,
+    input logic                              fsm_failed,
+    input logic                              br_reg_uncorrectable,
+    input logic                              br_fsm_loss,
+    input logic        [          PTR_W-1:0] write_ptr_q,
+    input logic        [          PTR_W-1:0] visible_ptr_q,
+    input logic        [          PTR_W-1:0] grant_ptr_q,
+    input logic        [          PTR_W-1:0] fetch_ptr_q,
+    input logic        [          PTR_W-1:0] pop_ptr_q,
+    input logic        [                1:0] stage_count_q,
+    input logic                              ram_rd_valid_q,
+    input logic                              in_store,
+    input logic                              stage_push,
+    input beat_code_t                        check_fixed,
+    input logic        [QWORDS_PER_BEAT-1:0] check_double
 );
 
   // verilator lint_off SYNCASYNCNET // disable iff samples the asynchronous reset
@@ -97,6 +100,15 @@ module ptd_axis_tx_chk
   assert property (@(posedge clk) disable iff (!rst_n) br_fsm_loss == br_reg_uncorrectable)
   else $error("ptd_axis_tx: uncorrectable ingress word without a loss");
 
+  // a word without a double error enters the stage corrected
+  for (genvar q = 0; q < QWORDS_PER_BEAT; q++) begin : g_clean
+    assert property (@(posedge clk) disable iff (!rst_n) stage_push && !check_double[q] |->
+        check_fixed[q][CODE_W-1:QWORD_W] == ptd_secded_pkg::check_bits(
+        check_fixed[q][QWORD_W-1:0]
+    ))
+    else $error("ptd_axis_tx: qword %0d enters the output stage with a single error", q);
+  end
+
   // buffer invariants
   assert property (@(posedge clk) disable iff (!rst_n) committed != '0 |-> stage_count_q != '0)
   else $error("ptd_axis_tx: committed beat not ready in the output stage");
@@ -143,5 +155,8 @@ bind ptd_axis_tx ptd_axis_tx_chk #(
     .pop_ptr_q           (pointer_q.pop),
     .stage_count_q       (fetch_q.stage_count),
     .ram_rd_valid_q      (fetch_q.read_valid),
-    .in_store            (in_store)
+    .in_store            (in_store),
+    .stage_push          (stage_push),
+    .check_fixed         (check_fixed),
+    .check_double        (check_double)
 );

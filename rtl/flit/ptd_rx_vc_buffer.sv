@@ -244,20 +244,22 @@ module ptd_rx_vc_buffer
     end
   end
 
-  // decode copies for the damage flags, the codes go on unchanged
+  // read check
+  // The output stage loads the corrected codes, so a stored upset is counted here once and the bridge
+  // sees a clean word. A double error leaves the word as read.
   assign rd_tag_bits = rd_store[TAG_LSB+:TAG_STORE_W];
 
   for (genvar w = 0; w < DATA_WORDS; w++) begin : g_data_decode
-    // verilator lint_off UNUSEDSIGNAL // only the error flags of a data word are used
-    logic [QWORD_W-1:0] copy;
+    // verilator lint_off UNUSEDSIGNAL // the corrected code carries the data on
+    logic [QWORD_W-1:0] data;
     // verilator lint_on UNUSEDSIGNAL
-    ptd_secded_dec u_dec (
+    ptd_secded_fix u_fix (
         .code  (rd_store[w*CODE_W+:CODE_W]),
-        .data  (copy),
+        .fixed (rd_entry.data[w]),
+        .data  (data),
         .single(data_single[w]),
         .double(data_double[w])
     );
-    assign rd_entry.data[w] = rd_store[w*CODE_W+:CODE_W];
   end
 
   if (STREAM) begin : g_stream_flag
@@ -265,42 +267,56 @@ module ptd_rx_vc_buffer
     assign flag_single   = 1'b0;
     assign flag_double   = 1'b0;
   end else begin : g_ms_flag
-    logic [QWORD_W-1:0] copy;
-    logic               corrected;
-    logic               failed;
-    assign rd_entry.flag = {
+    qword_code_t               flag_read;
+    // verilator lint_off UNUSEDSIGNAL // the reserved bits of the corrected flag are not kept
+    qword_code_t               flag_fixed;
+    // verilator lint_on UNUSEDSIGNAL
+    logic        [QWORD_W-1:0] copy;
+    logic                      corrected;
+    logic                      failed;
+    assign flag_read = {
       rd_store[FLAG_LSB+FLAG_BITS+:ECC_W],
       {(QWORD_W - FLAG_BITS) {1'b0}},
       rd_store[FLAG_LSB+:FLAG_BITS]
     };
-    ptd_secded_dec u_dec (
-        .code  (rd_entry.flag),
+    ptd_secded_fix u_fix (
+        .code  (flag_read),
+        .fixed (flag_fixed),
         .data  (copy),
         .single(corrected),
         .double(failed)
     );
-    // a correction into the unstored reserved bits is a miscorrected multiple error
+    // A correction into the unstored reserved bits is a miscorrected multiple error. Only the stored
+    // bits are taken from the corrected word, so such a flag goes on as read.
     assign flag_single = corrected && (copy & ~FLAG_STORED) == '0;
     assign flag_double = failed || (copy & ~FLAG_STORED) != '0;
+    assign rd_entry.flag = {
+      flag_fixed[CODE_W-1:QWORD_W], {(QWORD_W - FLAG_BITS) {1'b0}}, flag_fixed[FLAG_BITS-1:0]
+    };
   end
 
-  always_comb begin
-    rd_entry.tag.check = rd_store[STORE_W-1-:ECC_W];
-    rd_entry.tag.tag   = rd_tag;
-  end
+  // so is a correction into an unstored tag bit, which is dropped in the same way
+  // verilator lint_off UNUSEDSIGNAL // the tag bits are taken from the decoded data
+  qword_code_t               tag_fixed;
+  // verilator lint_on UNUSEDSIGNAL
+  logic        [QWORD_W-1:0] tag_copy;
+  logic                      tag_decode_single;
+  logic                      tag_decode_double;
+  logic                      tag_flip_unstored;
 
-  // so is a correction into an unstored tag bit
-  logic [QWORD_W-1:0] tag_copy;
-  logic               tag_decode_single;
-  logic               tag_decode_double;
-  logic               tag_flip_unstored;
-
-  ptd_secded_dec u_tag_dec (
-      .code  ({rd_entry.tag.check, QWORD_W'(rd_tag)}),
+  ptd_secded_fix u_tag_fix (
+      .code  ({rd_store[STORE_W-1-:ECC_W], QWORD_W'(rd_tag)}),
+      .fixed (tag_fixed),
       .data  (tag_copy),
       .single(tag_decode_single),
       .double(tag_decode_double)
   );
+
+  always_comb begin
+    rd_entry.tag.check = tag_fixed[CODE_W-1:QWORD_W];
+    rd_entry.tag.tag = (rx_tag_t'(tag_copy[$bits(rx_tag_t)-1:0]) & STORED_TAG) |
+        (FIXED_TAG & ~STORED_TAG);
+  end
 
   assign tag_flip_unstored = ((tag_copy ^ QWORD_W'(rd_tag)) & ~QWORD_W'(STORED_TAG)) != '0;
   assign tag_single = tag_decode_single && !tag_flip_unstored;

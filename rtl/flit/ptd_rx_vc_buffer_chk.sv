@@ -18,8 +18,20 @@ module ptd_rx_vc_buffer_chk
     input logic                     marker,
     input logic                     ram_wr_en,
     input logic      [RX_PTR_W-1:0] wr_addr,
-    input logic      [RX_PTR_W-1:0] rd_addr
+    input logic      [RX_PTR_W-1:0] rd_addr,
+    input rx_entry_t                rd_entry
 );
+
+  function automatic logic clean(qword_code_t code);
+    return code[CODE_W-1:QWORD_W] == ptd_secded_pkg::check_bits(code[QWORD_W-1:0]);
+  endfunction
+
+  function automatic logic clean_data(beat_code_t data);
+    logic all_clean;
+    all_clean = 1'b1;
+    for (int q = 0; q < QWORDS_PER_BEAT; q++) all_clean &= clean(data[q]);
+    return all_clean;
+  endfunction
 
   // verilator lint_off SYNCASYNCNET // disable iff samples the asynchronous reset
   logic [RX_PTR_W+1:0] held;
@@ -60,6 +72,22 @@ module ptd_rx_vc_buffer_chk
   ))
   else $error("rx buffer: entry changed or dropped while not taken");
 
+  // words without a double error enter the output stage corrected
+  logic entry_data_clean;
+  logic entry_tag_clean;
+  assign entry_data_clean = clean_data(rd_entry.data) && clean(rd_entry.flag);
+  assign entry_tag_clean  = clean({rd_entry.tag.check, QWORD_W'(rd_entry.tag.tag)});
+
+  stage_data_clean :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    inflight_q && !rd_entry.data_bad |-> entry_data_clean)
+  else $error("rx buffer: data or flag enters the output stage with a single error");
+
+  stage_tag_clean :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    inflight_q && !rd_entry.tag_bad |-> entry_tag_clean)
+  else $error("rx buffer: tag enters the output stage with a single error");
+
   // bad entries of a memory-mapped buffer stay at the head until the cut
   no_bad_entry_out :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -94,5 +122,6 @@ bind ptd_rx_vc_buffer ptd_rx_vc_buffer_chk #(
     .marker     (marker),
     .ram_wr_en  (ram_wr_en),
     .wr_addr    (wr_ptr_q[RX_PTR_W-1:0]),
-    .rd_addr    (rd_ptr_q[RX_PTR_W-1:0])
+    .rd_addr    (rd_ptr_q[RX_PTR_W-1:0]),
+    .rd_entry   (rd_entry)
 );

@@ -640,7 +640,7 @@ module tb_flit;
           receive_pending = 1'b1;
           receive_since   = cycle;
           wait_design     = target < TARGET_OUTPUT;
-          wait_output     = 1'b1;
+          wait_output     = target >= TARGET_OUTPUT;
         end
       end
     end
@@ -660,19 +660,18 @@ module tb_flit;
         transmit_pending = 1'b0;
         packer_singles   = 0;
       end
-      // a header is corrected in the unpacker alone, any other word in a buffer and again at the bridge,
-      // because the buffer passes its codes on unchanged
+      // a header is corrected in the unpacker, any other word at the buffer read, which passes the
+      // corrected code on, and a flip in the output stage only at the bridge
       events = int'(up_reg_corrected);
       for (int vc = 0; vc < NUM_VC; vc++) events += int'(vb_reg_corrected[vc]);
       if (events != 0) begin
         if (!wait_design || events > 1) fail($sformatf("%0d corrections without a flip", events));
         wait_design = 1'b0;
-        if (up_reg_corrected) wait_output = 1'b0;
       end
       events = output_singles - singles_seen;
       singles_seen = output_singles;
       if (events != 0) begin
-        if (!wait_output || wait_design || events > 1)
+        if (!wait_output || events > 1)
           fail($sformatf("%0d single errors delivered without a flip", events));
         wait_output = 1'b0;
       end

@@ -157,7 +157,7 @@ module tb_rx_vc_buffer;
     return entry;
   endfunction
 
-  // codes leave as stored, so the entry is compared after decoding, and single errors are counted here
+  // entries are compared after decoding, and a single error still in a delivered code is counted here
   function automatic bit same_entry(int buffer, rx_entry_t got, rx_entry_t want, compare_e mode);
     logic         [QWORD_W-1:0] got_data;
     logic         [QWORD_W-1:0] want_data;
@@ -391,8 +391,8 @@ module tb_rx_vc_buffer;
       if (corrected_count[b] != ((b == 0) ? 3 : 5) || uncorrectable_count[b] != ((b == 0) ? 2 : 0))
         fail("error counts differ from the injected errors");
       checks++;
-      if (output_singles[b] != corrected_count[b])
-        fail("delivered codes do not carry exactly the injected single errors");
+      if (output_singles[b] != 0)
+        fail($sformatf("%0d corrected words delivered with their error", output_singles[b]));
       checks++;
       if (loss_cycles[b] != 0) fail("loss request without a memory-mapped double error");
     end

@@ -211,6 +211,7 @@ module tb_stream;
   int                                tx_doubles_seen  [          NCH];
   int                                rx_flips_due     [          NCH];
   int                                ram_flips        [          NCH];
+  int                                ram_flips_due    [          NCH];
   int                                payload_flips    [          NCH];
   int                                payload_hits     [          NCH] [PAYLOAD_TARGETS];
 
@@ -428,7 +429,11 @@ module tb_stream;
           check_output(c);
         end
         if (keep_error[c]) keep_errors[c]++;
-        if (corrected[c]) corrections[c]++;
+        if (corrected[c]) begin
+          corrections[c]++;
+          if (ram_flips_due[c] > 0) ram_flips_due[c]--;
+          else fail($sformatf("channel %0d: ingress correction without a stored flip", c));
+        end
         if (uncorrectable[c]) uncorrectables[c]++;
         if (rx_loss[c]) losses[c]++;
         if (tx_loss[c]) tx_losses[c]++;
@@ -896,14 +901,14 @@ module tb_stream;
                     2 * INGRESS_DEPTH) % (2 * INGRESS_DEPTH);
         if ($urandom_range(0, 3) != 0) begin
           target = -1;
-        end else if (target < 4 && tx_flips_due[c] != 0) begin
+        end else if (target < 4 && (tx_flips_due[c] != 0 || ram_flips_due[c] != 0)) begin
           target = -1;
         end else if (target >= 4 && rx_flips_due[c] != 0) begin
           target = -1;
         end
         case (target)
           0, 1: begin
-            // ram word of a stored beat
+            // ram word of a stored beat, corrected at the ingress read
             qword = target * 2 + qword % 2;
             if (stored > 0) begin
               address = (int'(g_ch[c].u_tx.fetch_q.fetch) + $urandom_range(0, stored - 1)) %
@@ -915,7 +920,7 @@ module tb_stream;
                 g_ch[c].u_tx.g_half[1].u_ram.g_model.memory_q[address][(qword%2)*CODE_W+position] ^= 1'b1;
                 g_ch[c].u_tx_ref.g_half[1].u_ram.g_model.memory_q[address][(qword%2)*CODE_W+position] ^= 1'b1;
               end
-              tx_flips_due[c]++;
+              ram_flips_due[c]++;
               ram_flips[c]++;
               payload_flips[c]++;
               payload_hits[c][target]++;
@@ -1033,6 +1038,7 @@ module tb_stream;
       tx_doubles_seen[c] = 0;
       rx_flips_due[c] = 0;
       ram_flips[c] = 0;
+      ram_flips_due[c] = 0;
       payload_flips[c] = 0;
       payload_hits[c] = '{default: 0};
       beats_out[c] = 0;
@@ -1199,15 +1205,15 @@ module tb_stream;
     address = int'(g_ch[0].u_tx.pointer_q.write[$clog2(INGRESS_DEPTH)-1:0]);
     upset(0, (address + INGRESS_DEPTH - 2) % INGRESS_DEPTH, 1, 1);
     upset(0, (address + INGRESS_DEPTH - 1) % INGRESS_DEPTH, 3, 1);
-    tx_flips_due[0] += 2;
+    ram_flips_due[0] += 2;
     sync();
     link_hold = 1'b0;
     wait_idle("single upset");
     checks++;
-    if (corrections[0] != 2 || uncorrectables[0] != 0 || tx_losses[0] != 0 || tx_flips_due[0] != 0 ||
-        tx_flips_seen[0] != 2) begin
+    if (corrections[0] != 2 || uncorrectables[0] != 0 || tx_losses[0] != 0 ||
+        ram_flips_due[0] != 0 || tx_flips_seen[0] != 0) begin
       fail($sformatf(
-           "single upsets: %0d corrected, %0d uncorrectable, %0d losses, %0d of 2 flips popped",
+           "single upsets: %0d corrected, %0d uncorrectable, %0d losses, %0d flips popped",
            corrections[0],
            uncorrectables[0],
            tx_losses[0],
@@ -1394,14 +1400,16 @@ module tb_stream;
     repeat (4) @(negedge clk);
     for (int c = 0; c < NCH; c++) begin
       checks++;
-      if (tx_flips_due[c] != 0 || rx_flips_due[c] != 0 ||
-          tx_flips_seen[c] + rx_corrections[c] != payload_flips[c]) begin
+      if (tx_flips_due[c] != 0 || rx_flips_due[c] != 0 || ram_flips_due[c] != 0 ||
+          corrections[c] + tx_flips_seen[c] + rx_corrections[c] != payload_flips[c]) begin
         fail($sformatf(
-             "channel %0d: %0d flips, %0d popped and %0d corrected at the output, %0d and %0d outstanding",
+             "channel %0d: %0d flips, %0d corrected at ingress, %0d popped, %0d corrected at the output, %0d %0d %0d outstanding",
              c,
              payload_flips[c],
+             corrections[c],
              tx_flips_seen[c],
              rx_corrections[c],
+             ram_flips_due[c],
              tx_flips_due[c],
              rx_flips_due[c]
              ));
