@@ -217,10 +217,14 @@ check bits sit above the data in a 72-bit word (``qword_code_t``), and a beat is
   a bad entry and to count corrections. The marks are voted.
 * The bridges register codes and decode them combinationally to their output pins.
 
-Decoders correct single errors and report them. A decoder that only checks a copy leaves the word as it is, so
-one upset can be counted by every decoder that the word passes (for example at a stream ingress read and again
-in the retry transmitter), and a single error that reaches the replay buffer stays there until the scrubber
-rewrites the word. The counters therefore count corrections, not upsets.
+Decoders correct single errors and report them. A decoder that checks a word on its way, and is not the last
+one before the pins or the CRC, passes on the corrected code word (``ptd_secded_fix``). That word is the word as
+read with the one bit inverted that the syndrome names, a data or a check bit, and it is never re-encoded, so an
+upset inside the decode logic leaves at most one wrong bit, which the next decoder corrects. Every upset is
+therefore corrected and counted once, where it is first found, and later decoders and the replay buffer see clean
+words. A double error goes on as read, with the loss action of the place where it is found. Such a decoder sits
+in series between a RAM read or a register and the next register, which fits the cycle of one RAM read and one
+decode.
 
 Uncorrectable words
 ~~~~~~~~~~~~~~~~~~~

@@ -329,9 +329,11 @@ on a reused slot, and the counting of one upset by several decoders, and found t
      - One upset in a stream ingress word is counted at the ingress read and again in the retry transmitter, and
        the flipped word is stored in the replay buffer, where one more upset would make it uncorrectable.
      - minor
-     - Not changed. Decoders that check a copy leave the word as it is, the counters count corrections rather
-       than upsets, and the scrubber rewrites the replay word. Stated in the architecture document.
-     - ``retry_payload_upset``, ``stream``
+     - Fixed. A decoder that checks a word on its way passes on the corrected code word, with the named bit
+       inverted and no re-encode, so an upset is counted once where it is found and the replay buffer gets a
+       clean word.
+     - ``stream``, ``flit_buffer``, ``flit_payload_upset``, ``top_ecc_stream_ms``, ``top_ecc_stream_s4``,
+       ``top_ecc_mm_receive_ms``
    * - E6
      - A slot is marked poisoned while its flit is acknowledged without a replay, and the new flit written into
        the slot finds the old mark and is sent as a loss.

@@ -336,19 +336,26 @@ The buffer reads ahead into a two-entry output stage whose head drives
 ``vb_br_entry`` and ``vb_br_valid`` (first word falls through). A RAM read
 is issued whenever the RAM holds an entry and the output stage, counting the
 read already in flight and this cycle's pop, has room. In the cycle after
-the read the code words go into the output stage unchanged, and copies are
-decoded in parallel for the damage flags and the events. The path from the
-RAM output through a decoder ends at the flag and event registers. The
-bridge decodes the codes at its pins. An entry written
-in cycle ``t`` is valid at the output in cycle ``t + 3`` at the earliest, and
-a full buffer delivers one entry per cycle while ``br_vb_ready`` stays high.
+the read every code word of the entry passes a ``ptd_secded_fix`` check
+(``g_data_decode``, ``g_ms_flag``, ``u_tag_fix``), and the output stage
+loads the corrected code words with the damage flags. The check sits in
+series between the RAM output and the output stage, which is one RAM read
+and one decode in the cycle. The bridge decodes the codes again at its pins.
+An entry written in cycle ``t`` is valid at the output in cycle ``t + 3`` at
+the earliest, and a full buffer delivers one entry per cycle while
+``br_vb_ready`` stays high.
 
-``vb_reg_corrected`` pulses for one cycle, one cycle after the decode, for
-every entry in which at least one code word has a single error, and
-``vb_reg_uncorrectable`` in the same way for an entry with an uncorrectable
-word. A single error that the decoder places in an unstored bit can only come
-from a multiple error and counts as uncorrectable. The entry still carries
-the single error to the bridge, whose decoder corrects it again.
+A corrected code word is the word as read with the one bit inverted that
+the syndrome names, a data or a check bit. It is never re-encoded, so an
+upset inside the check logic leaves at most one wrong bit, which the
+bridge corrects. ``vb_reg_corrected`` pulses for one cycle, one cycle after
+the decode, for every entry in which at least one code word has a single
+error, and ``vb_reg_uncorrectable`` in the same way for an entry with an
+uncorrectable word. The entry leaves with clean code words, so the bridge
+does not count the error again. A single error that the decoder places in an
+unstored bit can only come from a multiple error and counts as
+uncorrectable. The flag and tag then keep their stored bits as read, and
+the unstored bits keep their restored values.
 
 Uncorrectable entries
 ~~~~~~~~~~~~~~~~~~~~~
@@ -356,7 +363,8 @@ Uncorrectable entries
 The decoders mark each entry that goes into the output stage with two flags
 of ``rx_entry_t``. ``data_bad`` is set when one of the four data code words
 or the flag code word (MS only) is uncorrectable, and ``tag_bad`` when the
-tag code word is. The code words themselves are not changed.
+tag code word is. An uncorrectable code word goes into the output stage as
+read.
 
 A stream buffer delivers a flagged entry like any other, and the receive
 bridge applies the rules of the stream unit.
@@ -592,9 +600,10 @@ Payload code
 ~~~~~~~~~~~~
 
 Payload crosses the unit as (72,64) code words and is never decoded and
-re-encoded on the way. Decoders work on copies beside the code words, and
-the words made inside the unit are encoded from voted state where they are
-made.
+re-encoded on the way. The unpacker decodes copies beside the code words,
+the receive buffer passes on the corrected code words of its read check,
+and the words made inside the unit are encoded from voted state where they
+are made.
 
 .. list-table:: Code words in the unit
    :header-rows: 1
@@ -613,9 +622,9 @@ made.
        qword from the voted segment state and the tag check bits from the
        voted tag register.
    * - receive buffer
-     - Stores data, flag and tag codes as written and passes them to
-       ``vb_br_entry`` unchanged. Decodes copies on read for
-       ``data_bad``, ``tag_bad`` and the events.
+     - Stores data, flag and tag codes as written. Checks them on read,
+       sets ``data_bad``, ``tag_bad`` and the events, and passes the
+       corrected codes to ``vb_br_entry``.
 
 .. list-table:: Error handling
    :header-rows: 1
@@ -628,11 +637,11 @@ made.
      - corrected in the copy, ``up_reg_corrected``
      - parser halted, ``up_fsm_loss`` until the cut
    * - receive buffer, data or flag code
-     - ``vb_reg_corrected``, code passed on for the bridge to correct
-     - ``data_bad`` and ``vb_reg_uncorrectable``
+     - ``vb_reg_corrected``, corrected code passed on
+     - ``data_bad`` and ``vb_reg_uncorrectable``, code passed on as read
    * - receive buffer, tag code
-     - ``vb_reg_corrected``, code passed on
-     - ``tag_bad`` and ``vb_reg_uncorrectable``
+     - ``vb_reg_corrected``, corrected code passed on
+     - ``tag_bad`` and ``vb_reg_uncorrectable``, code passed on as read
 
 A flagged entry then follows the rules of the section on uncorrectable
 entries. A code word that leaves the packer with an error is decoded by the
@@ -679,9 +688,11 @@ Each block has a bound checker (``ptd_<module>_chk``).
        so the reserve is kept). The abort marker finds room. A RAM read finds
        an entry and never goes to the word written in the same cycle. The
        held count stays within 128 and the output stage within two. No write
-       in the cut cycle. A presented entry holds steady until taken. An MS
-       buffer never presents a flagged entry, and its loss request stays high
-       until the cut. A stream buffer never raises a loss request.
+       in the cut cycle. Data, flag and tag codes enter the output stage
+       clean unless their damage flag is set. A presented entry holds steady
+       until taken. An MS buffer never presents a flagged entry, and its loss
+       request stays high until the cut. A stream buffer never raises a loss
+       request.
 
 Verification
 ------------
@@ -717,8 +728,7 @@ requires each dirty channel to be reported within five headers.
 fills both to their advertised depth and reads them back one entry per cycle,
 and flips stored RAM bits to check correction and detection in the data
 codes, the flag code, the tag code and their check bits. Each single error
-must be counted once and leave in the delivered code word, where the bench
-corrects it. Double errors in a data code and in the tag code of the stream
+must be counted once, and every delivered code word must be clean. Double errors in a data code and in the tag code of the stream
 buffer must be delivered with ``data_bad`` or ``tag_bad`` set. In the MS
 buffer double errors in a data code, the tag code and the flag code (one per
 round) are placed behind a good entry,
@@ -747,8 +757,8 @@ register or RAM word below is flipped. Only one flip at a time is pending on
 each side of the retry model, so every flip must come back exactly once: a
 packer flip as one single error in the retry transmitter model, a header
 flip as one ``up_reg_corrected`` pulse, any other unpacker or RAM flip as
-one ``vb_reg_corrected`` pulse and then one single error at the bench's
-bridge decoder, and an output stage flip as one single error there. The
+one ``vb_reg_corrected`` pulse with no single error at the bench's bridge
+decoder, and an output stage flip as one single error there. The
 scoreboard must stay exact, and every target must be hit at least three
 times. A flip into a qword that can be a flag qword uses only the stored
 flag bits ([34:0] and the check bits). The head of an output stage is not
@@ -814,7 +824,7 @@ RAM words are written directly, as the other RAM fault tests do.
    * - back-to-back read of a full buffer
      - 40 entries in 40 cycles
    * - injected single errors (3 in the stream buffer, 5 in the MS buffer)
-     - 3 and 5 corrected, each delivered once in its code word
+     - 3 and 5 corrected, every delivered code word clean
    * - stream double errors (data code, tag code)
      - 2 uncorrectable reported, entries delivered with ``data_bad`` and
        ``tag_bad``

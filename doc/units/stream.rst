@@ -7,8 +7,8 @@ segments. The receive bridge reads the entries of its receive buffer and drives 
 packet travels as one packet of kind 0 with ID 0 and no flag qwords, one beat per TDATA beat.
 
 Payload crosses both bridges as (72,64) SECDED code words (``qword_code_t``, check bits in [71:64]). TDATA is
-encoded at the transmit input pins and decoded at the receive output pins, and no bridge decodes and re-encodes a
-word on the way.
+encoded at the transmit input pins and decoded at the receive output pins. No bridge re-encodes a word on the
+way, and the check of the ingress read passes on the corrected code word.
 
 Transmit bridge
 ---------------
@@ -146,8 +146,8 @@ Output stage
 
 A two-entry stage of flops holds the head of the buffer as code words, and ``br_pk_beat.data`` is its first
 entry. The bridge reads the RAM at the fetch pointer whenever the stage, counting a read in flight and the pop of
-the current cycle, has room. Read data is written into the stage unchanged at the next edge. With two entries
-the stage supplies one beat per cycle for pops on consecutive cycles.
+the current cycle, has room. Read data passes the read check and is written into the stage at the next edge.
+With two entries the stage supplies one beat per cycle for pops on consecutive cycles.
 
 A new beat is shown to the offer one cycle after it is written (the offer uses a delayed copy of the write
 pointer), so that the stage holds a beat by the first cycle in which it can be popped.
@@ -170,9 +170,11 @@ pointer), so that the stage holds a beat by the first cycle in which it can be p
 Payload code
 ~~~~~~~~~~~~
 
-The RAM words and the two stage entries hold the pin codes and are plain flops. A copy of every word read from
-the RAM is decoded by four decoders in parallel with the stage write, and the data outputs of these decoders are
-not used. The retry transmitter corrects the words when it takes the beat's CRC step.
+The RAM words and the two stage entries hold code words and are plain flops. Every word read from the RAM goes
+through one of four ``ptd_secded_fix`` instances (``g_check``) on its way into the stage, and the stage loads the
+corrected code word. That word is the word as read with the one bit inverted that the syndrome names, a data
+or a check bit, and it is never re-encoded. An upset inside the check logic therefore leaves at most one wrong
+bit, which the retry transmitter corrects.
 
 .. list-table::
    :header-rows: 1
@@ -181,16 +183,20 @@ not used. The retry transmitter corrects the words when it takes the beat's CRC 
    * - Error in a word read from the RAM
      - Result
    * - single
-     - the word goes on with its error, and ``br_reg_corrected`` is high in the cycle after the word leaves
-       the RAM
+     - the corrected word goes into the stage, and ``br_reg_corrected`` is high in the cycle after the word
+       leaves the RAM
    * - uncorrectable
      - the word goes on as read, and ``br_reg_uncorrectable`` and ``br_fsm_loss`` are high in the cycle after the
        word leaves the RAM
 
 The link core counts the pulses (``CNT_BUFFER_CORRECT`` and ``CNT_UNCORRECTABLE``) and treats ``br_fsm_loss``
-as a loss, which cuts the session. The retry transmitter finds the same word again when the beat is sent and
-corrects it, or inverts the flit CRC for a double error, so a single error is counted twice. An upset in a stage
-entry is not seen by the bridge and reaches the retry transmitter as a single error.
+as a loss, which cuts the session. A single error in the RAM is counted once, here, and the retry transmitter
+and the replay buffer get a clean word. A double error reaches the retry transmitter as read, and the retry
+transmitter inverts the flit CRC. An upset in a stage entry comes after the check, so it is not seen by the bridge
+and reaches the retry transmitter as a single error.
+
+The check sits in series between the RAM read and the stage flops, which is one RAM read and one decode in the
+cycle. ``br_pk_beat`` is driven by the stage flops, so the check is never in series with the packer's logic.
 
 Voted registers
 ~~~~~~~~~~~~~~~
@@ -358,10 +364,10 @@ The loss event and correction flops are plain, because they only feed the counte
 Payload code
 ~~~~~~~~~~~~
 
-The receive buffer passes the tag code of an entry unchanged, so the bridge decodes a copy of it
-(``u_tag_dec``) before the packet rules read ``sop``, ``eop`` and ``abort``. A single error in the tag is
-corrected there and not counted, because the receive buffer has counted it. An uncorrectable tag arrives as
-``tag_bad`` and the decoded fields are then ignored.
+The receive buffer passes on corrected tag codes, but an upset in its output stage can still reach the bridge.
+The bridge therefore decodes a copy of the tag code (``u_tag_dec``) before the packet rules read ``sop``,
+``eop`` and ``abort``. A single error in the tag is corrected there and counted at the output decode below. An
+uncorrectable tag arrives as ``tag_bad`` and the decoded fields are then ignored.
 
 The output and skid registers hold the entry's four data codes and its tag code, 311 plain flops each. An error
 beat holds zero codes in their place, which decode to zero data without an error. The output register is decoded
@@ -370,9 +376,9 @@ all ones on a beat without TLAST, zero on an error beat, and bytes 0 to ``last_b
 any other last beat.
 
 ``br_reg_corrected`` is high for one cycle after an output handshake whose beat had a single error in any of
-its five codes. A beat that waits under backpressure is counted once. A word that already had a single error in
-the receive buffer is counted there and again here. Two errors in one word of the output or skid register are
-beyond the upset model and are neither corrected nor reported.
+its five codes. A beat that waits under backpressure is counted once. A single error found at the receive
+buffer read is corrected and counted there, and the word arrives here clean. Two errors in one word of the
+output or skid register are beyond the upset model and are neither corrected nor reported.
 
 Damaged entries
 ~~~~~~~~~~~~~~~
@@ -424,6 +430,8 @@ Assertions
      - pointers in order, the stage count equals the fetched and unpopped beats, no write into a full buffer
    * -
      - the flag code of ``br_pk_beat`` is zero, and ``br_fsm_loss`` equals ``br_reg_uncorrectable``
+   * -
+     - every qword without a double error enters the output stage as a clean code word
    * - ``ptd_axis_rx_chk``
      - TVALID held and the output beat stable until TREADY
    * -
@@ -451,8 +459,8 @@ entries of the buffer model.
 The testbench makes and checks codes with the C encoder and decoder of ``dv/unit/common/secded_dpi.c`` over
 DPI, never with the design's functions. The link model decodes every popped beat and hands a fresh code of the
 decoded data to the receive side, as the retry units do across the link. Outside the cut cases, the decoded
-beat is compared with the input beats in order. Every qword of a popped beat must be a clean code unless a flip
-or a double error was made for it, and a flipped qword must differ from the clean code in exactly one bit.
+beat is compared with the input beats in order. Every qword of a popped beat must be a clean code unless a stage
+flip or a double error was made for it, and a flipped qword must differ from the clean code in exactly one bit.
 
 Every output beat is compared with a scoreboard built from the input packets (TDATA, TKEEP, TLAST and TUSER),
 and every grant checks ``sop``, ``flag_mask``, ``id`` and ``kind`` against the link model.
@@ -478,8 +486,8 @@ and every grant checks ``sop``, ``flag_mask``, ``id`` and ``kind`` against the l
    * - failed
      - TREADY stays low for 60 cycles and no beat is taken
    * - single errors in the RAM
-     - two stored words with one flipped bit each give two ``br_reg_corrected`` pulses, no loss, and two
-       popped qwords with one bit flipped
+     - two stored words with one flipped bit each give two ``br_reg_corrected`` pulses, no loss, and only
+       clean popped qwords
    * - double errors in the RAM
      - a word with two flipped bits in qword 1 (array 0) and in qword 2 (array 1) of each channel gives one
        ``br_fsm_loss`` and one ``br_reg_uncorrectable`` pulse each, and no correction
@@ -498,9 +506,9 @@ and every grant checks ``sop``, ``flag_mask``, ``id`` and ``kind`` against the l
    * - payload upsets
      - six rounds of random traffic with one flipped payload bit at a time per channel and direction, as listed
        below, every target hit at least 20 times on each channel. Exact data at the pins and at the pop, one
-       ``br_reg_corrected`` pulse of the transmit bridge for each RAM flip, one popped qword with one bit
-       flipped for each RAM or stage flip, and one ``br_reg_corrected`` pulse of the receive bridge for each
-       output or skid register flip
+       ``br_reg_corrected`` pulse of the transmit bridge for each RAM flip and none without one, one popped
+       qword with one bit flipped for each stage flip, and one ``br_reg_corrected`` pulse of the receive
+       bridge for each output or skid register flip
    * - voted registers
      - six rounds of random traffic with an upset in about one cycle of four, in one copy of a random voted
        register of either channel, every register and every copy hit, 1,000 upsets or more
@@ -520,8 +528,8 @@ The voted register upsets hit ``g_ch[c].u_tx.<instance>`` for the seven transmit
 Payload upset paths
 ~~~~~~~~~~~~~~~~~~~
 
-The payload upsets flip one bit of a word that is sure to leave the unit, in both the bridge and its lockstep
-copy. A flop is flipped with ``force`` and ``release`` just after a rising edge. A RAM word is written in place,
+The payload upsets flip one bit of a word that is sure to be read from the RAM or to leave the unit, in both the
+bridge and its lockstep copy. A flop is flipped with ``force`` and ``release`` just after a rising edge. A RAM word is written in place,
 because an array word with a variable index cannot be forced.
 
 .. list-table::
