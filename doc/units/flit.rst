@@ -839,10 +839,10 @@ RAM words are written directly, as the other RAM fault tests do.
        pulses per block, every copy of all 27 registers hit, no lockstep
        difference
    * - ``flit_payload_upset``, packer flips
-     - 390 and 431 flips, as many single errors at the retry model
+     - 394 and 401 flips, as many single errors at the retry model
    * - ``flit_payload_upset``, unpacker and buffer flips
-     - 1,147 and 1,242 flips, each corrected once where expected, every
-       one of the 13 targets hit at least 47 times
+     - 1,368 and 1,427 flips, each corrected once where expected, every
+       one of the 13 targets hit at least 62 times
    * - ``flit_payload_upset``, uncorrectable header
      - loss request in the next cycle and held to the cut, no entry written
        (42 checks)
