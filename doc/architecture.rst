@@ -200,8 +200,8 @@ check bits sit above the data in a 72-bit word (``qword_code_t``), and a beat is
 
 * Each bridge encodes every input qword from its pins before its first register: stream TDATA, W data and the
   W flag qword, AW and AR header qwords in the subordinate, B and R data and their header and flag qwords in the
-  manager. Codes then travel unchanged through the ingress buffers, the output stages and the packer, and into
-  the replay buffer. Every bridge array sits behind a RAM wrapper and stores code words.
+  manager. Codes then travel through the ingress buffers, the output stages and the packer into the replay
+  buffer without being re-encoded. Every bridge array sits behind a RAM wrapper and stores code words.
 * The packer encodes each segment header qword from the voted segment descriptor. Padding is the zero code
   word.
 * The retry transmitter decodes each beat, new or replayed, in the cycle in which it takes the beat's CRC step,
@@ -213,8 +213,8 @@ check bits sit above the data in a 72-bit word (``qword_code_t``), and a beat is
 * The side fields of a receive-buffer entry (start and end of packet, valid bytes, ID, kind, abort mark) form a
   tag (``rx_tag_t``). The tag is zero-extended to 64 bits and encoded with the same code, and only its eight
   check bits are stored beside it. A syndrome that names a bit outside the tag is uncorrectable.
-* The receive buffers store codes as they arrive and pass them on unchanged. They decode copies on read to mark
-  a bad entry and to count corrections. The marks are voted.
+* The receive buffers store codes as they arrive. They check every word on read, pass the corrected words on,
+  mark a bad entry and count corrections. The marks are voted.
 * The bridges register codes and decode them combinationally to their output pins.
 
 Decoders correct single errors and report them. A decoder that checks a word on its way, and is not the last

@@ -557,14 +557,14 @@ which pulses for one cycle for every upset copy.
    * - ``u_rx_vc_buffer.u_control``
      - 5
      - open packet, withheld release, read in flight, output stage count
+   * - ``u_rx_vc_buffer.u_bad``
+     - 4
+     - data and tag damage marks of the two output stage entries
 
-The unit holds 339 voted bits (1,017 flops), of which 116 are in the four
+The unit holds 355 voted bits (1,065 flops), of which 132 are in the four
 receive buffers. The flops below stay plain. The payload registers hold
 (72,64) code words, and an upset in one is corrected by the next decoder on
-the path. The damage flags of the output stage are set only from a decoder,
-and an upset there either asks for a loss that is not needed or passes a
-bad entry that the bridge's own decoder finds. The event pulses only feed
-counters.
+the path. The event pulses only feed counters.
 
 .. list-table:: Plain flops
    :header-rows: 1
@@ -590,8 +590,7 @@ counters.
      - header correction pulse
    * - buffer ``out_q``
      - 2 x 385
-     - output stage entries (data, flag and tag code words) with their
-       damage flags
+     - output stage entries (data, flag and tag code words)
    * - buffer ``vb_reg_corrected``, ``vb_reg_uncorrectable``
      - 2
      - decoder event pulses for the counters

@@ -87,8 +87,8 @@ module ptd_axis_rx
   logic      [     BEAT_BYTES-1:0]              out_keep;
 
   // entry tag for control
-  // The receive buffer passes its tag code unchanged, so a single error is corrected here before the
-  // packet rules read the fields. Its double error arrives as tag_bad.
+  // An upset of the tag code after the buffer's read check is corrected here before the packet rules
+  // read the fields. A double error found by the buffer arrives as tag_bad.
   ptd_secded_dec u_tag_dec (
       .code  ({vb_br_entry.tag.check, QWORD_W'(vb_br_entry.tag.tag)}),
       .data  (entry_tag_word),
