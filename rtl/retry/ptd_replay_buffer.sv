@@ -97,7 +97,7 @@ module ptd_replay_buffer
     assign ram_we = wr_use[b] || (!rd_use[b] && scrub_we[b]);
     assign ram_addr = wr_use[b] ? wr_row : rd_use[b] ? rd_row : scrub_row[b];
 
-    // code words are stored as they come from the packer
+    // new words come corrected from the transmitter
     assign ram_wdata = wr_use[b] ? wr_data[wr_qword] : scrub_code[b];
 
     ptd_ram_1p #(

@@ -158,6 +158,7 @@ module ptd_retry_tx
   logic                              load_last;
   logic        [         SLOT_W-1:0] own_slot;
   logic        [         SLOT_W-1:0] oldest_slot;
+  beat_code_t                        new_fixed;
   logic        [         BEAT_W-1:0] new_data;
   logic        [         BEAT_W-1:0] replay_data;
   logic        [         BEAT_W-1:0] beat_data;
@@ -258,9 +259,12 @@ module ptd_retry_tx
 
   // Both sources are decoded in parallel and the corrected data is selected after the decoders,
   // so the flit choice and the decode do not add up ahead of the crc step.
+  // A new beat is stored as its corrected code word, so a single error is counted here only and
+  // never reaches the replay ram.
   for (genvar q = 0; q < QWORDS_PER_BEAT; q++) begin : g_decode
-    ptd_secded_dec u_new_dec (
+    ptd_secded_fix u_new_fix (
         .code  (pk_rt_payload[q]),
+        .fixed (new_fixed[q]),
         .data  (new_data[q*QWORD_W+:QWORD_W]),
         .single(new_single[q]),
         .double(new_double[q])
@@ -585,7 +589,7 @@ module ptd_retry_tx
       .wr_en              (wr_en),
       .wr_slot            (win_q.next_seq[SLOT_W-1:0]),
       .wr_beat            (load_beat),
-      .wr_data            (pk_rt_payload),
+      .wr_data            (new_fixed),
       .rd_en              (rd_en),
       .rd_slot            (rd_slot),
       .rd_beat            (rd_beat),

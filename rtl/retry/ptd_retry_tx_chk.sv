@@ -1,58 +1,63 @@
 module ptd_retry_tx_chk
   import ptd_pkg::*;
+  import ptd_secded_pkg::*;
 (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   fsm_cut,
-    input logic                   pk_rt_avail,
-    input logic                   rt_pk_take,
-    input logic [FLIT_BEAT_W-1:0] rt_pk_beat_idx,
-    input logic                   flit_start,
-    input logic [            1:0] kind_now,
-    input logic [            1:0] kind_q,
-    input logic                   kill_q,
-    input logic                   kill_now,
-    input logic                   load_replay,
-    input logic                   load_last,
-    input logic                   commit,
-    input logic                   invert,
-    input logic                   beat_double,
-    input logic                   bad_q,
-    input logic                   crc_invert,
-    input logic                   down_q,
-    input logic                   advance,
-    input logic [     BEAT_W-1:0] beat_data,
-    input logic [     BEAT_W-1:0] rt_lt_beat,
-    input logic                   rt_lt_last,
-    input logic                   rt_fsm_loss,
-    input logic [      SEQ_W-1:0] next_seq,
-    input logic [      SEQ_W-1:0] acked,
-    input logic [      SEQ_W-1:0] replay_seq,
-    input logic [      SEQ_W-1:0] flit_seq,
-    input logic                   replay_on,
-    input logic                   loss,
-    input logic [      SEQ_W-1:0] outstanding,
-    input logic                   window_busy,
-    input logic                   window_full,
-    input logic                   wr_en,
-    input logic                   rd_en,
-    input logic [     SLOT_W-1:0] rd_slot,
-    input logic [FLIT_BEAT_W-1:0] rd_beat,
-    input logic                   rd_valid,
-    input logic                   fill_done
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             fsm_cut,
+    input logic                             pk_rt_avail,
+    input logic                             rt_pk_take,
+    input logic       [    FLIT_BEAT_W-1:0] rt_pk_beat_idx,
+    input beat_code_t                       pk_rt_payload,
+    input logic                             flit_start,
+    input logic       [                1:0] kind_now,
+    input logic       [                1:0] kind_q,
+    input logic                             kill_q,
+    input logic                             kill_now,
+    input logic                             load_replay,
+    input logic                             load_last,
+    input logic                             commit,
+    input logic                             invert,
+    input logic                             beat_double,
+    input logic       [QWORDS_PER_BEAT-1:0] new_double,
+    input logic                             bad_q,
+    input logic                             crc_invert,
+    input logic                             down_q,
+    input logic                             advance,
+    input logic       [         BEAT_W-1:0] beat_data,
+    input logic       [         BEAT_W-1:0] rt_lt_beat,
+    input logic                             rt_lt_last,
+    input logic                             rt_fsm_loss,
+    input logic       [          SEQ_W-1:0] next_seq,
+    input logic       [          SEQ_W-1:0] acked,
+    input logic       [          SEQ_W-1:0] replay_seq,
+    input logic       [          SEQ_W-1:0] flit_seq,
+    input logic                             replay_on,
+    input logic                             loss,
+    input logic       [          SEQ_W-1:0] outstanding,
+    input logic                             window_busy,
+    input logic                             window_full,
+    input logic                             wr_en,
+    input beat_code_t                       wr_data,
+    input logic                             rd_en,
+    input logic       [         SLOT_W-1:0] rd_slot,
+    input logic       [    FLIT_BEAT_W-1:0] rd_beat,
+    input logic                             rd_valid,
+    input logic                             fill_done
 );
 
   localparam logic [1:0] KIND_IDLE = 2'd0;
   localparam logic [1:0] KIND_REPLAY = 2'd2;
   localparam int unsigned TAIL_W = BEAT_W - HDR_W - CRC_W;
 
-  logic      [SLOT_W-1:0] write_offset;
-  logic                   wire_payload_q;
-  logic                   wire_invert_q;
-  flit_hdr_t              wire_hdr;
-  logic                   ahead_first_q;
-  logic                   ahead_both_q;
-  logic      [ SEQ_W-1:0] ahead_seq_q;
+  logic      [         SLOT_W-1:0] write_offset;
+  logic                            wire_payload_q;
+  logic                            wire_invert_q;
+  flit_hdr_t                       wire_hdr;
+  logic      [QWORDS_PER_BEAT-1:0] write_ok;
+  logic                            ahead_first_q;
+  logic                            ahead_both_q;
+  logic      [          SEQ_W-1:0] ahead_seq_q;
 
   assign write_offset = next_seq[SLOT_W-1:0] - (acked[SLOT_W-1:0] + 1'b1);
 
@@ -71,6 +76,18 @@ module ptd_retry_tx_chk
       ahead_seq_q   <= replay_seq;
     end else if (rd_en && (rd_beat == 2'd1)) begin
       ahead_both_q <= ahead_first_q && (rd_slot == ahead_seq_q[SLOT_W-1:0]);
+    end
+  end
+
+  // replay ram write data
+  always_comb begin
+    for (int q = 0; q < QWORDS_PER_BEAT; q++) begin
+      logic valid;
+      logic near;
+      valid = wr_data[q][CODE_W-1:QWORD_W] == check_bits(wr_data[q][QWORD_W-1:0]);
+      near = $countones(wr_data[q] ^ pk_rt_payload[q]) <= 1;
+      write_ok[q] = (valid && near) || ((wr_data[q] == pk_rt_payload[q]) && new_double[q]) ||
+          ((rt_pk_beat_idx == 2'd3) && (q == QWORDS_PER_BEAT - 1));
     end
   end
 
@@ -144,6 +161,10 @@ module ptd_retry_tx_chk
     flit_start && loss |-> (kind_now == KIND_IDLE))
   else $error("ptd_retry_tx: DATA flit after a loss");
 
+  a_write_corrected :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_en |-> &write_ok)
+  else $error("ptd_retry_tx: beat %0d written to the replay ram uncorrected", rt_pk_beat_idx);
+
   a_new_after_fill :
   assert property (@(posedge clk) disable iff (!rst_n) wr_en |-> fill_done)
   else $error("ptd_retry_tx: flit written before the initial fill");
@@ -215,6 +236,7 @@ bind ptd_retry_tx ptd_retry_tx_chk u_ptd_retry_tx_chk (
     .pk_rt_avail   (pk_rt_avail),
     .rt_pk_take    (rt_pk_take),
     .rt_pk_beat_idx(rt_pk_beat_idx),
+    .pk_rt_payload (pk_rt_payload),
     .flit_start    (flit_start),
     .kind_now      (kind_now),
     .kind_q        (flit_q.kind),
@@ -225,6 +247,7 @@ bind ptd_retry_tx ptd_retry_tx_chk u_ptd_retry_tx_chk (
     .commit        (commit),
     .invert        (invert),
     .beat_double   (beat_double),
+    .new_double    (new_double),
     .bad_q         (flit_q.bad),
     .crc_invert    (crc_invert),
     .down_q        (down_q),
@@ -243,6 +266,7 @@ bind ptd_retry_tx ptd_retry_tx_chk u_ptd_retry_tx_chk (
     .window_busy   (occupancy_q.busy),
     .window_full   (occupancy_q.full),
     .wr_en         (wr_en),
+    .wr_data       (u_buffer.wr_data),
     .rd_en         (rd_en),
     .rd_slot       (rd_slot),
     .rd_beat       (rd_beat),

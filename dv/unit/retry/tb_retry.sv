@@ -1473,8 +1473,9 @@ module tb_retry;
   endtask
 
   // Single flips in every payload register and array of the unit under traffic with replays.
-  // A flip decoded by the transmitter must be corrected and counted in the next cycle, and a
-  // flip in the receiver must reach the unpacker as a code word one bit off.
+  // A flip decoded by the transmitter must be corrected and counted in the next cycle, a flip in
+  // a new beat must leave its replay ram word clean, and a flip in the receiver must reach the
+  // unpacker as a code word one bit off.
   task automatic case_payload_upset();
     int unsigned hits[PAYLOAD_TARGETS];
     int unsigned new_hits[4];
@@ -1509,10 +1510,16 @@ module tb_retry;
           if (found) begin
             int unsigned beat;
             int unsigned q;
-            beat = u_a_tx.load_beat;
-            q = $urandom % ((beat == 3) ? 3 : 4);
+            int          slot;
+            qword_code_t taken;
+            beat  = u_a_tx.load_beat;
+            slot  = u_a_tx.win_q.next_seq % 32;
+            q     = $urandom % ((beat == 3) ? 3 : 4);
+            taken = pk_code[q];
             flip_new(q, CODE_W'(1) << ($urandom % CODE_W));
             check(a_ev_replay_correct && !a_loss, "flip in a new beat corrected and counted");
+            check(read_ram(bank_of(slot, 4 * beat + q), row_of(slot, 4 * beat + q)) == taken,
+                  "flip in a new beat not stored in the replay ram");
             new_hits[beat]++;
             tx_flips++;
           end
