@@ -38,8 +38,9 @@ this order:
 For a new DATA flit ``rt_pk_take`` is high in each of the four load cycles
 and ``pk_rt_payload`` is taken in that cycle, with ``rt_pk_beat_idx`` giving
 the beat. The beat is four (72,64) code words. Beat 3 uses code words 0 to 2,
-and code word 3 is ignored. In the same cycle the code words are written to
-the replay RAM as they are and decoded for the CRC step (see Payload code).
+and code word 3 is ignored. In the same cycle the code words are decoded, and
+the corrected code words are written to the replay RAM while the corrected
+data goes into the CRC step (see Payload code).
 The sequence number counts as sent when beat 3 has been written, so a flit
 cut short by ``fsm_cut`` is never committed and goes out with an IDLE header.
 
@@ -122,25 +123,43 @@ Payload code
 ------------
 
 Payload travels through the unit as (72,64) SECDED code words, check bits
-[71:64] above the data. The code words of a new beat arrive on
-``pk_rt_payload`` and are written to the replay RAM unchanged. The replay
-read passes the stored code words through the read queue unchanged. In the
-load cycle of every beat, new or replayed, ``ptd_retry_tx`` decodes the four
-code words and the corrected data goes into the CRC step and the output
-register, so a payload word is always covered by its code or by the flit CRC.
-The new beat and the queued replay beat have a decoder each, and the
-corrected data is selected after them. The decoders are therefore in
-parallel with the flit choice, and the longest path is one decode followed by
-the 256-bit CRC step. Code word 3 of beat 3 is neither stored nor decoded,
-because the header and CRC take its place.
+[71:64] above the data. In the load cycle of every beat, new or replayed,
+``ptd_retry_tx`` decodes the four code words and the corrected data goes into
+the CRC step and the output register, so a payload word is always covered by
+its code or by the flit CRC. The new beat and the queued replay beat have a
+decoder each, and the corrected data is selected after them. The decoders are
+therefore in parallel with the flit choice, and the longest path is one
+decode followed by the 256-bit CRC step. Code word 3 of beat 3 is neither
+stored nor decoded, because the header and CRC take its place.
+
+The decoder of the new beat (``ptd_secded_fix``) also gives the corrected
+code word, which is the word from ``pk_rt_payload`` with the one bit that the
+syndrome names inverted, data or check bit. That word is written to the
+replay RAM in the same load cycle. It is never encoded again, so an upset in
+the decode logic leaves at most one wrong bit in the stored word, which the
+scrubber or the replay decode then corrects. The path from the packer's
+payload flops through the decoder and the bank select to the RAM write data
+is shorter than the decode and CRC step beside it. A word with a double error
+is written as taken.
+
+The replay read passes the stored code words through the read queue
+unchanged. The decoder of the replayed beat is the last one before the CRC,
+so its corrected data goes only into the CRC step, and a word that it
+corrects stays in the RAM until the scrubber rewrites it. A single error in a
+new beat is therefore counted once. An upset in a stored word is counted by
+every replay that reads it and again by the scrubber that rewrites it.
 
 .. list-table::
    :header-rows: 1
 
    * - Decode in the load cycle
      - Action
-   * - single error in a used code word
-     - corrected data sent, ``rt_reg_replay_correct`` in the next cycle
+   * - single error in a used code word of a new flit
+     - corrected data sent and corrected code word stored,
+       ``rt_reg_replay_correct`` in the next cycle
+   * - single error in a used code word of a replayed flit
+     - corrected data sent, stored word left for the scrubber,
+       ``rt_reg_replay_correct`` in the next cycle
    * - double error in a used code word of a new or a replayed flit, or a
        poison mark on the slot of a replayed flit
      - CRC of that flit inverted at beat 3, ``rt_fsm_loss`` and
@@ -351,6 +370,10 @@ The bound checkers hold the following properties.
    * -
      - a flit is taken only with ``pk_rt_avail``, and a replay beat is always
        ready when it is loaded
+   * -
+     - every used word of a new beat is written to the replay RAM as a valid
+       code word at most one bit from the word taken, or as taken when its
+       decoder reports a double error
    * -
      - no new-flit write meets a replay read
    * -
@@ -570,6 +593,9 @@ The following flops stay plain.
    * - ``ptd_retry_tx`` output beat
      - 256
      - decoded payload and header, covered by the flit CRC
+   * - ``ptd_replay_buffer`` RAM banks
+     - 4 x 128 x 72
+     - code words, corrected on write
    * - ``ptd_replay_buffer`` read queue data
      - 2 x 288
      - code words
@@ -588,10 +614,11 @@ The following flops stay plain.
 
 An upset in a code word flop is corrected by the next decoder, which is the
 transmitter's for the read queue, the unpacker's for the receiver, and a
-later scrub read or replay for a write-back word. An upset in the output beat
-or a CRC state fails the flit at the peer and is replayed. The CRC state is
-kept plain also because the voter would lengthen the decode and 256-bit CRC
-step, the longest path of the unit.
+later scrub read or replay for a write-back word. An upset in the packer's
+payload flops is corrected by the transmitter before the word is stored. An
+upset in the output beat or a CRC state fails the flit at the peer and is
+replayed. The CRC state is kept plain also because the voter would lengthen
+the decode and 256-bit CRC step, the longest path of the unit.
 
 The ``retry_upset`` test upsets one copy of a random voted register every 2
 to 31 cycles under traffic with 1 % corruption in both directions, until
@@ -646,7 +673,8 @@ still holds and every flip has a known outcome.
    * - a used code word of ``pk_rt_payload``, for one take
      - a new beat is loaded
      - corrected data on the wire, ``rt_reg_replay_correct`` in the next
-       cycle
+       cycle, and the replay RAM word equal to the testbench's encoding of
+       the qword
    * - the read queue entry being popped
      - a replay beat is loaded
      - corrected data on the wire, ``rt_reg_replay_correct`` in the next
