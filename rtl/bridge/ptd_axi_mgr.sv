@@ -106,7 +106,7 @@ module ptd_axi_mgr
   } track_t;
 
   // request ingress
-  logic in_valid, in_pop, in_bad, in_report, in_drop_single, in_push_corrected;
+  logic in_valid, in_pop, in_bad, in_report, in_head_corrected, in_push_corrected;
   logic in_sop, in_kind;
   /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
   logic in_eop;
@@ -166,25 +166,25 @@ module ptd_axi_mgr
       .DEPTH    (IN_DEPTH),
       .CODE_BITS(IN_CODE_W)
   ) u_req (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .vb_br_entry     (vb_br_entry),
-      .vb_br_valid     (vb_br_valid),
-      .br_vb_ready     (br_vb_ready),
-      .pop             (in_pop),
-      .head_valid      (in_valid),
-      .head_sop        (in_sop),
-      .head_eop        (in_eop),
-      .head_kind       (in_kind),
-      .head_id         (in_id),
-      .head_len        (in_len),
-      .head_code       (in_head_code),
-      .head_bad        (in_bad),
-      .head_report     (in_report),
-      .head_drop_single(in_drop_single),
-      .fsm_cut         (fsm_cut),
-      .push_corrected  (in_push_corrected),
-      .reg_mismatch    (in_reg_mismatch)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .vb_br_entry   (vb_br_entry),
+      .vb_br_valid   (vb_br_valid),
+      .br_vb_ready   (br_vb_ready),
+      .pop           (in_pop),
+      .head_valid    (in_valid),
+      .head_sop      (in_sop),
+      .head_eop      (in_eop),
+      .head_kind     (in_kind),
+      .head_id       (in_id),
+      .head_len      (in_len),
+      .head_code     (in_head_code),
+      .head_bad      (in_bad),
+      .head_report   (in_report),
+      .head_corrected(in_head_corrected),
+      .fsm_cut       (fsm_cut),
+      .push_corrected(in_push_corrected),
+      .reg_mismatch  (in_reg_mismatch)
   );
 
   // dispatch by kind, new requests wait for every orphaned write
@@ -564,7 +564,7 @@ module ptd_axi_mgr
   assign port_double = (ar_take && |ar_double) || (aw_take && |aw_double) || (w_take && |w_double);
 
   always_comb begin
-    ecc_d.corrected = (in_pop && in_drop_single) || in_push_corrected || port_single;
+    ecc_d.corrected = (in_pop && in_head_corrected) || in_push_corrected || port_single;
     ecc_d.uncorrectable = (in_report && !ecc_q.lost) || port_double;
     ecc_d.loss = (in_report || port_double) && !ecc_q.lost;
     ecc_d.lost = !fsm_cut && (ecc_q.lost || in_report || port_double);

@@ -21,7 +21,7 @@ module ptd_axi_mgr_req
     output logic      [CODE_BITS-1:0] head_code,
     output logic                      head_bad,
     output logic                      head_report,
-    output logic                      head_drop_single,
+    output logic                      head_corrected,
     // control
     input  logic                      fsm_cut,
     output logic                      push_corrected,
@@ -32,7 +32,6 @@ module ptd_axi_mgr_req
   localparam int unsigned DATA_CODE_W = QWORDS_PER_BEAT * CODE_W;
   localparam int unsigned FLAG_USED_W = CODE_BITS - DATA_CODE_W - ECC_W;
   localparam int unsigned WORDS = QWORDS_PER_BEAT + 1;
-  localparam int unsigned HDR_WORDS = 2;
 
   // control fields of an entry, from the decoded tag
   typedef struct packed {
@@ -49,10 +48,11 @@ module ptd_axi_mgr_req
   logic [IDX_W:0] wr_q, rd_q, wr_d, rd_d, used_next, head_next;
   logic ready_d, push, rd_en;
   logic bypass_q, bypass_d, bypass_en;
-  logic [CODE_BITS-1:0] wr_code, ram_code, bypass_code_q;
+  logic [CODE_BITS-1:0] wr_code, ram_code, bypass_code_q, head_read;
   logic [WORDS*CODE_W-1:0] head_full;
-  /* verilator lint_off UNUSEDSIGNAL */  // reserved bits of the header and the tag
+  /* verilator lint_off UNUSEDSIGNAL */  // reserved bits of the header, flag and tag
   logic [WORDS*QWORD_W-1:0] head_data;
+  logic [WORDS*CODE_W-1:0] head_fixed;
   logic [QWORD_W-1:0] tag_data;
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDSIGNAL */  // stream fields of the tag, header fields but the length
@@ -60,9 +60,7 @@ module ptd_axi_mgr_req
   mm_hdr_t head_hdr;
   /* verilator lint_on UNUSEDSIGNAL */
   logic tag_single, tag_double;
-  /* verilator lint_off UNUSEDSIGNAL */  // header qwords 0 and 1 are counted at the output register
   logic [WORDS-1:0] head_single;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [WORDS-1:0] head_double;
   logic [2:0] wr_mismatch, rd_mismatch, ready_mismatch, meta_mismatch, bypass_mismatch;
 
@@ -190,24 +188,31 @@ module ptd_axi_mgr_req
     if (push && head_next == wr_q) bypass_code_q <= wr_code;
   end
 
-  assign head_code = bypass_q ? bypass_code_q : ram_code;
+  assign head_read = bypass_q ? bypass_code_q : ram_code;
 
-  // head check, a decoded copy beside the code words
+  // head correction, the output registers take the corrected words
   assign head_full = {
-    head_code[CODE_BITS-1-:ECC_W],
+    head_read[CODE_BITS-1-:ECC_W],
     {(QWORD_W - FLAG_USED_W) {1'b0}},
-    head_code[DATA_CODE_W+:FLAG_USED_W],
-    head_code[DATA_CODE_W-1:0]
+    head_read[DATA_CODE_W+:FLAG_USED_W],
+    head_read[DATA_CODE_W-1:0]
   };
 
   for (genvar q = 0; q < WORDS; q++) begin : g_head_ecc
-    ptd_secded_dec u_dec (
+    ptd_secded_fix u_fix (
         .code  (head_full[q*CODE_W+:CODE_W]),
+        .fixed (head_fixed[q*CODE_W+:CODE_W]),
         .data  (head_data[q*QWORD_W+:QWORD_W]),
         .single(head_single[q]),
         .double(head_double[q])
     );
   end
+
+  assign head_code = {
+    head_fixed[WORDS*CODE_W-1-:ECC_W],
+    head_fixed[DATA_CODE_W+:FLAG_USED_W],
+    head_fixed[DATA_CODE_W-1:0]
+  };
 
   assign head_sop = head.sop;
   assign head_eop = head.eop;
@@ -218,10 +223,8 @@ module ptd_axi_mgr_req
   assign head_bad = head_valid && (head.reported || head.tag_double || |head_double);
   assign head_report = head_valid && !head.reported && (head.tag_double || |head_double);
 
-  // A header keeps only its first two qwords, so a correction in the rest is counted here. The
-  // words that go on are counted where the output register is decoded.
-  assign head_drop_single = head_valid && (head.kind == KIND_READ || head.sop) &&
-      |head_single[WORDS-1:HDR_WORDS];
+  // counted here once, the output registers count only their own upsets
+  assign head_corrected = head_valid && |head_single;
 
   assign reg_mismatch = |{wr_mismatch, rd_mismatch, ready_mismatch, meta_mismatch, bypass_mismatch};
 

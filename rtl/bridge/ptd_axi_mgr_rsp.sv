@@ -105,9 +105,9 @@ module ptd_axi_mgr_rsp
   // protected storage and output stage
   logic [WORDS*QWORD_W-1:0] ram_wr_data;
   logic [ WORDS*CODE_W-1:0] ram_rd_code;
-  /* verilator lint_off UNUSEDSIGNAL */  // the read is only checked, and the flag is shortened
+  /* verilator lint_off UNUSEDSIGNAL */  // the read goes on as codes, and the flag is shortened
   logic [WORDS*QWORD_W-1:0] ram_rd_data;
-  logic [ WORDS*CODE_W-1:0] ram_wr_code;
+  logic [WORDS*CODE_W-1:0] ram_wr_code, ram_fixed_code;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [ENTRY_W-1:0] ram_wr_entry, ram_rd_entry;
   logic [WORDS-1:0] dec_single, dec_double;
@@ -193,7 +193,7 @@ module ptd_axi_mgr_rsp
 
   assign seg_eop = br_ta_offer.eop_held && ta_br_grant_len == br_ta_offer.held;
 
-  // code words go to the packer as they were read, and the flag gets back its known bits
+  // the flag gets back its known bits
   always_comb begin
     pop_flag = '0;
     pop_flag.strb = '1;
@@ -304,8 +304,9 @@ module ptd_axi_mgr_rsp
         .code(ram_wr_code[q*CODE_W+:CODE_W])
     );
 
-    ptd_secded_dec u_dec (
+    ptd_secded_fix u_fix (
         .code  (ram_rd_code[q*CODE_W+:CODE_W]),
+        .fixed (ram_fixed_code[q*CODE_W+:CODE_W]),
         .data  (ram_rd_data[q*QWORD_W+:QWORD_W]),
         .single(dec_single[q]),
         .double(dec_double[q])
@@ -375,7 +376,11 @@ module ptd_axi_mgr_rsp
   );
 
   assign stage_push = fetch_q.read_valid && !fsm_cut;
-  assign stage_in = stage_t'(ram_rd_entry);
+  assign stage_in = '{
+          flag_check: ram_fixed_code[DATA_CODE_W+QWORD_W+:ECC_W],
+          flag: ram_fixed_code[DATA_CODE_W+AXI_STRB_W+:FLAG_USED_W],
+          data: ram_fixed_code[DATA_CODE_W-1:0]
+      };
   assign stage_load_head = pop_take ? fetch_q.stage_count == 2'd2 || stage_push :
       fetch_q.stage_count == 2'd0 && stage_push;
   assign stage_load_tail = stage_push &&
@@ -387,8 +392,6 @@ module ptd_axi_mgr_rsp
   end
 
   // ecc events, an uncorrectable word stops the offer until the cut
-  // The read is decoded beside the stage only to check it. A single error goes on in the code
-  // word and is corrected again in the retry transmitter.
   always_comb begin
     ecc_d.corrected = stage_push && |dec_single;
     ecc_d.uncorrectable = stage_push && |dec_double;

@@ -43,7 +43,6 @@ module ptd_axi_sub_req
   localparam logic [BYTE_CNT_W-1:0] FULL_BEAT = '1;
   localparam int unsigned W_CODE_W = BEAT_CODE_W + CODE_W;
   localparam int unsigned BEAT_QWORDS = QWORDS_PER_BEAT + 1;
-  localparam int unsigned HDR_QWORDS = HDR_CODE_W / CODE_W;
 
   typedef struct packed {
     logic                 read;
@@ -135,7 +134,7 @@ module ptd_axi_sub_req
   logic [2:0] w_state_mismatch, w_side_mismatch, seg_mem_mismatch, seg_state_mismatch;
   logic [2:0] open_state_mismatch, burst_count_mismatch;
   logic [2:0] aw_queue_mismatch, ar_queue_mismatch, w_queue_mismatch;
-  logic [W_CODE_W-1:0] beat_code;
+  logic [W_CODE_W-1:0] beat_code, beat_fixed;
   logic [BEAT_QWORDS-1:0] beat_single, beat_double;
   /* verilator lint_off UNUSEDSIGNAL */  // the copy is decoded only for its error flags
   logic [BEAT_QWORDS*QWORD_W-1:0] beat_data;
@@ -238,27 +237,29 @@ module ptd_axi_sub_req
 
   // the unused header qwords and flags are zero, which is their code word
   always_comb begin
-    br_pk_beat = '0;
+    beat_code = '0;
     if (seg_head.read) begin
-      br_pk_beat.data[HDR_QWORDS-1:0] = ar_head_code;
+      beat_code[HDR_CODE_W-1:0] = ar_head_code;
     end else if (seg_head.header && seg_beat_q == '0) begin
-      br_pk_beat.data[HDR_QWORDS-1:0] = aw_head_code;
+      beat_code[HDR_CODE_W-1:0] = aw_head_code;
     end else begin
-      {br_pk_beat.flag, br_pk_beat.data} = w_head_code;
+      beat_code = w_head_code;
     end
   end
 
-  // check of the popped beat, the code words go on unchanged
-  assign beat_code = {br_pk_beat.flag, br_pk_beat.data};
-
+  // The correction sits in series between the queue read and the packer's qword placement, a
+  // path to watch in timing. It is placed after the head select so the path holds one decoder.
   for (genvar q = 0; q < BEAT_QWORDS; q++) begin : g_beat_check
-    ptd_secded_dec u_dec (
+    ptd_secded_fix u_fix (
         .code  (beat_code[q*CODE_W+:CODE_W]),
+        .fixed (beat_fixed[q*CODE_W+:CODE_W]),
         .data  (beat_data[q*QWORD_W+:QWORD_W]),
         .single(beat_single[q]),
         .double(beat_double[q])
     );
   end
+
+  assign {br_pk_beat.flag, br_pk_beat.data} = beat_fixed;
 
   assign reg_corrected = pop_take && (|beat_single);
   assign reg_uncorrectable = pop_take && (|beat_double);

@@ -87,8 +87,9 @@ module ptd_axi_sub_rsp
   in_meta_t in_head;
   logic [ENTRY_CODE_W-1:0] in_head_code;
   logic [ENTRY_QWORDS*QWORD_W-1:0] in_head_data;
-  logic [ENTRY_QWORDS-1:0] in_single, in_double, in_counted;
+  logic [ENTRY_QWORDS-1:0] in_single, in_double;
   /* verilator lint_off UNUSEDSIGNAL */  // stream fields and reserved bits do not apply
+  logic [ENTRY_CODE_W-1:0] in_head_fixed;
   flag_qword_t in_flag;
   mm_hdr_t in_hdr;
   rx_tag_t tag_fixed;
@@ -222,11 +223,12 @@ module ptd_axi_sub_rsp
       .reg_mismatch (in_queue_mismatch)
   );
 
-  // A copy of the head is decoded beside the tracker lookup. The flag and the B header feed
-  // the voted port registers corrected, and R data goes on as codes.
+  // The head is corrected beside the tracker lookup. The flag and the B header feed the voted
+  // port registers as data, and R data goes on as corrected codes.
   for (genvar q = 0; q < ENTRY_QWORDS; q++) begin : g_in_check
-    ptd_secded_dec u_dec (
+    ptd_secded_fix u_fix (
         .code  (in_head_code[q*CODE_W+:CODE_W]),
+        .fixed (in_head_fixed[q*CODE_W+:CODE_W]),
         .data  (in_head_data[q*QWORD_W+:QWORD_W]),
         .single(in_single[q]),
         .double(in_double[q])
@@ -416,7 +418,7 @@ module ptd_axi_sub_rsp
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) r_code_q <= '0;
     else if (r_drain_go) r_code_q <= '0;
-    else if (r_resp_go) r_code_q <= in_head_code[BEAT_CODE_W-1:0];
+    else if (r_resp_go) r_code_q <= in_head_fixed[BEAT_CODE_W-1:0];
   end
 
   for (genvar q = 0; q < QWORDS_PER_BEAT; q++) begin : g_r_dec
@@ -428,11 +430,10 @@ module ptd_axi_sub_rsp
     );
   end
 
-  // error events, r data is counted at the pins and every other word at the ingress head
+  // error events, the r register counts only its own upsets
   assign r_take = axi_r_valid_q && axi_r_ready;
-  assign in_counted = {1'b1, {QWORDS_PER_BEAT{in_head.kind == KIND_WRITE}}};
-  assign reg_corrected = (in_push && tag_single && !tag_outside) ||
-      (in_pop && (|(in_single & in_counted))) || (r_take && (|r_single));
+  assign reg_corrected = (in_push && tag_single && !tag_outside) || (in_pop && (|in_single)) ||
+      (r_take && (|r_single));
   assign reg_uncorrectable = r_take && (|r_double);
   assign reg_loss = in_bad;
 

@@ -599,7 +599,7 @@
     ecc_hits[kind]++;
     ecc_injected[group_of(kind)]++;
     if (kind == HIT_RSP_RAM) rsp_ram_flips++;
-    if (group_of(kind) == GROUP_RSP) rsp_flips++;
+    if (kind == HIT_STAGE_HEAD || kind == HIT_STAGE_TAIL) rsp_flips++;
   endtask
 
   // double errors go to the words that the bridge decodes, in turn
@@ -720,6 +720,7 @@
     pops_before = pop_checks;
     ecc_double = two;
     ecc_enable = 1'b1;
+    sub_peer_flips = 1'b1;
     losses_before = ecc_losses;
     target = two ? 40 : 400;
     gen_target = two ? 100000 : 600;
@@ -755,6 +756,7 @@
     wait_quiet();
     ecc_enable = 1'b0;
     if (two) resync();
+    sub_peer_flips = 1'b0;
     for (int k = 0; k < HIT_KINDS; k++) begin
       hit_e kind;
       kind = hit_e'(k);
@@ -794,7 +796,7 @@
              ));
       if (rsp_flipped_left != rsp_flips)
         fail($sformatf(
-             "response side: %0d single errors, %0d popped words with one flipped bit",
+             "response stage: %0d single errors, %0d popped words with one flipped bit",
              rsp_flips,
              rsp_flipped_left
              ));

@@ -96,6 +96,8 @@ function automatic bit [7:0] sub_check_bits(bit [63:0] data);
 endfunction
 
 // lockstep compare, payload only where its valid qualifies it
+// The manager phases send flipped words into both copies, which then must report alike.
+bit sub_peer_flips = 1'b0;
 int unsigned sub_lockstep_checks = 0;
 int unsigned sub_code_checks = 0;
 int unsigned sub_flipped_beats = 0;
@@ -114,16 +116,10 @@ always @(posedge clk) begin
       same &= s_rid == sub_ref_rid && s_rresp == sub_ref_rresp && s_rlast == sub_ref_rlast &&
           s_rdata == sub_ref_rdata;
     end
+    // a flipped head word must leave corrected, equal to the copy
     if (req_pop) begin
-      bit [BEAT_CODE_W+CODE_W-1:0] diff;
-      int unsigned most;
-      diff = {req_beat.flag, req_beat.data} ^ {sub_ref_beat.flag, sub_ref_beat.data};
-      most = 0;
-      for (int q = 0; q <= QWORDS_PER_BEAT; q++) begin
-        if ($countones(diff[q*CODE_W+:CODE_W]) > most) most = $countones(diff[q*CODE_W+:CODE_W]);
-      end
-      if (most != 0) sub_flipped_beats++;
-      same &= most <= sub_flips_allowed;
+      if (u_sub.u_req.beat_code != u_sub_ref.u_req.beat_code) sub_flipped_beats++;
+      same &= {req_beat.flag, req_beat.data} == {sub_ref_beat.flag, sub_ref_beat.data};
       if (sub_flips_allowed < 2) begin
         for (int q = 0; q < QWORDS_PER_BEAT; q++) begin
           if (sub_ref_beat.data[q][71:64] != sub_check_bits(sub_ref_beat.data[q][63:0])) same = 0;
@@ -132,9 +128,14 @@ always @(posedge clk) begin
         sub_code_checks++;
       end
     end
-    same &= !sub_ref_corrected;
-    if (sub_flips_allowed < 2) begin
-      same &= !sub_uncorrectable && !sub_loss && !sub_ref_uncorrectable && !sub_ref_loss;
+    if (sub_peer_flips) begin
+      same &= sub_corrected == sub_ref_corrected && sub_uncorrectable == sub_ref_uncorrectable &&
+          sub_loss == sub_ref_loss;
+    end else begin
+      same &= !sub_ref_corrected;
+      if (sub_flips_allowed < 2) begin
+        same &= !sub_uncorrectable && !sub_loss && !sub_ref_uncorrectable && !sub_ref_loss;
+      end
     end
     sub_lockstep_checks++;
     if (!same && sub_lockstep_errors < 10) begin
