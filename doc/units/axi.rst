@@ -314,34 +314,40 @@ code word in bits 71:0.
      - Decoded
    * - AW and AR header qwords 0 and 1
      - at the pins, before the queue
-     - copy of the popped beat, for the error outputs only
+     - popped beat, corrected on its way to the packer
    * - W data and the flag qword (WSTRB, WLAST)
      - at the pins, before the buffer
-     - copy of the popped beat, for the error outputs only
+     - popped beat, corrected on its way to the packer
    * - header qwords 2 and 3, flag qword of a header beat
      - all zero, which is a code word
-     - copy of the popped beat
+     - popped beat
    * - response entry tag
      - by the unpacker
      - as the entry is written, into ``u_in_meta``
    * - response entry data and flag qwords
      - by the retry receiver
-     - copy of the ingress head, every qword
+     - ingress head, every qword, corrected into the R code register
    * - R data
      - by the retry receiver, or all zero for an error completion
      - combinationally from the R code register to RDATA
 
-The code words go to the packer unchanged, and a popped beat with a single
-error leaves with that error, which the retry transmitter corrects. RRESP,
-RLAST and BRESP are loaded into the voted port registers from the corrected
-flag qword and header, and RDATA is decoded from the R code register.
+A decoder that checks a word on its way to another stage is a
+``ptd_secded_fix``, which passes on the corrected code word. It inverts the one
+data or check bit that the syndrome names and keeps the other stored bits, so
+the word is never encoded again, and an upset inside the decoder leaves at most
+one wrong bit for the next decoder. A popped request beat therefore reaches the
+packer as a clean code word. RRESP, RLAST and BRESP are loaded into the voted
+port registers from the corrected flag qword and header, the R code register
+is loaded with the corrected data codes, and RDATA is decoded from that
+register.
 
-A single error is counted once, on ``br_reg_corrected``, where the word is
-consumed: when a request beat is popped, when a response entry is written (tag)
-or popped (flag qword, and every qword of a B entry), and when an R beat is
-taken at the port (R data). A double error is a loss. In a popped request beat
-it raises ``br_fsm_loss`` and ``br_reg_uncorrectable``, and the beat still goes
-to the packer, where the retry transmitter inverts the CRC of its flit. A tag
+A single error is counted once, on ``br_reg_corrected``, by the first decoder
+that finds it: when a request beat is popped, when a response entry is written
+(tag) or popped (every qword), and when an R beat is taken at the port (an
+upset of the R code register). A double error is a loss, and the word goes on
+as it was read. In a popped request beat it raises ``br_fsm_loss`` and
+``br_reg_uncorrectable``, and the beat still goes to the packer, where the
+retry transmitter inverts the CRC of its flit. A tag
 with a double error, or with a correction that names a bit outside the tag, and
 a response entry with a double error in any qword are held at the ingress head,
 which raises one loss pulse. The cut flushes the entry, and its transaction
@@ -395,8 +401,8 @@ The queued header beats include the AWID and AWLEN that the bridge also keeps
 voted in ``u_aw_ctrl``, because the beat travels as payload while the voted
 copy steers the offer. The bridge has no statistics counters. A voter follows
 every voted flop and adds about two gate levels to each path that starts there.
-The ingress head decode runs beside the tracker lookup and only gates the
-response at its end.
+The ingress head correction runs beside the tracker lookup and ends at the R
+code register and the voted port registers.
 
 Upset test
 ~~~~~~~~~~
@@ -457,9 +463,11 @@ entry that is still to be consumed and must equal the same word of the lockstep
 bridge. The next flip waits until the flip before it has been counted. Each
 flip must give exactly one ``br_reg_corrected`` pulse within 30,000 cycles. The
 thirteen targets are hit in a new order in each of eight rounds, and each must
-be hit at least once. Every popped request beat may differ from the lockstep
-beat by at most one bit per qword code, and the check bits of every lockstep
-beat must match an encoder written in the testbench. RDATA must equal the
+be hit at least once. Every popped request beat must equal the lockstep beat
+exactly, because a flipped head word is corrected on its way out, and the check
+bits of every lockstep beat must match an encoder written in the testbench.
+Popped beats whose head word differed from the lockstep bridge before the
+correction are counted, and there must be at least one. RDATA must equal the
 lockstep bridge and the reference memory exactly.
 
 The double phase flips two bits of one qword code in a W buffer RAM word, an AR
@@ -555,10 +563,11 @@ Memories and ECC
 
 Every payload qword of the manager bridge is carried as a (72,64) SECDED code
 word, with the check bits above the data. Request code words arrive from the
-receive buffer and response code words are made at the fabric pins. From there
-they are stored and registered unchanged, and decoders beside them only check
-the words or drive the pins. No word is decoded and encoded again inside the
-bridge.
+receive buffer and response code words are made at the fabric pins. A decoder
+that checks a word on its way to a register (``ptd_secded_fix``) loads the
+corrected code word, with its stored check bits and only the named bit
+inverted. The decoders on the output registers drive the pins. No word is
+encoded again inside the bridge.
 
 .. list-table:: Code words in the manager bridge
    :header-rows: 1
@@ -568,19 +577,19 @@ bridge.
      - Decoded
    * - request data, header and flag qwords
      - far subordinate bridge, arrive in ``vb_br_entry``
-     - head check of the ingress, and the pins (AR, AW and W registers)
+     - ingress head, corrected into the AR, AW and W registers, then the pins
    * - request tag
      - far unpacker
      - on arrival, into the voted ingress control fields
    * - R data
      - encoder on RDATA before the response RAM
-     - RAM read check, then the retry transmitter
+     - RAM read, corrected into the output stage, then the retry transmitter
    * - B header qword 1 (BID and BRESP)
      - encoder on BID and BRESP before the response RAM
-     - RAM read check, then the retry transmitter
+     - RAM read, corrected into the output stage, then the retry transmitter
    * - response flag qword (RRESP, RLAST, all strobes)
      - encoder on RRESP and RLAST before the response RAM
-     - RAM read check, then the retry transmitter
+     - RAM read, corrected into the output stage, then the retry transmitter
 
 A flag qword is stored shortened, as its eight check bits and the data bits
 that can be set. The reserved bits, and the strobes of a response flag, have a
@@ -635,15 +644,15 @@ The ingress RAM reads the head one cycle ahead, at the address that the head
 will have after the current cycle's pop. The RAM must not read the word it
 writes, so an entry that becomes the head in the cycle it is written is also
 loaded into the bypass register, and the head is taken from there. The head
-is decoded beside the code words to find uncorrectable words and to read the
-burst length. The code words themselves are loaded into the output registers
-as they are, and the pins are driven by decoders on those registers.
+is corrected to find uncorrectable words and to read the burst length, and
+the corrected code words are loaded into the output registers. The pins are
+driven by decoders on those registers.
 
-A single error is corrected and counted on ``br_reg_corrected`` where a decoder
-of the bridge sees it, as listed below. Because no word is corrected in place,
-a single error in the response RAM or the output stage leaves the bridge in
-``br_pk_beat`` with exactly one flipped bit and is corrected again in the retry
-transmitter.
+A single error is counted once on ``br_reg_corrected``, by the first decoder of
+the bridge that sees it, as listed below. The words after that decoder are
+clean. The response output stage follows the last decoder of the bridge, so a
+single error there leaves in ``br_pk_beat`` with one flipped bit and is
+corrected in the retry transmitter.
 
 .. list-table:: Where the manager bridge counts a corrected word
    :header-rows: 1
@@ -652,10 +661,10 @@ transmitter.
      - Counted
    * - request tag
      - when the entry is written into the ingress
-   * - header qwords 2 and 3 and the flag of a header beat
-     - when the header leaves the ingress head
-   * - header qwords 0 and 1, W data and W flag
-     - at the fabric handshake of the AR, AW or W register
+   * - request data, header and flag qwords
+     - when the entry leaves the ingress head
+   * - upsets of the AR, AW and W registers
+     - at the fabric handshake of the register
    * - response word
      - when it is read from the response RAM into the output stage
    * - response output stage
@@ -866,8 +875,13 @@ the far subordinate, at the local master. On the request side the corrected
 events must equal the errors. On the response side the corrected events must
 equal the errors in the response RAM, and every popped word of ``br_pk_beat``
 must be a clean code word or carry exactly one flipped bit, with one such word
-for each error of the response RAM or the output stage. No uncorrectable event
-or loss may occur. Outside these phases every popped word must be clean.
+for each error of the output stage. No uncorrectable event or loss may occur.
+Outside these phases every popped word must be clean.
+
+The response beats reach the subordinate bridge and its lockstep copy alike,
+so a flipped output stage word is corrected by both. During the ``x`` and
+``y`` phases the lockstep compare requires equal error outputs of the two
+subordinates instead of none.
 
 The ``y`` phase inverts two bits of one code word of 40 words, one at a time,
 in turn in the response RAM, the request ingress RAM, the bypass register and
@@ -918,10 +932,6 @@ cycle.
    * - ``axi_mgr_ecc``
      - random traffic, single errors, random traffic, double errors (seed 9)
      - passes on both simulators, 400 single and 40 double errors
-
-These results were taken with the subordinate bridge joined to the code-word
-ports through a test-only adapter, because the subordinate was not yet carrying
-code words.
 
 Ordering
 --------
@@ -993,6 +1003,13 @@ information), the offer of the manager (nine-entry run detection) and the flag
 mask of the subordinate (eight write data entries). On an error completion the
 tracker reads the counts and head of the registered drain candidate and of the
 ingress head ID in parallel, and the late choice between the two only selects.
+
+The correction of a popped request beat in the subordinate lies in series on
+the path from the queue RAM output (or bypass register) through the head select
+into the packer's qword placement and its residue register. The decoder is
+placed after the head select, so the path holds one decoder. This path must be
+checked in timing closure, and a registered output stage is the remedy if it
+fails.
 
 Assertions
 ----------
