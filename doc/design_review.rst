@@ -332,8 +332,8 @@ on a reused slot, and the counting of one upset by several decoders, and found t
      - Fixed. A decoder that checks a word on its way passes on the corrected code word, with the named bit
        inverted and no re-encode, so an upset is counted once where it is found and the replay buffer gets a
        clean word.
-     - ``stream``, ``flit_buffer``, ``flit_payload_upset``, ``top_ecc_stream_ms``, ``top_ecc_stream_s4``,
-       ``top_ecc_mm_receive_ms``
+     - ``stream``, ``flit_buffer``, ``flit_payload_upset``, ``retry_payload_upset``, ``axi_sub_payload``,
+       ``axi_mgr_ecc``, ``top_ecc_stream_ms``, ``top_ecc_stream_s4``, ``top_ecc_mm_receive_ms``
    * - E6
      - A slot is marked poisoned while its flit is acknowledged without a replay, and the new flit written into
        the slot finds the old mark and is sent as a loss.
