@@ -336,7 +336,7 @@ beats over, which holds only while no session has been cut, so the stream receiv
        bits at the top
    * - ``u_axis_tx<c>.g_half[h].u_ram``, ``h`` 0 and 1
      - 16, the codes of qwords ``2h`` (bits 71:0) and ``2h+1``
-   * - ``u_axi_mgr.u_in_ram`` (MS)
+   * - ``u_axi_mgr.u_req.u_in_ram`` (MS)
      - 2, a code in bits 71:0
    * - ``u_axi_mgr.u_rsp.g_half[h].u_ram`` (MS)
      - 16, a code in bits 71:0
@@ -358,8 +358,7 @@ Each wrapper is read at ``wr_en``, ``wr_addr``, ``rd_en`` and ``rd_addr``, and a
    * - ``top_ecc_ingress_ms``, ``top_ecc_ingress_s4``
      - a single and a double error in the ingress buffer of a random channel, from die 0 and then from die 1;
        the far sink of that channel
-     - the single errors are corrected, but the double error is not a loss and the far die delivers the packet
-       with the two bits wrong (a known issue), on both simulators
+     - passes on both simulators
    * - ``top_ecc_mm_receive_ms``
      - a single and a double error in the request buffer of die 1, with the memory model of die 1 not ready, and in the
        response buffer of die 0, with BREADY and RREADY of its manager model low
