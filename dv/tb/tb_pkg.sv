@@ -84,6 +84,10 @@ package tb_pkg;
   localparam int UnitAxiMgr = 15;
   localparam int UpsetUnits = 16;
 
+  // ptd_tmr_reg instances seen by their bound probes, and those with no upset site or more than one
+  int voted_registers = 0;
+  string voted_unmatched[$];
+
   // stored words of the upset injector
   localparam int WordRx = 0;
   localparam int WordIngress = 1;

@@ -2021,6 +2021,7 @@ module tb_test #(
       "reset_die": test_reset_die();
       "loss_traffic": test_loss_traffic();
       "upset": test_upset();
+      "upset_sites": test_upset_sites();
       "replay_upset": test_replay_upset();
       "replay_double": test_replay_double();
       "tmr": test_tmr();

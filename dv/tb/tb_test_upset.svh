@@ -54,8 +54,8 @@
     while (!upset_traffic_done) begin
       tick(0, 2 + int'(rng_upset.draw() % 11));
       die = int'(rng_upset.draw() % 2);
-      do unit = int'(rng_upset.draw() % UpsetUnits); while (u_upset.registers[unit] == 0);
-      index = int'(rng_upset.draw() % u_upset.registers[unit]);
+      do unit = int'(rng_upset.draw() % UpsetUnits); while (u_upset.registers(unit) == 0);
+      index = int'(rng_upset.draw() % u_upset.registers(unit));
       copy = int'(rng_upset.draw() % 3);
       bit_index = int'(rng_upset.draw() % 4096);
       die_negedge(die);
@@ -123,6 +123,23 @@
     end
   endtask
 
+  // the campaign must reach every voted register of the build
+  task automatic expect_upset_sites();
+    string faults[$];
+    u_upset.check_sites(faults);
+    checks++;
+    foreach (faults[i]) fail(faults[i]);
+    $display("%0d ptd_tmr_reg instances, %0d and %0d sites", tb_pkg::voted_registers,
+             u_upset.voted_sites[0], u_upset.voted_sites[1]);
+  endtask
+
+  task automatic test_upset_sites();
+    release_resets();
+    expect_upset_sites();
+    check_identity();
+    wait_both_active(40000);
+  endtask
+
   task automatic test_upset();
     int packets, transactions, ready, words, replays, least;
     logic [31:0] retrains[2], replays_before[2];
@@ -140,6 +157,7 @@
     void'($value$plusargs("least_upsets=%d", least));
     rng_upset = new(6, 5);
     release_resets();
+    expect_upset_sites();
     check_identity();
     wait_both_active(40000);
 
@@ -176,13 +194,15 @@
 
     // report
     for (int u = 0; u < UpsetUnits; u++)
-      if (u_upset.registers[u] != 0)
+      if (u_upset.registers(u) != 0)
         $display(
             "%s: %0d registers, upsets die 0 %0d, die 1 %0d, copies %0d/%0d/%0d",
             u_upset.unit_name(
                 u
             ),
-            u_upset.registers[u],
+            u_upset.registers(
+                u
+            ),
             upset_hits[0][u],
             upset_hits[1][u],
             upset_copy_hits[u][0],
@@ -212,7 +232,7 @@
 
     // campaign reach
     for (int u = 0; u < UpsetUnits; u++)
-      if (u_upset.registers[u] != 0) begin
+      if (u_upset.registers(u) != 0) begin
         for (int d = 0; d < 2; d++) begin
           checks++;
           if (upset_hits[d][u] < least)

@@ -33,25 +33,43 @@
     endcase
   endfunction
 
-  // voted registers per unit
-  int registers[UpsetUnits] = '{
-      1,
-      LaneTxScramble + 16,
-      LaneRxDescramble + 16,
-      4,
-      1,
-      15,
-      6,
-      5,
-      1,
-      5,
-      16,
-      10,
-      6 * Streams,
-      3 * Streams,
-      HasAxi ? 32 : 0,
-      HasAxi ? 17 : 0
-  };
+  // sites per die and unit, and the register indices they take
+  int site_count[2][UpsetUnits];
+  bit [255:0] site_index[2][UpsetUnits];
+  int voted_sites[2] = '{0, 0};
+
+  function automatic int registers(input int unit);
+    return site_count[0][unit];
+  endfunction
+
+  // Every unit must take indices 0 to N-1 on both dies, and every ptd_tmr_reg of the design exactly one site.
+  function automatic void check_sites(ref string faults[$]);
+    if (tb_pkg::voted_registers == 0) faults.push_back("no ptd_tmr_reg probe reported");
+    foreach (tb_pkg::voted_unmatched[i])
+    faults.push_back($sformatf(
+                     "voted register outside the upset sites: %s", tb_pkg::voted_unmatched[i]));
+    if (voted_sites[0] + voted_sites[1] != tb_pkg::voted_registers)
+      faults.push_back($sformatf(
+                       "%0d ptd_tmr_reg sites, %0d probes",
+                       voted_sites[0] + voted_sites[1],
+                       tb_pkg::voted_registers
+                       ));
+    for (int u = 0; u < UpsetUnits; u++)
+    for (int d = 0; d < 2; d++) begin
+      if (site_count[d][u] != site_count[0][u] || $countones(
+              site_index[d][u]
+          ) != site_count[d][u] || (site_count[d][u] != 0 && !site_index[d][u][site_count[d][u]-1]))
+        faults.push_back($sformatf(
+                         "die %0d: %s has %0d sites over indices %h",
+                         d,
+                         unit_name(
+                             u
+                         ),
+                         site_count[d][u],
+                         site_index[d][u]
+                         ));
+    end
+  endfunction
 
   // requests, one at a time per die
   event upset_go[2];
@@ -136,13 +154,25 @@
     join_none
   endtask
 
-  // one register of a die, selected by unit and index
-  `define TB_UPSET_SITE(UNIT, INDEX, PATH) \
+  // one voted register of a die, selected by unit and index
+  `define TB_UPSET_COPIES(UNIT, INDEX, PATH) \
+  initial begin \
+    site_count[d][UNIT]++; \
+    site_index[d][UNIT][INDEX] = 1'b1; \
+  end \
   always @(upset_go[d]) begin \
     if (upset_unit[d] == (UNIT) && upset_index[d] == (INDEX)) begin \
       forced[d]++; \
       `TB_UPSET(g_die[d].u_dut.PATH, upset_copy[d], upset_bit[d]) \
     end \
+  end
+
+  // the same for a ptd_tmr_reg, which its probe counts
+  `define TB_UPSET_SITE(UNIT, INDEX, PATH) \
+  `TB_UPSET_COPIES(UNIT, INDEX, PATH) \
+  initial begin \
+    voted_sites[d]++; \
+    g_die[d].u_dut.PATH.u_voted_probe.sites++; \
   end
 
   // one RAM model of a die, selected by word kind and index
@@ -167,7 +197,7 @@
     assign link_state[d] = 4'(fsm_vote.state);
     assign copies_agree[d] = fsm_copy0 == fsm_copy1 && fsm_copy1 == fsm_copy2;
 
-    `TB_UPSET_SITE(UnitReset, 0, u_reset_sync)
+    `TB_UPSET_COPIES(UnitReset, 0, u_reset_sync)
 
     `TB_UPSET_SITE(UnitLaneTx, 0, u_link_core.u_lane_tx.u_state)
     `TB_UPSET_SITE(UnitLaneTx, 1, u_link_core.u_lane_tx.u_map)
@@ -181,19 +211,21 @@
     `TB_UPSET_SITE(UnitSideband, 2, u_link_core.u_sb_engine.u_phy.u_tx_state)
     `TB_UPSET_SITE(UnitSideband, 3, u_link_core.u_sb_engine.u_phy.u_rx_state)
 
-    `TB_UPSET_SITE(UnitLinkFsm, 0, u_link_core.u_link_fsm)
+    `TB_UPSET_COPIES(UnitLinkFsm, 0, u_link_core.u_link_fsm)
 
     `TB_UPSET_SITE(UnitRetryTx, 0, u_link_core.u_retry_tx.u_window)
-    `TB_UPSET_SITE(UnitRetryTx, 1, u_link_core.u_retry_tx.u_flit)
-    `TB_UPSET_SITE(UnitRetryTx, 2, u_link_core.u_retry_tx.u_prefetch)
+    `TB_UPSET_SITE(UnitRetryTx, 1, u_link_core.u_retry_tx.u_prefetch)
+    `TB_UPSET_SITE(UnitRetryTx, 2, u_link_core.u_retry_tx.u_flit)
     `TB_UPSET_SITE(UnitRetryTx, 3, u_link_core.u_retry_tx.u_timer)
-    `TB_UPSET_SITE(UnitRetryTx, 4, u_link_core.u_retry_tx.u_events)
-    `TB_UPSET_SITE(UnitRetryTx, 5, u_link_core.u_retry_tx.u_buffer.u_read)
-    `TB_UPSET_SITE(UnitRetryTx, 6, u_link_core.u_retry_tx.u_buffer.u_queue)
-    `TB_UPSET_SITE(UnitRetryTx, 7, u_link_core.u_retry_tx.u_buffer.u_scrubber.u_fill)
-    `TB_UPSET_SITE(UnitRetryTx, 8, u_link_core.u_retry_tx.u_buffer.u_scrubber.u_timer)
-    `TB_UPSET_SITE(UnitRetryTx, 9, u_link_core.u_retry_tx.u_buffer.u_scrubber.u_poison)
-    `TB_UPSET_SITE(UnitRetryTx, 10, u_link_core.u_retry_tx.u_buffer.u_scrubber.u_events)
+    `TB_UPSET_SITE(UnitRetryTx, 4, u_link_core.u_retry_tx.u_occupancy)
+    `TB_UPSET_SITE(UnitRetryTx, 5, u_link_core.u_retry_tx.u_down)
+    `TB_UPSET_SITE(UnitRetryTx, 6, u_link_core.u_retry_tx.u_events)
+    `TB_UPSET_SITE(UnitRetryTx, 7, u_link_core.u_retry_tx.u_buffer.u_read)
+    `TB_UPSET_SITE(UnitRetryTx, 8, u_link_core.u_retry_tx.u_buffer.u_queue)
+    `TB_UPSET_SITE(UnitRetryTx, 9, u_link_core.u_retry_tx.u_buffer.u_scrubber.u_fill)
+    `TB_UPSET_SITE(UnitRetryTx, 10, u_link_core.u_retry_tx.u_buffer.u_scrubber.u_timer)
+    `TB_UPSET_SITE(UnitRetryTx, 11, u_link_core.u_retry_tx.u_buffer.u_scrubber.u_poison)
+    `TB_UPSET_SITE(UnitRetryTx, 12, u_link_core.u_retry_tx.u_buffer.u_scrubber.u_events)
 
     `TB_UPSET_SITE(UnitRetryRx, 0, u_link_core.u_retry_rx.u_state)
     `TB_UPSET_SITE(UnitRetryRx, 1, u_link_core.u_retry_rx.u_assembly)
@@ -250,10 +282,11 @@
 
     for (genvar v = 0; v < 4; v++) begin : g_vc
       logic [`TB_UPSET_MAX_W-1:0] tb_upset_word;
-      `TB_UPSET_SITE(UnitRxBuffer, 4 * v, u_link_core.g_vc_buffer[v].u_rx_vc_buffer.u_wr_ptr)
-      `TB_UPSET_SITE(UnitRxBuffer, 4 * v + 1, u_link_core.g_vc_buffer[v].u_rx_vc_buffer.u_rd_ptr)
-      `TB_UPSET_SITE(UnitRxBuffer, 4 * v + 2, u_link_core.g_vc_buffer[v].u_rx_vc_buffer.u_freed)
-      `TB_UPSET_SITE(UnitRxBuffer, 4 * v + 3, u_link_core.g_vc_buffer[v].u_rx_vc_buffer.u_control)
+      `TB_UPSET_SITE(UnitRxBuffer, 5 * v, u_link_core.g_vc_buffer[v].u_rx_vc_buffer.u_wr_ptr)
+      `TB_UPSET_SITE(UnitRxBuffer, 5 * v + 1, u_link_core.g_vc_buffer[v].u_rx_vc_buffer.u_rd_ptr)
+      `TB_UPSET_SITE(UnitRxBuffer, 5 * v + 2, u_link_core.g_vc_buffer[v].u_rx_vc_buffer.u_freed)
+      `TB_UPSET_SITE(UnitRxBuffer, 5 * v + 3, u_link_core.g_vc_buffer[v].u_rx_vc_buffer.u_bad)
+      `TB_UPSET_SITE(UnitRxBuffer, 5 * v + 4, u_link_core.g_vc_buffer[v].u_rx_vc_buffer.u_control)
 
       `TB_FLIP_SITE(WordRx, v, u_link_core.g_vc_buffer[v].u_rx_vc_buffer.u_ram)
       assign rx_wr_en[d][v] = g_die[d].u_dut.u_link_core.g_vc_buffer[v].u_rx_vc_buffer.u_ram.wr_en;
@@ -266,7 +299,7 @@
 
     for (genvar b = 0; b < ReplayBanks; b++) begin : g_bank
       logic [`TB_UPSET_MAX_W-1:0] tb_upset_word;
-      `TB_UPSET_SITE(UnitRetryTx, 11 + b,
+      `TB_UPSET_SITE(UnitRetryTx, 13 + b,
                      u_link_core.u_retry_tx.u_buffer.u_scrubber.g_bank[b].u_walk)
 
       `TB_FLIP_SITE(WordReplay, b, u_link_core.u_retry_tx.u_buffer.g_bank[b].u_ram)
@@ -280,15 +313,17 @@
   `define TB_UPSET_STREAM(C) \
   for (genvar d = 0; d < 2; d++) begin : g_stream``C \
     logic [`TB_UPSET_MAX_W-1:0] tb_upset_word; \
-    `TB_UPSET_SITE(UnitStreamTx, 6 * C, u_axis_tx``C.u_input_reg) \
-    `TB_UPSET_SITE(UnitStreamTx, 6 * C + 1, u_axis_tx``C.u_pointer_reg) \
-    `TB_UPSET_SITE(UnitStreamTx, 6 * C + 2, u_axis_tx``C.u_last_reg) \
-    `TB_UPSET_SITE(UnitStreamTx, 6 * C + 3, u_axis_tx``C.u_fetch_reg) \
-    `TB_UPSET_SITE(UnitStreamTx, 6 * C + 4, u_axis_tx``C.u_event_reg) \
-    `TB_UPSET_SITE(UnitStreamTx, 6 * C + 5, u_axis_tx``C.u_offer_reg) \
-    `TB_UPSET_SITE(UnitStreamRx, 3 * C, u_axis_rx``C.u_valid_reg) \
-    `TB_UPSET_SITE(UnitStreamRx, 3 * C + 1, u_axis_rx``C.u_out_side_reg) \
-    `TB_UPSET_SITE(UnitStreamRx, 3 * C + 2, u_axis_rx``C.u_skid_side_reg) \
+    `TB_UPSET_SITE(UnitStreamTx, 7 * C, u_axis_tx``C.u_input_reg) \
+    `TB_UPSET_SITE(UnitStreamTx, 7 * C + 1, u_axis_tx``C.u_pointer_reg) \
+    `TB_UPSET_SITE(UnitStreamTx, 7 * C + 2, u_axis_tx``C.u_last_reg) \
+    `TB_UPSET_SITE(UnitStreamTx, 7 * C + 3, u_axis_tx``C.u_bytes_reg) \
+    `TB_UPSET_SITE(UnitStreamTx, 7 * C + 4, u_axis_tx``C.u_fetch_reg) \
+    `TB_UPSET_SITE(UnitStreamTx, 7 * C + 5, u_axis_tx``C.u_event_reg) \
+    `TB_UPSET_SITE(UnitStreamTx, 7 * C + 6, u_axis_tx``C.u_offer_reg) \
+    `TB_UPSET_SITE(UnitStreamRx, 4 * C, u_axis_rx``C.u_packet_reg) \
+    `TB_UPSET_SITE(UnitStreamRx, 4 * C + 1, u_axis_rx``C.u_valid_reg) \
+    `TB_UPSET_SITE(UnitStreamRx, 4 * C + 2, u_axis_rx``C.u_out_side_reg) \
+    `TB_UPSET_SITE(UnitStreamRx, 4 * C + 3, u_axis_rx``C.u_skid_side_reg) \
     for (genvar h = 0; h < 2; h++) begin : g_half \
       `TB_FLIP_SITE(WordIngress, 2 * C + h, u_axis_tx``C.g_half[h].u_ram) \
       assign ingress_wr_en[d][C][h] = g_die[d].u_dut.u_axis_tx``C.g_half[h].u_ram.wr_en; \
