@@ -42,12 +42,10 @@
     return site_count[0][unit];
   endfunction
 
-  // Every unit must take indices 0 to N-1 on both dies, and every ptd_tmr_reg of the design exactly one site.
+  // each unit takes indices 0 to N-1 on both dies, and each ptd_tmr_reg exactly one site
   function automatic void check_sites(ref string faults[$]);
     if (tb_pkg::voted_registers == 0) faults.push_back("no ptd_tmr_reg probe reported");
-    foreach (tb_pkg::voted_unmatched[i])
-    faults.push_back($sformatf(
-                     "voted register outside the upset sites: %s", tb_pkg::voted_unmatched[i]));
+    foreach (tb_pkg::voted_unmatched[i]) faults.push_back(tb_pkg::voted_unmatched[i]);
     if (voted_sites[0] + voted_sites[1] != tb_pkg::voted_registers)
       faults.push_back($sformatf(
                        "%0d ptd_tmr_reg sites, %0d probes",
@@ -56,9 +54,8 @@
                        ));
     for (int u = 0; u < UpsetUnits; u++)
     for (int d = 0; d < 2; d++) begin
-      if (site_count[d][u] != site_count[0][u] || $countones(
-              site_index[d][u]
-          ) != site_count[d][u] || (site_count[d][u] != 0 && !site_index[d][u][site_count[d][u]-1]))
+      if (site_count[d][u] != site_count[0][u] ||
+          site_index[d][u] != (256'(1) << site_count[d][u]) - 256'(1))
         faults.push_back($sformatf(
                          "die %0d: %s has %0d sites over indices %h",
                          d,

@@ -7,7 +7,7 @@ module tb_voted_probe;
   initial begin
     #1;
     tb_pkg::voted_registers++;
-    if (sites != 1) tb_pkg::voted_unmatched.push_back($sformatf("%m (%0d upset sites)", sites));
+    if (sites != 1) tb_pkg::voted_unmatched.push_back($sformatf("%m has %0d upset sites", sites));
   end
 
 endmodule
