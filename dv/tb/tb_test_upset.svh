@@ -21,6 +21,8 @@
   int upset_outside[2];
   int upset_fsm[2][3];
   int word_flips[2][3];
+  int upset_deck[2][$];
+  bit [255:0] upset_reached[2][UpsetUnits];
 
   function automatic logic [11:0] count_addr(input int index);
     return RegCount + 12'(4 * index);
@@ -49,18 +51,37 @@
            "die %0d: %s counter went from %0d to %0d in %0d cycles", die, what, old, now, waited));
   endtask
 
+  // every register of a die once, in random order, before any register twice
+  function automatic void next_site(input int die, output int unit, output int index);
+    int pick, site;
+    if (upset_deck[die].size() == 0)
+      for (int u = 0; u < UpsetUnits; u++)
+      for (int i = 0; i < u_upset.registers(u); i++) upset_deck[die].push_back(256 * u + i);
+    pick = int'(rng_upset.draw() % upset_deck[die].size());
+    site = upset_deck[die][pick];
+    upset_deck[die].delete(pick);
+    unit  = site / 256;
+    index = site % 256;
+  endfunction
+
+  // half of the upsets walk through every register and half pick a unit first, so that a unit of one
+  // register is still upset often
   task automatic upset_registers();
     int die, unit, index, copy, bit_index;
     while (!upset_traffic_done) begin
       tick(0, 2 + int'(rng_upset.draw() % 11));
       die = int'(rng_upset.draw() % 2);
-      do unit = int'(rng_upset.draw() % UpsetUnits); while (u_upset.registers(unit) == 0);
-      index = int'(rng_upset.draw() % u_upset.registers(unit));
+      if (rng_upset.chance(50)) next_site(die, unit, index);
+      else begin
+        do unit = int'(rng_upset.draw() % UpsetUnits); while (u_upset.registers(unit) == 0);
+        index = int'(rng_upset.draw() % u_upset.registers(unit));
+      end
       copy = int'(rng_upset.draw() % 3);
       bit_index = int'(rng_upset.draw() % 4096);
       die_negedge(die);
       u_upset.hit(die, unit, index, copy, bit_index);
       upset_hits[die][unit]++;
+      upset_reached[die][unit][index] = 1'b1;
       upset_copy_hits[unit][copy]++;
       if (unit == UnitLinkFsm) upset_fsm[die][copy]++;
       else upset_outside[die]++;
@@ -196,7 +217,7 @@
     for (int u = 0; u < UpsetUnits; u++)
       if (u_upset.registers(u) != 0)
         $display(
-            "%s: %0d registers, upsets die 0 %0d, die 1 %0d, copies %0d/%0d/%0d",
+            "%s: %0d registers, upsets die 0 %0d, die 1 %0d, registers reached %0d and %0d, copies %0d/%0d/%0d",
             u_upset.unit_name(
                 u
             ),
@@ -205,6 +226,12 @@
             ),
             upset_hits[0][u],
             upset_hits[1][u],
+            $countones(
+                upset_reached[0][u]
+            ),
+            $countones(
+                upset_reached[1][u]
+            ),
             upset_copy_hits[u][0],
             upset_copy_hits[u][1],
             upset_copy_hits[u][2]
@@ -238,6 +265,23 @@
           if (upset_hits[d][u] < least)
             fail($sformatf(
                  "die %0d: only %0d upsets in %s", d, upset_hits[d][u], u_upset.unit_name(u)));
+          checks++;
+          if (upset_reached[d][u] != (256'(1) << u_upset.registers(u)) - 256'(1))
+            fail($sformatf(
+                 "die %0d: %0d of %0d registers of %s never upset",
+                 d,
+                 u_upset.registers(
+                     u
+                 ) - $countones(
+                     upset_reached[d][u]
+                 ),
+                 u_upset.registers(
+                     u
+                 ),
+                 u_upset.unit_name(
+                     u
+                 )
+                 ));
         end
         for (int k = 0; k < 3; k++) begin
           checks++;
