@@ -134,9 +134,11 @@ Features and tests
    * - single and double errors in stored words of the stream receive and ingress buffers, the request and
        response buffers of MS and the AXI4 manager's arrays, with their counters, TUSER, loss bit and interrupt
      - ``top_ecc_stream_*``, ``top_ecc_ingress_*``, ``top_ecc_mm_receive_ms``, ``top_ecc_manager_ms``
-   * - single upsets in one copy of the voted registers of every unit of both dies under full traffic,
-       single-bit errors in stored receive, ingress and replay words, and the upset counters
+   * - single upsets in one copy of every voted register of both dies under full traffic, single-bit errors in
+       stored receive, ingress and replay words, each corrected and counted once, and the upset counters
      - ``top_upset_ms``, ``top_upset_s4``
+   * - every voted register of the design listed exactly once among the upset sites
+     - ``top_upset_sites_ms``, ``top_upset_sites_s4``, ``top_upset_ms``, ``top_upset_s4``
 
 Upset injection
 ---------------
@@ -144,119 +146,204 @@ Upset injection
 The top-level tests ``top_upset_ms`` and ``top_upset_s4`` run every channel in both directions (40 random
 packets of 64 to 4,096 bytes per stream, every sink ready in 60% of the cycles, and on MS 300 transactions per
 die with IDs 0 to 63). During the traffic one bit of one copy of a voted register is inverted with
-``TB_UPSET`` on the falling edge of the die's clock, and released 1 ns later. Die, unit, register, copy and bit
-are drawn at random, one upset at a time, 2 to 12 cycles apart. The voted value must not change, so delivery
-must match the reference model exactly, with no TUSER, no SLVERR, no CRC error, no replay and no retrain. At
-the end ``CNT_UPSET`` of each die must equal the upsets of that die outside the link state machine,
-``CNT_TMR_MISMATCH0`` to ``CNT_TMR_MISMATCH2`` must equal the upsets of each copy of its state machine, and
-``ERR_UPSET`` and ``ERR_TMR`` must be set. Every unit must take at least three upsets on each die and every
-copy index must be used.
+``TB_UPSET`` on the falling edge of the die's clock, and released 1 ns later. One upset is made at a time, 2 to
+12 cycles apart, with die, copy and bit drawn at random. Half of the upsets take the next register of the die
+from a random order of all its registers, and the other half draw a unit first and then one of its registers,
+so that every register is reached and a unit of a single register is still upset often. The voted value must
+not change, so delivery must match the reference model exactly, with no TUSER, no SLVERR, no CRC error, no
+replay and no retrain. Every register must be upset at least once on each die, every unit at least three times
+on each die, and every copy index of every unit must be used.
 
-Stored code words are flipped one at a time, and the next flip waits until the previous one has been
-counted. A receive buffer or ingress buffer word is flipped in the cycle after it is written, because such a
-word is read exactly once, so ``CNT_BUFFER_CORRECT`` must rise by exactly one. A replay RAM word may be
-overwritten by a new flit before the scrubber reads it, so replay words are flipped after the traffic, with
-the link idle, at distinct rows. ``CNT_SCRUB_CORRECT`` must then rise by one within 9,000 cycles. The
-receive and ingress flips are made in 40 words and the replay flips in 24 words, spread over both dies.
+Stored code words are flipped one at a time, and the next flip waits until the previous one has been counted.
+A flipped word must be corrected and counted once, by the first decoder that reads it, and every later stage
+must see the corrected word. A receive buffer or ingress buffer word is flipped in the cycle after it is
+written, because such a word is read exactly once, so ``CNT_BUFFER_CORRECT`` must rise by exactly one. A replay
+RAM word may be overwritten by a new flit before the scrubber reads it, so replay words are flipped after the
+traffic, with the link idle, at distinct rows. ``CNT_SCRUB_CORRECT`` must then rise by one within 9,000 cycles.
+The receive and ingress flips are made in 40 words and the replay flips in 24 words, spread over both dies.
+
+.. list-table:: Counters and status of each die at the end of an upset test
+   :header-rows: 1
+   :widths: 40 60
+
+   * - register
+     - expected
+   * - ``CNT_UPSET`` (``COUNT[21]``)
+     - register upsets of the die outside the link state machine
+   * - ``CNT_TMR_MISMATCH0`` to ``CNT_TMR_MISMATCH2`` (``COUNT[8]`` to ``COUNT[10]``)
+     - upsets of each copy of the die's link state machine
+   * - ``CNT_BUFFER_CORRECT`` (``COUNT[20]``)
+     - receive and ingress buffer words flipped on the die
+   * - ``CNT_SCRUB_CORRECT`` (``COUNT[6]``)
+     - replay words flipped on the die
+   * - ``CNT_REPLAY_CORRECT``, ``CNT_UNCORRECTABLE``, ``CNT_CRC_ERROR`` (``COUNT[16]``, ``COUNT[7]``,
+       ``COUNT[0]``)
+     - 0
+   * - ``CNT_RETRAIN``, ``CNT_REPLAY`` (``COUNT[4]``, ``COUNT[3]``)
+     - unchanged from the start of the traffic
+   * - ``ERR_STATUS``
+     - upset, TMR mismatch and corrected bits set, and the loss, link failed, uncorrectable, CRC, sideband and
+       retrain bits clear
+   * - ``STATUS``
+     - active, session held
 
 The injector is ``tb_upset_ms`` or ``tb_upset_s4``, placed in the testbench top (see the upset injector section
 of the top-level verification document). The upset paths are given below, relative to ``g_die[d].u_dut`` for
-both dies. Each ``ptd_tmr_reg`` path takes ``copy0_q`` to ``copy2_q``, and so does ``u_link_core.u_link_fsm``,
-whose copies are plain registers of the state struct. The index of a register within its unit follows the order
-of the table, with lanes, banks and channels counting up within each path. Registers are forced, and RAM words
-are written.
+both dies. Each path takes ``copy0_q`` to ``copy2_q``. Every path is a ``ptd_tmr_reg`` except
+``u_reset_sync`` and ``u_link_core.u_link_fsm``, whose copies are plain registers of their own modules. The
+index of a register within its unit follows the order of the table, with lanes and banks counting up within
+each path. The registers of receive buffer ``v`` and of stream channel ``c`` take the indices from ``5v``,
+``7c`` (transmit) or ``4c`` (receive) in the order listed. Registers are forced, and RAM words are written.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 82
+   :widths: 16 10 74
 
    * - unit
+     - registers per die (MS, S4)
      - paths
    * - reset synchronizer
+     - 1, 1
      - ``u_reset_sync``
    * - lane transmitter
+     - 36, 36
      - ``u_link_core.u_lane_tx.`` ``u_state``, ``u_map``, ``g_prbs[0..17].u_prbs.u_state``,
        ``g_scramble[0..15].u_scrambler.u_state``
    * - lane receiver
+     - 107, 107
      - ``u_link_core.u_lane_rx.`` ``u_state``, ``u_test``, ``u_map``, ``g_align[0..17].u_align.u_state``,
        ``g_test[0..17].u_test.u_state``, ``g_test[0..17].u_test.u_check.u_history``,
        ``g_test[0..17].u_test.u_check.u_count``, ``g_deskew[0..15].u_deskew.u_state``,
        ``g_descramble[0..15].u_scrambler.u_state``
    * - sideband
+     - 4, 4
      - ``u_link_core.u_sb_engine.`` ``u_answers``, ``u_request``, ``u_phy.u_tx_state``, ``u_phy.u_rx_state``
    * - link state machine
+     - 1, 1
      - ``u_link_core.u_link_fsm``
    * - retry transmitter
-     - ``u_link_core.u_retry_tx.`` ``u_window``, ``u_flit``, ``u_prefetch``, ``u_timer``, ``u_events``,
-       ``u_buffer.u_read``, ``u_buffer.u_queue``, ``u_buffer.u_scrubber.`` ``u_fill``, ``u_timer``,
-       ``u_poison``, ``u_events``, ``g_bank[0..3].u_walk``
+     - 17, 17
+     - ``u_link_core.u_retry_tx.`` ``u_window``, ``u_prefetch``, ``u_flit``, ``u_timer``, ``u_occupancy``,
+       ``u_down``, ``u_events``, ``u_buffer.u_read``, ``u_buffer.u_queue``, ``u_buffer.u_scrubber.``
+       ``u_fill``, ``u_timer``, ``u_poison``, ``u_events``, ``g_bank[0..3].u_walk``
    * - retry receiver
+     - 6, 6
      - ``u_link_core.u_retry_rx.`` ``u_state``, ``u_assembly``, ``u_check``, ``u_nak``, ``u_delivery``,
        ``u_header``
    * - arbiter
+     - 5, 5
      - ``u_link_core.u_tx_arbiter.`` ``u_last_vc``, ``u_consumed``, ``u_reported``, ``u_queue_count``,
        ``u_queue``
    * - packer
+     - 1, 1
      - ``u_link_core.u_flit_packer.u_state``
    * - unpacker
+     - 5, 5
      - ``u_link_core.u_flit_unpacker.`` ``u_in_state``, ``u_parse``, ``u_write``, ``u_tag``,
        ``u_credit_report.u_state``
    * - receive buffers
-     - ``u_link_core.g_vc_buffer[0..3].u_rx_vc_buffer.`` ``u_wr_ptr``, ``u_rd_ptr``, ``u_freed``,
-       ``u_control``
+     - 20, 20
+     - ``u_link_core.g_vc_buffer[v].u_rx_vc_buffer.`` ``u_wr_ptr``, ``u_rd_ptr``, ``u_freed``, ``u_bad``,
+       ``u_control``, for ``v`` from 0 to 3
    * - register file
+     - 10, 10
      - ``u_link_core.u_regs.`` ``u_ready_reg``, ``u_ctrl_reg``, ``u_retrain_reg``, ``u_watchdog_reg``,
        ``u_nak_timeout_reg``, ``u_replay_timeout_reg``, ``u_max_segment_reg``, ``u_int_enable_reg``,
        ``u_err_status_reg``, ``u_irq_reg``
    * - stream transmit bridges
-     - ``u_axis_tx<c>.`` ``u_input_reg``, ``u_pointer_reg``, ``u_last_reg``, ``u_fetch_reg``,
-       ``u_event_reg``, ``u_offer_reg``, for ``c`` from 0 to 1 (MS) or 3 (S4)
+     - 14, 28
+     - ``u_axis_tx<c>.`` ``u_input_reg``, ``u_pointer_reg``, ``u_last_reg``, ``u_bytes_reg``,
+       ``u_fetch_reg``, ``u_event_reg``, ``u_offer_reg``, for ``c`` from 0 to 1 (MS) or 3 (S4)
    * - stream receive bridges
-     - ``u_axis_rx<c>.`` ``u_valid_reg``, ``u_out_side_reg``, ``u_skid_side_reg``
+     - 8, 16
+     - ``u_axis_rx<c>.`` ``u_packet_reg``, ``u_valid_reg``, ``u_out_side_reg``, ``u_skid_side_reg``
    * - subordinate bridge (MS)
-     - ``u_axi_sub.u_req.`` ``u_aw_ptr``, ``u_ar_ptr``, ``u_aw_ctrl``, ``u_ar_id``, ``u_w_state``,
-       ``u_w_side``, ``u_burst_count``, ``u_seg_mem``, ``u_seg_state``, ``u_open_state``, and
-       ``u_axi_sub.u_rsp.`` ``u_in_state``, ``u_write_seq``, ``u_write_blocked``, ``u_r_held``, ``u_r_port``,
-       ``u_b_port``, with ``u_read_tracker`` and ``u_write_tracker``, each ``u_total``, ``u_count``,
-       ``u_doomed``, ``u_slot_busy``, ``u_slot_next``, ``u_slot_info``, ``u_head``, ``u_tail``
+     - 40
+     - ``u_axi_sub.u_req.`` ``u_aw_ptr``, ``u_ar_ptr``, ``u_aw_ctrl``, ``u_ar_id``, ``u_aw_queue.u_bypass``,
+       ``u_ar_queue.u_bypass``, ``u_w_state``, ``u_w_side``, ``u_w_queue.u_bypass``, ``u_burst_count``,
+       ``u_seg_mem``, ``u_open_state``, ``u_seg_state``, then ``u_axi_sub.u_rsp.`` ``u_in_state``,
+       ``u_in_meta``, ``u_in_queue.u_bypass``, ``u_write_seq``, ``u_write_blocked``, ``u_r_held``,
+       ``u_r_port``, ``u_b_port``, then ``u_read_tracker`` and ``u_write_tracker``, each ``u_drain``,
+       ``u_count``, ``u_doomed``, ``u_total``, ``u_slot_busy``, ``u_slot_next``, ``u_slot_info``,
+       ``u_head``, ``u_tail``, and last ``u_axi_sub.u_loss``
    * - manager bridge (MS)
-     - ``u_axi_mgr.`` ``u_in_wr``, ``u_in_rd``, ``u_in_ready``, ``u_ar_valid``, ``u_aw_valid``, ``u_w_port``,
-       ``u_w_open``, ``u_w_left``, ``u_filler``, ``u_rsp_port``, ``u_read_total``, ``u_write_total``,
-       ``u_write_orphan_total``, ``u_read_track``, ``u_write_track``, ``u_rsp.u_queue``, ``u_rsp.u_packet``
+     - 25
+     - ``u_axi_mgr.u_req.`` ``u_in_wr``, ``u_in_rd``, ``u_in_ready``, ``u_in_meta``, ``u_in_bypass``, then
+       ``u_axi_mgr.`` ``u_ar_valid``, ``u_ar_id``, ``u_aw_valid``, ``u_aw_id``, ``u_w_port``, ``u_w_open``,
+       ``u_w_left``, ``u_filler``, ``u_rsp_port``, ``u_rsp.u_queue``, ``u_rsp.u_packet``, ``u_rsp.u_meta``,
+       ``u_rsp.u_fetch``, ``u_rsp.u_ecc``, ``u_read_total``, ``u_write_total``, ``u_write_orphan_total``,
+       ``u_read_track``, ``u_write_track``, ``u_ecc``
    * - receive buffer words
+     -
      - ``u_link_core.g_vc_buffer[0..3].u_rx_vc_buffer.u_ram.g_model.memory_q[address]``, the address taken
        from ``wr_addr`` of that RAM while ``wr_en`` is high
    * - ingress buffer words
+     -
      - ``u_axis_tx<c>.g_half[0..1].u_ram.g_model.memory_q[address]``, likewise
    * - replay RAM words
+     -
      - ``u_link_core.u_retry_tx.u_buffer.g_bank[0..3].u_ram.g_model.memory_q[row]``
+
+A die of MS holds 298 ``ptd_tmr_reg`` instances and a die of S4 255, as both simulators elaborate them. Every
+upset test, and the short tests ``top_upset_sites_ms`` and ``top_upset_sites_s4``, which only train the link,
+fail when a ``ptd_tmr_reg`` of the design has no path in this table or more than one (see the upset injector
+section of the top-level verification document).
 
 .. list-table:: Upset test results
    :header-rows: 1
 
    * - test
+     - simulator
      - cycles
      - register upsets (die 0, die 1)
      - link state machine copies (die 0, die 1)
-     - words flipped
-     - checks
+     - words flipped (die 0, die 1)
+     - result
    * - ``top_upset_ms``
-     - 28,359
-     - 1,715 and 1,775
-     - 104 and 106
-     - 16 and 24 buffer words, 15 and 9 replay words
-     - 199
+     - simulator of record
+     - 28,362
+     - 1,810 and 1,732
+     - 66 and 57
+     - 15 and 25 buffer words, 10 and 14 replay words
+     - fails the counter checks (known issue)
+   * - ``top_upset_ms``
+     - Verilator
+     - 28,488
+     - 1,819 and 1,740
+     - 67 and 57
+     - 15 and 25 buffer words, 11 and 13 replay words
+     - fails the counter checks (known issue)
    * - ``top_upset_s4``
-     - 14,199
-     - 792 and 725
-     - 64 and 45
-     - 26 and 14 buffer words, 13 and 11 replay words
-     - 189
+     - simulator of record
+     - 14,195
+     - 752 and 813
+     - 30 and 27
+     - 18 and 22 buffer words, 12 and 12 replay words
+     - fails the counter checks (known issue)
+   * - ``top_upset_s4``
+     - Verilator
+     - 14,195
+     - 752 and 813
+     - 30 and 27
+     - 18 and 22 buffer words, 12 and 12 replay words
+     - fails the counter checks (known issue)
+   * - ``top_upset_sites_ms``, ``top_upset_sites_s4``
+     - both
+     -
+     -
+     -
+     -
+     - pass
 
-The figures are those of the simulator of record, and the cycles are those until the traffic has drained.
-Every unit took at least 45 upsets on each die, and every copy index of every unit was used. Both tests also
-pass on Verilator. There ``top_upset_s4`` gives the same figures, and ``top_upset_ms``, which starts from
-another random state, drains at cycle 28,493 after 1,723 and 1,784 register upsets.
+The cycles are those until the traffic and the register upsets have ended. Verilator starts MS from another
+random state than the simulator of record. Every register of both dies was upset,
+and every copy index of every unit was used. Delivery was exact, and ``CNT_UPSET``, the mismatch counters,
+``CNT_UNCORRECTABLE`` and the status registers read as expected. The counter checks fail because a decoder
+passes a word that it corrected on unchanged, so the next decoder counts the error again. A receive buffer word
+is counted a second time in ``CNT_BUFFER_CORRECT`` by the bridge that takes it from the buffer, and a stream ingress word is
+counted again in ``CNT_REPLAY_CORRECT`` by the retry transmitter and, when the scrubber reads it in the replay
+buffer first, in ``CNT_SCRUB_CORRECT``. Both tests are listed as known issues until the decoders pass the
+corrected word on.
 
 Fault injection
 ---------------

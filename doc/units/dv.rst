@@ -208,11 +208,11 @@ common to the builds, and add their own stream channels and, on MS, the AXI4 bri
 named by a unit and an index within the unit, and each RAM by a word kind and an index. The site list is given
 in the upset injection section of the verification plan.
 
-.. list-table:: Injector tasks
+.. list-table:: Injector tasks and functions
    :header-rows: 1
    :widths: 36 64
 
-   * - task
+   * - task or function
      - effect
    * - ``hit(die, unit, index, copy, bit)``
      - forces copy ``copy`` of the register with bit ``bit`` (modulo its width) inverted, releases it 1 ns later
@@ -222,6 +222,10 @@ in the upset injection section of the verification plan.
    * - ``post_hit``, ``post_flip``
      - the same, made on the next falling edge of the die's clock while the caller goes on, and counted in
        ``applied[die]``
+   * - ``registers(unit)``
+     - the number of register sites of a unit on one die
+   * - ``check_sites(faults)``
+     - appends a line to ``faults`` for every fault of the site list (see below)
 
 ``hit`` and ``flip`` must be called on a falling clock edge, so no clock edge falls inside the force. Both
 check that exactly one site took the request and report an error otherwise. Each die has its own request
@@ -229,6 +233,15 @@ variables and events, so requests of the two dies can overlap. A register is for
 macro of ``tb_upset.svh``, which the unit testbenches share. A RAM word is written rather than forced,
 because a forced array word needs a constant index and thus one force statement per word. Both leave the
 upset in place until the design writes the register or the word again.
+
+A ``ptd_tmr_reg`` is declared as a site with ``TB_UPSET_SITE``, and the reset synchronizer and the link state
+machine, whose copies are plain registers of their own modules, with ``TB_UPSET_COPIES``. Every site records
+its unit and index at time zero, and these records give ``registers(unit)``. The bench file lists add
+``tb_voted_probe``, which is bound into every ``ptd_tmr_reg`` of the design, and ``TB_UPSET_SITE`` marks the
+probe of its register. One nanosecond after time zero each probe counts itself in ``tb_pkg`` and reports its
+path when it has no mark or more than one. ``check_sites`` then reports those paths, a design without any
+probe, a number of marks that differs from the number of probes, and a unit whose indices on either die do not
+run from 0 to one less than its count. A register site for a path that does not exist stops the build.
 
 The width of a design register is never taken with ``$bits`` of its hierarchical path in a constant expression
 (a localparam or a part-select bound). Verilator 5.052 then gives the variable of that path the width from the
@@ -333,10 +346,13 @@ a random skew of up to three words.
        packet may be lost, no session may be cut, and the goodput with errors must be at least 70% of the
        error-free figure (both are printed)
    * - ``top_upset``
-     - every channel busy with random backpressure while single upsets go into random copies of the voted
-       registers of every unit of both dies, and single-bit errors into stored buffer and replay words
-       (white-box, see the upset injection section of the verification plan); delivery must be exact, and
-       the upset, mismatch and correction counters must equal the injected upsets
+     - every channel busy with random backpressure while single upsets go into random copies of every voted
+       register of both dies, and single-bit errors into stored buffer and replay words (white-box, see the
+       upset injection section of the verification plan); delivery must be exact, and the upset, mismatch
+       and correction counters must equal the injected upsets
+   * - ``top_upset_sites``
+     - the link trains, and every ``ptd_tmr_reg`` of both dies must have exactly one site in the upset
+       injector
 
 The fault tests below run every channel with random packets of 64 to 4,096 bytes, sinks ready 70% of cycles,
 sources valid 80%, and on MS reads and writes with IDs 0 to 63 and 32 of each outstanding.
