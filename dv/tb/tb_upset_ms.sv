@@ -3,8 +3,6 @@ module tb_upset_ms (
     output logic [1:0][3:0] link_state,
     output logic [1:0]      copies_agree
 );
-  localparam int Streams = 2;
-  localparam bit HasAxi = 1'b1;
 
   `include "tb_upset_top.svh"
 

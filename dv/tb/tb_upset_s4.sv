@@ -3,8 +3,6 @@ module tb_upset_s4 (
     output logic [1:0][3:0] link_state,
     output logic [1:0]      copies_agree
 );
-  localparam int Streams = 4;
-  localparam bit HasAxi = 1'b0;
 
   `include "tb_upset_top.svh"
 
