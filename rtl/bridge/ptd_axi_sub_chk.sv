@@ -36,6 +36,12 @@ module ptd_axi_sub_chk
     input logic                                       pk_br_pop,
     input logic                                       br_vb_ready,
     input logic                                       committed,
+    input logic                                       aw_pop,
+    input logic                                       ar_pop,
+    input logic                                       w_pop,
+    input logic                                       aw_staged,
+    input logic                                       ar_staged,
+    input logic                                       w_staged,
     input logic       [      $clog2(INGRESS_DEPTH):0] w_used,
     input logic       [$clog2(AXI_OUTSTANDING+1)-1:0] read_total,
     input logic       [$clog2(AXI_OUTSTANDING+1)-1:0] write_total,
@@ -135,11 +141,30 @@ module ptd_axi_sub_chk
   assert property (@(posedge clk) disable iff (!rst_n) pk_br_pop |-> committed)
   else $error("ptd_axi_sub: pop without a committed beat");
 
+  // output stages
+  a_aw_staged :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_pop |-> aw_staged)
+  else $error("ptd_axi_sub: AW header popped before it reached the output stage");
+
+  a_ar_staged :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_pop |-> ar_staged)
+  else $error("ptd_axi_sub: AR header popped before it reached the output stage");
+
+  a_w_staged :
+  assert property (@(posedge clk) disable iff (!rst_n) w_pop |-> w_staged)
+  else $error("ptd_axi_sub: W beat taken before it reached the output stage");
+
 endmodule
 
 bind ptd_axi_sub ptd_axi_sub_chk u_ptd_axi_sub_chk (
     .*,
     .committed   (u_req.seg_wr_q != u_req.seg_rd_q),
+    .aw_pop      (u_req.aw_pop),
+    .ar_pop      (u_req.ar_pop),
+    .w_pop       (u_req.pop_w || u_req.drop_w),
+    .aw_staged   (u_req.aw_head_valid_q),
+    .ar_staged   (u_req.ar_head_valid_q),
+    .w_staged    (u_req.w_head_valid_q),
     .w_used      (u_req.w_wr_q - u_req.w_rd_q),
     .read_total  (u_rsp.read_total),
     .write_total (u_rsp.write_total),

@@ -42,7 +42,6 @@ module ptd_axi_sub_req
   localparam int unsigned BURST_SEQ_W = 7;
   localparam logic [BYTE_CNT_W-1:0] FULL_BEAT = '1;
   localparam int unsigned W_CODE_W = BEAT_CODE_W + CODE_W;
-  localparam int unsigned BEAT_QWORDS = QWORDS_PER_BEAT + 1;
 
   typedef struct packed {
     logic                 read;
@@ -60,6 +59,17 @@ module ptd_axi_sub_req
     logic [AXI_ID_W-1:0] id;
     logic [7:0]          len;
   } aw_ctrl_t;
+
+  typedef struct packed {
+    logic                valid;
+    logic [AXI_ID_W-1:0] id;
+    logic [BURST_W-1:0]  beats;
+  } write_head_t;
+
+  typedef struct packed {
+    logic                valid;
+    logic [AXI_ID_W-1:0] id;
+  } read_head_t;
 
   typedef struct packed {
     logic [W_IDX_W:0] wr;
@@ -93,21 +103,28 @@ module ptd_axi_sub_req
   } burst_count_t;
 
   // address queues, the header beats are payload
-  logic [HDR_CODE_W-1:0] aw_head_code, ar_head_code;
-  logic [ADDR_IDX_W:0] aw_head_next, ar_head_next;
+  logic [HDR_CODE_W-1:0] aw_head_code_q, ar_head_code_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker only
+  logic aw_head_valid_q, ar_head_valid_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic aw_pop, ar_pop;
   logic [ADDR_DEPTH-1:0][AXI_ID_W-1:0] ar_id_q, ar_id_d;
   aw_ctrl_t [ADDR_DEPTH-1:0] aw_ctrl_q, aw_ctrl_d;
-  aw_ctrl_t write_ctrl;
-  logic [AXI_ID_W-1:0] ar_commit_id;
+
+  // oldest ungranted request of each queue
+  write_head_t write_head_q, write_head_d, write_stay, write_move;
+  read_head_t read_head_q, read_head_d, read_stay, read_move;
+  logic [ADDR_IDX_W-1:0] aw_commit_index, aw_move_index, ar_commit_index, ar_move_index;
+  logic [ADDR_IDX_W:0] aw_wr_next, ar_wr_next;
+  logic aw_commit_move, ar_commit_move;
 
   addr_ptr_t aw_ptr_q, aw_ptr_d, ar_ptr_q, ar_ptr_d;
   logic [ADDR_IDX_W:0] aw_wr_q, aw_commit_q, aw_rd_q;
   logic [ADDR_IDX_W:0] ar_wr_q, ar_commit_q, ar_rd_q;
 
   // write data queue, flag code above the data codes
-  logic [W_CODE_W-1:0] w_head_code;
-  logic [W_IDX_W:0] w_head_next;
+  logic [W_CODE_W-1:0] w_head_code_q;
+  logic w_head_valid_q;
   logic [W_DEPTH-1:0] w_last_q, w_partial_q;
   logic [W_IDX_W:0] w_wr_q, w_commit_q, w_rd_q;
   w_state_t w_state_q, w_state_d;
@@ -134,11 +151,10 @@ module ptd_axi_sub_req
   logic [2:0] w_state_mismatch, w_side_mismatch, seg_mem_mismatch, seg_state_mismatch;
   logic [2:0] open_state_mismatch, burst_count_mismatch;
   logic [2:0] aw_queue_mismatch, ar_queue_mismatch, w_queue_mismatch;
-  logic [W_CODE_W-1:0] beat_code, beat_fixed;
-  logic [BEAT_QWORDS-1:0] beat_single, beat_double;
-  /* verilator lint_off UNUSEDSIGNAL */  // the copy is decoded only for its error flags
-  logic [BEAT_QWORDS*QWORD_W-1:0] beat_data;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [2:0] write_head_mismatch, read_head_mismatch;
+  logic [W_CODE_W-1:0] beat_code;
+  logic aw_corrected, ar_corrected, w_corrected;
+  logic aw_uncorrectable, ar_uncorrectable, w_uncorrectable;
   logic [BURST_SEQ_W-1:0] w_out_count_next, drop_count_next;
   logic dropping, w_out_last;
 
@@ -147,12 +163,14 @@ module ptd_axi_sub_req
   seg_entry_t seg_head;
   logic [W_IDX_W:0] w_uncommitted, w_held_count, w_used_next;
   logic write_exists, write_header, write_eop, write_whole, read_exists, offer_read;
-  logic [BURST_W-1:0] write_remaining, write_avail;
+  logic [BURST_W-1:0] write_remaining, write_avail, open_left_base;
   logic [SEG_LEN_W-1:0] write_held;
   logic [MAX_SEG_BEATS-1:0] write_flags;
   logic grant_take, pop_take, pop_w, drop_w;
   logic [BURST_W-1:0] open_left_next;
   logic [BURST_SEQ_W-1:0] aw_count_next;
+  logic [W_IDX_W:0] w_commit_base;
+  logic segment_closed;
 
   assign aw_push = axi_aw_take && !fsm_failed && !fsm_cut;
   assign ar_push = axi_ar_take && !fsm_failed && !fsm_cut;
@@ -164,8 +182,6 @@ module ptd_axi_sub_req
   // write offer
   assign dropping = drop_count_q != '0;
   assign w_uncommitted = w_wr_q - w_commit_q;
-  assign write_ctrl = aw_ctrl_q[aw_commit_q[ADDR_IDX_W-1:0]];
-  assign ar_commit_id = ar_id_q[ar_commit_q[ADDR_IDX_W-1:0]];
 
   always_comb begin
     write_header = 1'b0;
@@ -174,10 +190,10 @@ module ptd_axi_sub_req
     if (open_q) begin
       write_exists = 1'b1;
       write_remaining = open_left_q;
-    end else if (aw_commit_q != aw_wr_q) begin
+    end else if (write_head_q.valid) begin
       write_exists = 1'b1;
       write_header = 1'b1;
-      write_remaining = BURST_W'(write_ctrl.len) + 1'b1;
+      write_remaining = write_head_q.beats;
     end
     if (dropping || seg_full) write_exists = 1'b0;
   end
@@ -201,7 +217,7 @@ module ptd_axi_sub_req
   end
 
   // read offer, preferred after a write segment or while the write waits for data
-  assign read_exists = (ar_commit_q != ar_wr_q) && !seg_full;
+  assign read_exists = read_head_q.valid && !seg_full;
   assign offer_read  = read_exists && (!write_exists || prefer_read_q || !write_whole);
 
   always_comb begin
@@ -211,60 +227,57 @@ module ptd_axi_sub_req
       br_ta_offer.held = SEG_LEN_W'(1);
       br_ta_offer.eop_held = 1'b1;
       br_ta_offer.sop = 1'b1;
-      br_ta_offer.id = ar_commit_id;
+      br_ta_offer.id = read_head_q.id;
       br_ta_offer.kind = KIND_READ;
     end else if (write_exists) begin
       br_ta_offer.held = write_held;
       br_ta_offer.eop_held = write_eop;
       br_ta_offer.sop = write_header;
       br_ta_offer.flag_mask = write_flags;
-      br_ta_offer.id = write_header ? write_ctrl.id : open_id_q;
+      br_ta_offer.id = write_header ? write_head_q.id : open_id_q;
       br_ta_offer.kind = KIND_WRITE;
     end
   end
 
   assign grant_take = ta_br_grant && !fsm_cut;
-  assign pop_take   = pk_br_pop && !fsm_cut;
+  assign pop_take = pk_br_pop && !fsm_cut;
 
-  always_comb begin
-    if (write_header) open_left_next = write_remaining - BURST_W'(ta_br_grant_len) + 1'b1;
-    else open_left_next = write_remaining - BURST_W'(ta_br_grant_len);
-  end
+  // Bases that do not depend on the grant are formed first, so the late grant length meets one
+  // subtraction. The packet closes exactly when all held beats of its end are granted.
+  assign open_left_base = write_remaining + BURST_W'(write_header);
+  assign open_left_next = open_left_base - BURST_W'(ta_br_grant_len);
+  assign segment_closed = write_eop && ta_br_grant_len == write_held;
+  assign w_commit_base = w_commit_q - (W_IDX_W + 1)'(write_header);
 
   // head committed beat
-  assign pop_w  = pop_take && !seg_head.read && !(seg_head.header && seg_beat_q == '0);
-  assign drop_w = dropping && (w_rd_q != w_wr_q);
+  assign pop_w = pop_take && !seg_head.read && !(seg_head.header && seg_beat_q == '0);
+  // a dropped beat must have reached the stage, like a popped one
+  assign drop_w = dropping && w_head_valid_q;
 
+  // head select from the output stages
   // the unused header qwords and flags are zero, which is their code word
   always_comb begin
     beat_code = '0;
     if (seg_head.read) begin
-      beat_code[HDR_CODE_W-1:0] = ar_head_code;
+      beat_code[HDR_CODE_W-1:0] = ar_head_code_q;
     end else if (seg_head.header && seg_beat_q == '0) begin
-      beat_code[HDR_CODE_W-1:0] = aw_head_code;
+      beat_code[HDR_CODE_W-1:0] = aw_head_code_q;
     end else begin
-      beat_code = w_head_code;
+      beat_code = w_head_code_q;
     end
   end
 
-  // The correction sits in series between the queue read and the packer's qword placement, a
-  // path to watch in timing. It is placed after the head select so the path holds one decoder.
-  for (genvar q = 0; q < BEAT_QWORDS; q++) begin : g_beat_check
-    ptd_secded_fix u_fix (
-        .code  (beat_code[q*CODE_W+:CODE_W]),
-        .fixed (beat_fixed[q*CODE_W+:CODE_W]),
-        .data  (beat_data[q*QWORD_W+:QWORD_W]),
-        .single(beat_single[q]),
-        .double(beat_double[q])
-    );
-  end
+  assign {br_pk_beat.flag, br_pk_beat.data} = beat_code;
 
-  assign {br_pk_beat.flag, br_pk_beat.data} = beat_fixed;
-
-  assign reg_corrected = pop_take && (|beat_single);
-  assign reg_uncorrectable = pop_take && (|beat_double);
+  assign reg_corrected = aw_corrected || ar_corrected || w_corrected;
+  assign reg_uncorrectable = aw_uncorrectable || ar_uncorrectable || w_uncorrectable;
 
   // address queue pointers
+  assign aw_commit_move = grant_take && !offer_read && write_header;
+  assign ar_commit_move = grant_take && offer_read;
+  assign aw_wr_next = aw_wr_q + (ADDR_IDX_W + 1)'(aw_push);
+  assign ar_wr_next = ar_wr_q + (ADDR_IDX_W + 1)'(ar_push);
+
   always_comb begin
     aw_ptr_d = aw_ptr_q;
     ar_ptr_d = ar_ptr_q;
@@ -272,14 +285,12 @@ module ptd_axi_sub_req
       aw_ptr_d = '0;
       ar_ptr_d = '0;
     end else begin
-      if (aw_push) aw_ptr_d.wr = aw_wr_q + 1'b1;
-      if (ar_push) ar_ptr_d.wr = ar_wr_q + 1'b1;
-      if (grant_take && offer_read) ar_ptr_d.commit = ar_commit_q + 1'b1;
-      if (grant_take && !offer_read && write_header) aw_ptr_d.commit = aw_commit_q + 1'b1;
-      if (pop_take && seg_head.read) ar_ptr_d.rd = ar_rd_q + 1'b1;
-      if (pop_take && !seg_head.read && seg_head.header && seg_beat_q == '0) begin
-        aw_ptr_d.rd = aw_rd_q + 1'b1;
-      end
+      aw_ptr_d.wr = aw_wr_next;
+      ar_ptr_d.wr = ar_wr_next;
+      if (ar_commit_move) ar_ptr_d.commit = ar_commit_q + 1'b1;
+      if (aw_commit_move) aw_ptr_d.commit = aw_commit_q + 1'b1;
+      if (ar_pop) ar_ptr_d.rd = ar_rd_q + 1'b1;
+      if (aw_pop) aw_ptr_d.rd = aw_rd_q + 1'b1;
     end
   end
 
@@ -342,40 +353,98 @@ module ptd_axi_sub_req
       .mismatch(ar_id_mismatch)
   );
 
+  // The oldest ungranted request is looked up ahead, at the commit pointer and one past it, and
+  // the grant only picks one of the two. This keeps the 32-entry lookup out of the offer.
+  assign aw_commit_index = aw_commit_q[ADDR_IDX_W-1:0];
+  assign aw_move_index   = aw_commit_index + 1'b1;
+  assign ar_commit_index = ar_commit_q[ADDR_IDX_W-1:0];
+  assign ar_move_index   = ar_commit_index + 1'b1;
+
+  always_comb begin
+    write_stay = '{
+        valid: aw_commit_q != aw_wr_next,
+        id: aw_ctrl_d[aw_commit_index].id,
+        beats: BURST_W'(aw_ctrl_d[aw_commit_index].len) + 1'b1
+    };
+    write_move = '{
+        valid: aw_commit_q + 1'b1 != aw_wr_next,
+        id: aw_ctrl_d[aw_move_index].id,
+        beats: BURST_W'(aw_ctrl_d[aw_move_index].len) + 1'b1
+    };
+    read_stay = '{valid: ar_commit_q != ar_wr_next, id: ar_id_d[ar_commit_index]};
+    read_move = '{valid: ar_commit_q + 1'b1 != ar_wr_next, id: ar_id_d[ar_move_index]};
+  end
+
+  always_comb begin
+    if (fsm_cut) begin
+      write_head_d = '0;
+      read_head_d  = '0;
+    end else begin
+      write_head_d = aw_commit_move ? write_move : write_stay;
+      read_head_d  = ar_commit_move ? read_move : read_stay;
+    end
+  end
+
+  ptd_tmr_reg #(
+      .WIDTH($bits(write_head_t))
+  ) u_write_head (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (1'b1),
+      .d       (write_head_d),
+      .q       (write_head_q),
+      .mismatch(write_head_mismatch)
+  );
+
+  ptd_tmr_reg #(
+      .WIDTH($bits(read_head_t))
+  ) u_read_head (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (1'b1),
+      .d       (read_head_d),
+      .q       (read_head_q),
+      .mismatch(read_head_mismatch)
+  );
+
   // header code words
   assign aw_pop = pop_take && !seg_head.read && seg_head.header && seg_beat_q == '0;
   assign ar_pop = pop_take && seg_head.read;
-  assign aw_head_next = fsm_cut ? '0 : aw_rd_q + (ADDR_IDX_W + 1)'(aw_pop);
-  assign ar_head_next = fsm_cut ? '0 : ar_rd_q + (ADDR_IDX_W + 1)'(ar_pop);
 
-  ptd_axi_sub_queue #(
+  ptd_axi_sub_stage #(
       .WORDS(ADDR_DEPTH),
       .WIDTH(HDR_CODE_W)
   ) u_aw_queue (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .push         (aw_push),
-      .push_ptr     (aw_wr_q),
-      .push_code    (axi_aw_code),
-      .head_move    (aw_pop || fsm_cut),
-      .head_ptr_next(aw_head_next),
-      .head_code    (aw_head_code),
-      .reg_mismatch (aw_queue_mismatch)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .push             (aw_push),
+      .push_ptr         (aw_wr_q),
+      .push_code        (axi_aw_code),
+      .pop              (aw_pop),
+      .flush            (fsm_cut),
+      .head_code_q      (aw_head_code_q),
+      .head_valid_q     (aw_head_valid_q),
+      .reg_corrected    (aw_corrected),
+      .reg_uncorrectable(aw_uncorrectable),
+      .reg_mismatch     (aw_queue_mismatch)
   );
 
-  ptd_axi_sub_queue #(
+  ptd_axi_sub_stage #(
       .WORDS(ADDR_DEPTH),
       .WIDTH(HDR_CODE_W)
   ) u_ar_queue (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .push         (ar_push),
-      .push_ptr     (ar_wr_q),
-      .push_code    (axi_ar_code),
-      .head_move    (ar_pop || fsm_cut),
-      .head_ptr_next(ar_head_next),
-      .head_code    (ar_head_code),
-      .reg_mismatch (ar_queue_mismatch)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .push             (ar_push),
+      .push_ptr         (ar_wr_q),
+      .push_code        (axi_ar_code),
+      .pop              (ar_pop),
+      .flush            (fsm_cut),
+      .head_code_q      (ar_head_code_q),
+      .head_valid_q     (ar_head_valid_q),
+      .reg_corrected    (ar_corrected),
+      .reg_uncorrectable(ar_uncorrectable),
+      .reg_mismatch     (ar_queue_mismatch)
   );
 
   // write data queue
@@ -394,8 +463,7 @@ module ptd_axi_sub_req
     end else if (drop_w) begin
       w_state_d.commit = w_commit_q + 1'b1;
     end else if (grant_take && !offer_read) begin
-      w_state_d.commit = w_commit_q + (W_IDX_W + 1)'(ta_br_grant_len) -
-          (W_IDX_W + 1)'(write_header);
+      w_state_d.commit = w_commit_base + (W_IDX_W + 1)'(ta_br_grant_len);
     end
     if (pop_w || drop_w) w_state_d.rd = w_rd_q + 1'b1;
   end
@@ -435,21 +503,22 @@ module ptd_axi_sub_req
   assign w_last_q = w_side_q.last;
   assign w_partial_q = w_side_q.partial;
 
-  assign w_head_next = w_rd_q + (W_IDX_W + 1)'(pop_w || drop_w);
-
-  ptd_axi_sub_queue #(
+  ptd_axi_sub_stage #(
       .WORDS(W_DEPTH),
       .WIDTH(W_CODE_W)
   ) u_w_queue (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .push         (w_push),
-      .push_ptr     (w_wr_q),
-      .push_code    ({axi_w_code.flag, axi_w_code.data}),
-      .head_move    (pop_w || drop_w),
-      .head_ptr_next(w_head_next),
-      .head_code    (w_head_code),
-      .reg_mismatch (w_queue_mismatch)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .push             (w_push),
+      .push_ptr         (w_wr_q),
+      .push_code        ({axi_w_code.flag, axi_w_code.data}),
+      .pop              (pop_w || drop_w),
+      .flush            (1'b0),
+      .head_code_q      (w_head_code_q),
+      .head_valid_q     (w_head_valid_q),
+      .reg_corrected    (w_corrected),
+      .reg_uncorrectable(w_uncorrectable),
+      .reg_mismatch     (w_queue_mismatch)
   );
 
   // write bursts accepted and retired, for the discard after a cut
@@ -519,9 +588,9 @@ module ptd_axi_sub_req
         seg_state_d.wr = seg_wr_q + 1'b1;
       end
       if (grant_take && !offer_read) begin
-        open_state_d.open = open_left_next != '0;
+        open_state_d.open = !segment_closed;
         open_state_d.left = open_left_next;
-        if (write_header) open_state_d.id = write_ctrl.id;
+        if (write_header) open_state_d.id = write_head_q.id;
       end
       if (pop_take) begin
         if (seg_beat_q + 1'b1 == seg_head.len) begin
@@ -577,7 +646,9 @@ module ptd_axi_sub_req
       burst_count_mismatch,
       aw_queue_mismatch,
       ar_queue_mismatch,
-      w_queue_mismatch
+      w_queue_mismatch,
+      write_head_mismatch,
+      read_head_mismatch
   };
 
 endmodule

@@ -1,7 +1,7 @@
 `include "tb_upset.svh"
 
 // never-upset subordinate bridge in lockstep
-localparam int unsigned SUB_UPSET_REGS = 40;
+localparam int unsigned SUB_UPSET_REGS = 45;
 localparam int unsigned SUB_UPSET_ROUNDS = 50;
 
 logic [AXI_ID_W-1:0] sub_ref_bid, sub_ref_rid;
@@ -116,9 +116,17 @@ always @(posedge clk) begin
       same &= s_rid == sub_ref_rid && s_rresp == sub_ref_rresp && s_rlast == sub_ref_rlast &&
           s_rdata == sub_ref_rdata;
     end
-    // a flipped head word must leave corrected, equal to the copy
+    // a flipped word must enter its output stage corrected, and leave equal to the copy
+    if (u_sub.u_req.u_aw_queue.load &&
+        u_sub.u_req.u_aw_queue.fetch_code != u_sub_ref.u_req.u_aw_queue.fetch_code)
+      sub_flipped_beats++;
+    if (u_sub.u_req.u_ar_queue.load &&
+        u_sub.u_req.u_ar_queue.fetch_code != u_sub_ref.u_req.u_ar_queue.fetch_code)
+      sub_flipped_beats++;
+    if (u_sub.u_req.u_w_queue.load &&
+        u_sub.u_req.u_w_queue.fetch_code != u_sub_ref.u_req.u_w_queue.fetch_code)
+      sub_flipped_beats++;
     if (req_pop) begin
-      if (u_sub.u_req.beat_code != u_sub_ref.u_req.beat_code) sub_flipped_beats++;
       same &= {req_beat.flag, req_beat.data} == {sub_ref_beat.flag, sub_ref_beat.data};
       if (sub_flips_allowed < 2) begin
         for (int q = 0; q < QWORDS_PER_BEAT; q++) begin
@@ -195,12 +203,17 @@ task sub_upset_apply(input int unsigned target, input int unsigned copy,
     30: `TB_UPSET(u_sub.u_rsp.u_write_tracker.u_head, copy, bit_index)
     31: `TB_UPSET(u_sub.u_rsp.u_write_tracker.u_tail, copy, bit_index)
     32: `TB_UPSET(u_sub.u_rsp.u_read_tracker.u_drain, copy, bit_index)
-    33: `TB_UPSET(u_sub.u_req.u_aw_queue.u_bypass, copy, bit_index)
-    34: `TB_UPSET(u_sub.u_req.u_ar_queue.u_bypass, copy, bit_index)
-    35: `TB_UPSET(u_sub.u_req.u_w_queue.u_bypass, copy, bit_index)
+    33: `TB_UPSET(u_sub.u_req.u_aw_queue.u_queue.u_bypass, copy, bit_index)
+    34: `TB_UPSET(u_sub.u_req.u_ar_queue.u_queue.u_bypass, copy, bit_index)
+    35: `TB_UPSET(u_sub.u_req.u_w_queue.u_queue.u_bypass, copy, bit_index)
     36: `TB_UPSET(u_sub.u_rsp.u_in_queue.u_bypass, copy, bit_index)
     37: `TB_UPSET(u_sub.u_rsp.u_in_meta, copy, bit_index)
     38: `TB_UPSET(u_sub.u_loss, copy, bit_index)
+    39: `TB_UPSET(u_sub.u_req.u_aw_queue.u_fetch, copy, bit_index)
+    40: `TB_UPSET(u_sub.u_req.u_ar_queue.u_fetch, copy, bit_index)
+    41: `TB_UPSET(u_sub.u_req.u_w_queue.u_fetch, copy, bit_index)
+    42: `TB_UPSET(u_sub.u_req.u_write_head, copy, bit_index)
+    43: `TB_UPSET(u_sub.u_req.u_read_head, copy, bit_index)
     default: `TB_UPSET(u_sub.u_rsp.u_write_tracker.u_drain, copy, bit_index)
   endcase
 endtask
@@ -330,57 +343,60 @@ task automatic sub_payload_flip(input int unsigned target, input int unsigned fl
   case (target)
     0: begin
       sub_pick_bits(SUB_HDR_W, flips);
-      index = sub_behind_head(u_sub.u_req.aw_rd_q, u_sub.u_req.aw_wr_q, AXI_OUTSTANDING,
-                              xorshift(rng_upset));
-      `SUB_FLIP_RAM(u_sub.u_req.u_aw_queue, u_sub_ref.u_req.u_aw_queue, sub_hdr_word, index)
+      index = sub_behind_head(u_sub.u_req.u_aw_queue.fetch_q.ptr, u_sub.u_req.aw_wr_q,
+                              AXI_OUTSTANDING, xorshift(rng_upset));
+      `SUB_FLIP_RAM(u_sub.u_req.u_aw_queue.u_queue, u_sub_ref.u_req.u_aw_queue.u_queue, sub_hdr_word,
+                    index)
     end
     1: begin
       sub_pick_bits(SUB_HDR_W, flips);
-      if (u_sub.u_req.aw_rd_q != u_sub.u_req.aw_wr_q && !u_sub.u_req.u_aw_queue.bypass_q)
-        `SUB_FLIP_REG(u_sub.u_req.u_aw_queue.u_ram.g_model.rd_data_q,
-                      u_sub_ref.u_req.u_aw_queue.u_ram.g_model.rd_data_q, sub_hdr_word)
+      if (u_sub.u_req.u_aw_queue.fetch_ready && !u_sub.u_req.u_aw_queue.u_queue.bypass_q)
+        `SUB_FLIP_REG(u_sub.u_req.u_aw_queue.u_queue.u_ram.g_model.rd_data_q,
+                      u_sub_ref.u_req.u_aw_queue.u_queue.u_ram.g_model.rd_data_q, sub_hdr_word)
     end
     2: begin
       sub_pick_bits(SUB_HDR_W, flips);
-      if (u_sub.u_req.aw_rd_q != u_sub.u_req.aw_wr_q && u_sub.u_req.u_aw_queue.bypass_q)
-        `SUB_FLIP_REG(u_sub.u_req.u_aw_queue.bypass_code_q,
-                      u_sub_ref.u_req.u_aw_queue.bypass_code_q, sub_hdr_word)
+      if (u_sub.u_req.u_aw_queue.fetch_ready && u_sub.u_req.u_aw_queue.u_queue.bypass_q)
+        `SUB_FLIP_REG(u_sub.u_req.u_aw_queue.u_queue.bypass_code_q,
+                      u_sub_ref.u_req.u_aw_queue.u_queue.bypass_code_q, sub_hdr_word)
     end
     3: begin
       sub_pick_bits(SUB_HDR_W, flips);
-      index = sub_behind_head(u_sub.u_req.ar_rd_q, u_sub.u_req.ar_wr_q, AXI_OUTSTANDING,
-                              xorshift(rng_upset));
-      `SUB_FLIP_RAM(u_sub.u_req.u_ar_queue, u_sub_ref.u_req.u_ar_queue, sub_hdr_word, index)
+      index = sub_behind_head(u_sub.u_req.u_ar_queue.fetch_q.ptr, u_sub.u_req.ar_wr_q,
+                              AXI_OUTSTANDING, xorshift(rng_upset));
+      `SUB_FLIP_RAM(u_sub.u_req.u_ar_queue.u_queue, u_sub_ref.u_req.u_ar_queue.u_queue, sub_hdr_word,
+                    index)
     end
     4: begin
       sub_pick_bits(SUB_HDR_W, flips);
-      if (u_sub.u_req.ar_rd_q != u_sub.u_req.ar_wr_q && !u_sub.u_req.u_ar_queue.bypass_q)
-        `SUB_FLIP_REG(u_sub.u_req.u_ar_queue.u_ram.g_model.rd_data_q,
-                      u_sub_ref.u_req.u_ar_queue.u_ram.g_model.rd_data_q, sub_hdr_word)
+      if (u_sub.u_req.u_ar_queue.fetch_ready && !u_sub.u_req.u_ar_queue.u_queue.bypass_q)
+        `SUB_FLIP_REG(u_sub.u_req.u_ar_queue.u_queue.u_ram.g_model.rd_data_q,
+                      u_sub_ref.u_req.u_ar_queue.u_queue.u_ram.g_model.rd_data_q, sub_hdr_word)
     end
     5: begin
       sub_pick_bits(SUB_HDR_W, flips);
-      if (u_sub.u_req.ar_rd_q != u_sub.u_req.ar_wr_q && u_sub.u_req.u_ar_queue.bypass_q)
-        `SUB_FLIP_REG(u_sub.u_req.u_ar_queue.bypass_code_q,
-                      u_sub_ref.u_req.u_ar_queue.bypass_code_q, sub_hdr_word)
+      if (u_sub.u_req.u_ar_queue.fetch_ready && u_sub.u_req.u_ar_queue.u_queue.bypass_q)
+        `SUB_FLIP_REG(u_sub.u_req.u_ar_queue.u_queue.bypass_code_q,
+                      u_sub_ref.u_req.u_ar_queue.u_queue.bypass_code_q, sub_hdr_word)
     end
     6: begin
       sub_pick_bits(SUB_W_W, flips);
-      index = sub_behind_head(u_sub.u_req.w_rd_q, u_sub.u_req.w_wr_q, INGRESS_DEPTH,
-                              xorshift(rng_upset));
-      `SUB_FLIP_RAM(u_sub.u_req.u_w_queue, u_sub_ref.u_req.u_w_queue, sub_w_word, index)
+      index = sub_behind_head(u_sub.u_req.u_w_queue.fetch_q.ptr, u_sub.u_req.w_wr_q,
+                              INGRESS_DEPTH, xorshift(rng_upset));
+      `SUB_FLIP_RAM(u_sub.u_req.u_w_queue.u_queue, u_sub_ref.u_req.u_w_queue.u_queue, sub_w_word,
+                    index)
     end
     7: begin
       sub_pick_bits(SUB_W_W, flips);
-      if (u_sub.u_req.w_rd_q != u_sub.u_req.w_wr_q && !u_sub.u_req.u_w_queue.bypass_q)
-        `SUB_FLIP_REG(u_sub.u_req.u_w_queue.u_ram.g_model.rd_data_q,
-                      u_sub_ref.u_req.u_w_queue.u_ram.g_model.rd_data_q, sub_w_word)
+      if (u_sub.u_req.u_w_queue.fetch_ready && !u_sub.u_req.u_w_queue.u_queue.bypass_q)
+        `SUB_FLIP_REG(u_sub.u_req.u_w_queue.u_queue.u_ram.g_model.rd_data_q,
+                      u_sub_ref.u_req.u_w_queue.u_queue.u_ram.g_model.rd_data_q, sub_w_word)
     end
     8: begin
       sub_pick_bits(SUB_W_W, flips);
-      if (u_sub.u_req.w_rd_q != u_sub.u_req.w_wr_q && u_sub.u_req.u_w_queue.bypass_q)
-        `SUB_FLIP_REG(u_sub.u_req.u_w_queue.bypass_code_q,
-                      u_sub_ref.u_req.u_w_queue.bypass_code_q, sub_w_word)
+      if (u_sub.u_req.u_w_queue.fetch_ready && u_sub.u_req.u_w_queue.u_queue.bypass_q)
+        `SUB_FLIP_REG(u_sub.u_req.u_w_queue.u_queue.bypass_code_q,
+                      u_sub_ref.u_req.u_w_queue.u_queue.bypass_code_q, sub_w_word)
     end
     9: begin
       sub_pick_bits(SUB_W_W, flips);
