@@ -42,6 +42,10 @@ module ptd_axi_sub_chk
     input logic                                       aw_staged,
     input logic                                       ar_staged,
     input logic                                       w_staged,
+    input logic                                       w_count_match,
+    input logic                                       seg_full_match,
+    input logic                                       write_head_match,
+    input logic                                       read_head_match,
     input logic       [      $clog2(INGRESS_DEPTH):0] w_used,
     input logic       [$clog2(AXI_OUTSTANDING+1)-1:0] read_total,
     input logic       [$clog2(AXI_OUTSTANDING+1)-1:0] write_total,
@@ -154,27 +158,54 @@ module ptd_axi_sub_chk
   assert property (@(posedge clk) disable iff (!rst_n) w_pop |-> w_staged)
   else $error("ptd_axi_sub: W beat taken before it reached the output stage");
 
+  // registered copies of pointer arithmetic
+  a_w_count :
+  assert property (@(posedge clk) disable iff (!rst_n) w_count_match)
+  else $error("ptd_axi_sub: uncommitted W count differs from the buffer pointers");
+
+  a_seg_full :
+  assert property (@(posedge clk) disable iff (!rst_n) seg_full_match)
+  else $error("ptd_axi_sub: segment order full flag differs from its pointers");
+
+  a_write_head :
+  assert property (@(posedge clk) disable iff (!rst_n) write_head_match)
+  else $error("ptd_axi_sub: write head differs from the AW entry at the commit pointer");
+
+  a_read_head :
+  assert property (@(posedge clk) disable iff (!rst_n) read_head_match)
+  else $error("ptd_axi_sub: read head differs from the AR entry at the commit pointer");
+
 endmodule
 
 bind ptd_axi_sub ptd_axi_sub_chk u_ptd_axi_sub_chk (
     .*,
-    .committed   (u_req.seg_wr_q != u_req.seg_rd_q),
-    .aw_pop      (u_req.aw_pop),
-    .ar_pop      (u_req.ar_pop),
-    .w_pop       (u_req.pop_w || u_req.drop_w),
-    .aw_staged   (u_req.aw_head_valid_q),
-    .ar_staged   (u_req.ar_head_valid_q),
-    .w_staged    (u_req.w_head_valid_q),
-    .w_used      (u_req.w_wr_q - u_req.w_rd_q),
-    .read_total  (u_rsp.read_total),
-    .write_total (u_rsp.write_total),
-    .r_resp_go   (u_rsp.r_resp_go),
-    .b_resp_go   (u_rsp.b_resp_go),
-    .read_busy   (u_rsp.read_busy),
-    .read_doomed (u_rsp.read_doomed),
-    .write_busy  (u_rsp.write_busy),
+    .committed(u_req.seg_wr_q != u_req.seg_rd_q),
+    .aw_pop(u_req.aw_pop),
+    .ar_pop(u_req.ar_pop),
+    .w_pop(u_req.pop_w || u_req.drop_w),
+    .aw_staged(u_req.aw_head_valid_q),
+    .ar_staged(u_req.ar_head_valid_q),
+    .w_staged(u_req.w_head_valid_q),
+    .w_count_match(u_req.w_uncommitted == u_req.w_wr_q - u_req.w_commit_q),
+    .seg_full_match(u_req.seg_full == (u_req.seg_wr_q - u_req.seg_rd_q == 4'(8))),
+    .write_head_match(u_req.write_head_q.valid == (u_req.aw_commit_q != u_req.aw_wr_q) &&
+        (!u_req.write_head_q.valid ||
+        u_req.write_head_q == u_req.write_entry(
+        1'b1, u_req.aw_ctrl_q[u_req.aw_commit_index]
+    ))),
+    .read_head_match(u_req.read_head_q.valid == (u_req.ar_commit_q != u_req.ar_wr_q) &&
+        (!u_req.read_head_q.valid ||
+        u_req.read_head_q.id == u_req.ar_id_q[u_req.ar_commit_index])),
+    .w_used(u_req.w_wr_q - u_req.w_rd_q),
+    .read_total(u_rsp.read_total),
+    .write_total(u_rsp.write_total),
+    .r_resp_go(u_rsp.r_resp_go),
+    .b_resp_go(u_rsp.b_resp_go),
+    .read_busy(u_rsp.read_busy),
+    .read_doomed(u_rsp.read_doomed),
+    .write_busy(u_rsp.write_busy),
     .write_doomed(u_rsp.write_doomed),
-    .r_held      (u_rsp.r_held_q),
-    .resp_last   (u_rsp.in_flag.last),
+    .r_held(u_rsp.r_held_q),
+    .resp_last(u_rsp.in_flag.last),
     .tracker_last(u_rsp.read_update_pop)
 );

@@ -61,9 +61,11 @@ module ptd_axi_sub_req
   } aw_ctrl_t;
 
   typedef struct packed {
-    logic                valid;
-    logic [AXI_ID_W-1:0] id;
-    logic [BURST_W-1:0]  beats;
+    logic                 valid;
+    logic [AXI_ID_W-1:0]  id;
+    logic [BURST_W-1:0]   beats;
+    logic                 one_segment;
+    logic [SEG_LEN_W-1:0] clip;
   } write_head_t;
 
   typedef struct packed {
@@ -75,6 +77,7 @@ module ptd_axi_sub_req
     logic [W_IDX_W:0] wr;
     logic [W_IDX_W:0] commit;
     logic [W_IDX_W:0] rd;
+    logic [W_IDX_W:0] uncommitted;
     logic             ready;
   } w_state_t;
 
@@ -87,6 +90,7 @@ module ptd_axi_sub_req
     logic [SEG_IDX_W:0]   wr;
     logic [SEG_IDX_W:0]   rd;
     logic [SEG_LEN_W-1:0] beat;
+    logic                 full;
   } seg_state_t;
 
   typedef struct packed {
@@ -161,7 +165,7 @@ module ptd_axi_sub_req
   logic aw_push, ar_push, w_push;
   logic seg_full;
   seg_entry_t seg_head;
-  logic [W_IDX_W:0] w_uncommitted, w_held_count, w_used_next;
+  logic [W_IDX_W:0] w_uncommitted, w_used_next;
   logic write_exists, write_header, write_eop, write_whole, read_exists, offer_read;
   logic [BURST_W-1:0] write_remaining, write_avail, open_left_base;
   logic [SEG_LEN_W-1:0] write_held;
@@ -169,19 +173,22 @@ module ptd_axi_sub_req
   logic grant_take, pop_take, pop_w, drop_w;
   logic [BURST_W-1:0] open_left_next;
   logic [BURST_SEQ_W-1:0] aw_count_next;
-  logic [W_IDX_W:0] w_commit_base;
-  logic segment_closed;
+  logic [W_IDX_W:0] w_commit_base, w_uncommitted_base;
+  logic segment_closed, segment_end;
+  logic [SEG_IDX_W:0] seg_count;
+  logic [SEG_LEN_W-1:0] write_clip, write_count;
+  logic write_one_segment, write_fits;
 
   assign aw_push = axi_aw_take && !fsm_failed && !fsm_cut;
   assign ar_push = axi_ar_take && !fsm_failed && !fsm_cut;
   assign w_push = axi_w_valid && axi_w_ready_q;
 
-  assign seg_full = (seg_wr_q - seg_rd_q) == (SEG_IDX_W + 1)'(SEG_DEPTH);
+  assign seg_full = seg_state_q.full;
   assign seg_head = seg_mem_q[seg_rd_q[SEG_IDX_W-1:0]];
 
   // write offer
   assign dropping = drop_count_q != '0;
-  assign w_uncommitted = w_wr_q - w_commit_q;
+  assign w_uncommitted = w_state_q.uncommitted;
 
   always_comb begin
     write_header = 1'b0;
@@ -198,13 +205,24 @@ module ptd_axi_sub_req
     if (dropping || seg_full) write_exists = 1'b0;
   end
 
-  assign w_held_count = (BURST_W'(w_uncommitted) < write_remaining) ? w_uncommitted :
-      (W_IDX_W + 1)'(write_remaining);
-  assign write_avail = BURST_W'(w_held_count) + BURST_W'(write_header);
+  // The burst length is clipped to a segment before it meets the buffer count. The one-segment flag
+  // marks a burst whose remaining beats, with the header, fit in one segment.
+  always_comb begin
+    if (open_q) begin
+      write_one_segment = open_left_q <= BURST_W'(MAX_SEG_BEATS);
+      write_clip = write_one_segment ? SEG_LEN_W'(open_left_q) : SEG_LEN_W'(MAX_SEG_BEATS);
+    end else begin
+      write_one_segment = write_head_q.one_segment;
+      write_clip = write_head_q.clip;
+    end
+  end
+
+  assign write_fits = w_uncommitted < (W_IDX_W + 1)'(write_clip);
+  assign write_count = write_fits ? SEG_LEN_W'(w_uncommitted) : write_clip;
+  assign write_avail = BURST_W'(write_count) + BURST_W'(write_header);
   assign write_held = (write_avail > BURST_W'(MAX_SEG_BEATS)) ? SEG_LEN_W'(MAX_SEG_BEATS) :
       SEG_LEN_W'(write_avail);
-  assign write_eop = (BURST_W'(w_held_count) == write_remaining) &&
-      (write_avail <= BURST_W'(MAX_SEG_BEATS));
+  assign write_eop = write_one_segment && !write_fits;
   assign write_whole = (write_held == SEG_LEN_W'(MAX_SEG_BEATS)) || write_eop;
 
   always_comb begin
@@ -248,6 +266,7 @@ module ptd_axi_sub_req
   assign open_left_next = open_left_base - BURST_W'(ta_br_grant_len);
   assign segment_closed = write_eop && ta_br_grant_len == write_held;
   assign w_commit_base = w_commit_q - (W_IDX_W + 1)'(write_header);
+  assign w_uncommitted_base = w_uncommitted + (W_IDX_W + 1)'(w_push) + (W_IDX_W + 1)'(write_header);
 
   // head committed beat
   assign pop_w = pop_take && !seg_head.read && !(seg_head.header && seg_beat_q == '0);
@@ -353,6 +372,17 @@ module ptd_axi_sub_req
       .mismatch(ar_id_mismatch)
   );
 
+  function automatic write_head_t write_entry(logic valid, aw_ctrl_t ctrl);
+    write_head_t entry;
+    entry.valid = valid;
+    entry.id = ctrl.id;
+    entry.beats = BURST_W'(ctrl.len) + 1'b1;
+    entry.one_segment = ctrl.len < 8'(MAX_SEG_BEATS - 1);
+    entry.clip = (ctrl.len < 8'(MAX_SEG_BEATS)) ? SEG_LEN_W'(ctrl.len + 1'b1) :
+        SEG_LEN_W'(MAX_SEG_BEATS);
+    return entry;
+  endfunction
+
   // The oldest ungranted request is looked up ahead, at the commit pointer and one past it, and
   // the grant only picks one of the two. This keeps the 32-entry lookup out of the offer.
   assign aw_commit_index = aw_commit_q[ADDR_IDX_W-1:0];
@@ -361,18 +391,10 @@ module ptd_axi_sub_req
   assign ar_move_index   = ar_commit_index + 1'b1;
 
   always_comb begin
-    write_stay = '{
-        valid: aw_commit_q != aw_wr_next,
-        id: aw_ctrl_d[aw_commit_index].id,
-        beats: BURST_W'(aw_ctrl_d[aw_commit_index].len) + 1'b1
-    };
-    write_move = '{
-        valid: aw_commit_q + 1'b1 != aw_wr_next,
-        id: aw_ctrl_d[aw_move_index].id,
-        beats: BURST_W'(aw_ctrl_d[aw_move_index].len) + 1'b1
-    };
-    read_stay = '{valid: ar_commit_q != ar_wr_next, id: ar_id_d[ar_commit_index]};
-    read_move = '{valid: ar_commit_q + 1'b1 != ar_wr_next, id: ar_id_d[ar_move_index]};
+    write_stay = write_entry(aw_commit_q != aw_wr_next, aw_ctrl_d[aw_commit_index]);
+    write_move = write_entry(aw_commit_q + 1'b1 != aw_wr_next, aw_ctrl_d[aw_move_index]);
+    read_stay  = '{valid: ar_commit_q != ar_wr_next, id: ar_id_d[ar_commit_index]};
+    read_move  = '{valid: ar_commit_q + 1'b1 != ar_wr_next, id: ar_id_d[ar_move_index]};
   end
 
   always_comb begin
@@ -458,12 +480,16 @@ module ptd_axi_sub_req
     w_state_d = w_state_q;
     w_state_d.ready = w_used_next < (W_IDX_W + 1)'(W_DEPTH);
     if (w_push) w_state_d.wr = w_wr_q + 1'b1;
+    w_state_d.uncommitted = w_uncommitted + (W_IDX_W + 1)'(w_push);
     if (fsm_cut) begin
       w_state_d.commit = w_rd_q + (W_IDX_W + 1)'(drop_w);
+      w_state_d.uncommitted = w_used_next;
     end else if (drop_w) begin
       w_state_d.commit = w_commit_q + 1'b1;
+      w_state_d.uncommitted = w_uncommitted + (W_IDX_W + 1)'(w_push) - 1'b1;
     end else if (grant_take && !offer_read) begin
       w_state_d.commit = w_commit_base + (W_IDX_W + 1)'(ta_br_grant_len);
+      w_state_d.uncommitted = w_uncommitted_base - (W_IDX_W + 1)'(ta_br_grant_len);
     end
     if (pop_w || drop_w) w_state_d.rd = w_rd_q + 1'b1;
   end
@@ -574,6 +600,10 @@ module ptd_axi_sub_req
       .mismatch(seg_mem_mismatch)
   );
 
+  // segment order queue full after this cycle
+  assign seg_count   = seg_wr_q - seg_rd_q;
+  assign segment_end = pop_take && seg_beat_q + 1'b1 == seg_head.len;
+
   // open packet and segment position
   always_comb begin
     open_state_d = open_state_q;
@@ -587,13 +617,18 @@ module ptd_axi_sub_req
         open_state_d.prefer_read = !offer_read;
         seg_state_d.wr = seg_wr_q + 1'b1;
       end
+      if (grant_take && !segment_end) begin
+        seg_state_d.full = seg_count == (SEG_IDX_W + 1)'(SEG_DEPTH - 1);
+      end else if (grant_take || segment_end) begin
+        seg_state_d.full = 1'b0;
+      end
       if (grant_take && !offer_read) begin
         open_state_d.open = !segment_closed;
         open_state_d.left = open_left_next;
         if (write_header) open_state_d.id = write_head_q.id;
       end
       if (pop_take) begin
-        if (seg_beat_q + 1'b1 == seg_head.len) begin
+        if (segment_end) begin
           seg_state_d.beat = '0;
           seg_state_d.rd   = seg_rd_q + 1'b1;
         end else begin
