@@ -343,11 +343,13 @@ module ptd_axi_sub_req
   assign ar_rd_q = ar_ptr_q.rd;
 
   // id and length steer the offer, so they are voted beside the header beats
+  // The next values change only on a push, because the head lookup reads them and a full queue
+  // has its write slot at the commit slot.
   always_comb begin
     aw_ctrl_d = aw_ctrl_q;
-    ar_id_d = ar_id_q;
-    aw_ctrl_d[aw_wr_q[ADDR_IDX_W-1:0]] = '{id: axi_aw_id, len: axi_aw_len};
-    ar_id_d[ar_wr_q[ADDR_IDX_W-1:0]] = axi_ar_id;
+    ar_id_d   = ar_id_q;
+    if (aw_push) aw_ctrl_d[aw_wr_q[ADDR_IDX_W-1:0]] = '{id: axi_aw_id, len: axi_aw_len};
+    if (ar_push) ar_id_d[ar_wr_q[ADDR_IDX_W-1:0]] = axi_ar_id;
   end
 
   ptd_tmr_reg #(

@@ -861,8 +861,8 @@ module ptd_axi_tb;
         u_sub.u_req.w_commit_q, u_sub.u_req.w_rd_q, u_sub.u_req.open_q, u_sub.u_req.open_left_q,
         u_sub.u_req.seg_wr_q, u_sub.u_req.seg_rd_q, u_sub.u_req.w_out_count_q,
         u_sub.u_req.drop_count_q, req_offer);
-    $display("mgr: in %0d/%0d w_open %0d left %0d hold %0d offer %p", u_mgr.u_req.wr_q, u_mgr.u_req.rd_q,
-             u_mgr.w_open_q, u_mgr.w_left_q, u_mgr.hold, rsp_offer);
+    $display("mgr: in %0d/%0d w_open %0d left %0d hold %0d offer %p", u_mgr.u_req.wr_q,
+             u_mgr.u_req.rd_q, u_mgr.w_open_q, u_mgr.w_left_q, u_mgr.hold, rsp_offer);
     $display("queues: aw %0d ar %0d w %0d, memory aw %0d w %0d pending %0d", aw_queue.size(),
              ar_queue.size(), w_queue.size(), mem_aw.size(), mem_w.size(), mem_pending);
     if (w_queue.size() > 0)
@@ -968,6 +968,25 @@ module ptd_axi_tb;
            "manager port peaked at %0d reads and %0d writes", peak_mgr_reads, peak_mgr_writes));
     end
     $display("limits case done at cycle %0d", cycle);
+  endtask
+
+  // reads pile up in the AR queue while nothing is granted, until ARREADY falls
+  task automatic run_held();
+    logic [$clog2(AXI_OUTSTANDING):0] held, held_peak;
+    held_peak   = '0;
+    fsm_link_up = 1'b0;
+    for (int k = 0; k < AXI_OUTSTANDING + 8; k++) begin
+      issue(make_txn(1'b0, pick(rng_gen, NORMAL_PAGES), 16));
+    end
+    for (int k = 0; k < 400; k++) begin
+      @(posedge clk);
+      held = u_sub.u_req.ar_wr_q - u_sub.u_req.ar_commit_q;
+      if (held > held_peak) held_peak = held;
+    end
+    fsm_link_up = 1'b1;
+    wait_quiet();
+    if (held_peak != AXI_OUTSTANDING) fail($sformatf("AR queue peaked at %0d requests", held_peak));
+    $display("held case done at cycle %0d, AR queue peaked at %0d", cycle, held_peak);
   endtask
 
   task automatic run_dma();
@@ -1238,6 +1257,7 @@ module ptd_axi_tb;
         end
         "d": run_dma();
         "l": run_limits();
+        "h": run_held();
         "c": run_cut();
         "f": run_failed();
         "o": run_order();
