@@ -52,7 +52,6 @@ module ptd_axi_sub_req
   typedef struct packed {
     logic [ADDR_IDX_W:0] wr;
     logic [ADDR_IDX_W:0] commit;
-    logic [ADDR_IDX_W:0] rd;
   } addr_ptr_t;
 
   typedef struct packed {
@@ -123,8 +122,8 @@ module ptd_axi_sub_req
   logic aw_commit_move, ar_commit_move;
 
   addr_ptr_t aw_ptr_q, aw_ptr_d, ar_ptr_q, ar_ptr_d;
-  logic [ADDR_IDX_W:0] aw_wr_q, aw_commit_q, aw_rd_q;
-  logic [ADDR_IDX_W:0] ar_wr_q, ar_commit_q, ar_rd_q;
+  logic [ADDR_IDX_W:0] aw_wr_q, aw_commit_q;
+  logic [ADDR_IDX_W:0] ar_wr_q, ar_commit_q;
 
   // write data queue, flag code above the data codes
   logic [W_CODE_W-1:0] w_head_code_q;
@@ -308,8 +307,6 @@ module ptd_axi_sub_req
       ar_ptr_d.wr = ar_wr_next;
       if (ar_commit_move) ar_ptr_d.commit = ar_commit_q + 1'b1;
       if (aw_commit_move) aw_ptr_d.commit = aw_commit_q + 1'b1;
-      if (ar_pop) ar_ptr_d.rd = ar_rd_q + 1'b1;
-      if (aw_pop) aw_ptr_d.rd = aw_rd_q + 1'b1;
     end
   end
 
@@ -337,10 +334,8 @@ module ptd_axi_sub_req
 
   assign aw_wr_q = aw_ptr_q.wr;
   assign aw_commit_q = aw_ptr_q.commit;
-  assign aw_rd_q = aw_ptr_q.rd;
   assign ar_wr_q = ar_ptr_q.wr;
   assign ar_commit_q = ar_ptr_q.commit;
-  assign ar_rd_q = ar_ptr_q.rd;
 
   // id and length steer the offer, so they are voted beside the header beats
   // The next values change only on a push, because the head lookup reads them and a full queue

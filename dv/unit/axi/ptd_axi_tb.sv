@@ -857,10 +857,10 @@ module ptd_axi_tb;
   task automatic dump_state();
     $display(
         "sub: aw %0d/%0d/%0d w %0d/%0d/%0d open %0d left %0d seg %0d/%0d drop %0d/%0d offer %p",
-        u_sub.u_req.aw_wr_q, u_sub.u_req.aw_commit_q, u_sub.u_req.aw_rd_q, u_sub.u_req.w_wr_q,
-        u_sub.u_req.w_commit_q, u_sub.u_req.w_rd_q, u_sub.u_req.open_q, u_sub.u_req.open_left_q,
-        u_sub.u_req.seg_wr_q, u_sub.u_req.seg_rd_q, u_sub.u_req.w_out_count_q,
-        u_sub.u_req.drop_count_q, req_offer);
+        u_sub.u_req.aw_wr_q, u_sub.u_req.aw_commit_q, u_sub.u_req.u_aw_queue.fetch_q.ptr,
+        u_sub.u_req.w_wr_q, u_sub.u_req.w_commit_q, u_sub.u_req.w_rd_q, u_sub.u_req.open_q,
+        u_sub.u_req.open_left_q, u_sub.u_req.seg_wr_q, u_sub.u_req.seg_rd_q,
+        u_sub.u_req.w_out_count_q, u_sub.u_req.drop_count_q, req_offer);
     $display("mgr: in %0d/%0d w_open %0d left %0d hold %0d offer %p", u_mgr.u_req.wr_q,
              u_mgr.u_req.rd_q, u_mgr.w_open_q, u_mgr.w_left_q, u_mgr.hold, rsp_offer);
     $display("queues: aw %0d ar %0d w %0d, memory aw %0d w %0d pending %0d", aw_queue.size(),
