@@ -76,9 +76,10 @@ kept in a voted register, because they steer the offer.
 W beats can arrive before their AW. They wait in the buffer, and WREADY is low
 only while the buffer is full. AWREADY never depends on W.
 
-Each queue has a write pointer, a commit pointer and a read pointer. Beats
-between the commit and write pointers are held. Beats between the read and
-commit pointers are committed. The offer always describes one packet:
+Each queue has a write pointer and a commit pointer. Beats between the commit
+and write pointers are held, and granted beats that have not been popped are
+committed. The write data buffer also has a read pointer, which moves when a
+beat is popped or dropped. The offer always describes one packet:
 
 * the open write packet, or the oldest write whose header has not been granted,
   with ``held`` = header + W beats present, saturated at 8, or
@@ -94,14 +95,30 @@ length) is written into an eight-entry segment order queue. The offer is empty
 while that queue is full. A pop takes the head beat of the head segment from the
 AR queue, the AW queue or the write data buffer.
 
-Each queue is a ``ptd_axi_sub_queue``: a ``ptd_ram_2p`` with its head word held
-in the RAM output register. The head is read one cycle ahead, from the pointer
-that the head will have after the current cycle. A word written where the head
-will be is kept in a bypass register instead, because the RAM returns the old
-word when the address being written is read. A voted bit selects the bypass
-register or the RAM output. ``br_pk_beat`` therefore comes from registers
-through a multiplexer, and a word can be popped in the cycle after it is
-written, as before.
+The offer is formed from registers. The AWID, AWLEN and ARID of the oldest
+ungranted request of each queue are looked up one cycle ahead, at the commit
+pointer and one past it, and the grant only selects which of the two is loaded
+into ``u_write_head`` or ``u_read_head``. The AW entry also carries its burst
+length clipped to eight beats and a flag that its remaining beats and header
+fit in one segment. The number of W beats not yet committed and the full flag
+of the segment order queue are kept in voted registers beside the pointers, so
+the offer starts from compares of small registers rather than from pointer
+differences.
+
+Each queue is a ``ptd_axi_sub_stage``, which holds a ``ptd_axi_sub_queue`` and
+a one-word output stage. The queue is a ``ptd_ram_2p`` whose read register holds
+the word at the fetch pointer. It is read one cycle ahead, from the pointer
+that the fetch will have after the current cycle. A word written where the
+fetch will be is kept in a bypass register instead, because the RAM returns the
+old word when the address being written is read, and a voted bit selects the
+bypass register or the RAM output. The word at the fetch pointer is corrected
+and loaded into the stage when the stage is empty or popped in the same cycle,
+so one word per cycle comes out. The fetch pointer and the stage valid bit are
+voted (``u_fetch``). ``br_pk_beat`` is a multiplexer over the three stages,
+selected by the head segment record. A word written in one cycle is in its
+stage two cycles later, which is the first cycle in which a grant can have
+committed it and the packer can pop it. A W beat of a doomed write is dropped
+from the stage in the same way as it is popped.
 
 Outstanding tracker
 ~~~~~~~~~~~~~~~~~~~
@@ -192,8 +209,8 @@ from its vote. Related fields share one register, and a table of the tracker
      - Contents
    * - ``ptd_axi_sub_req``
      - ``u_aw_ptr``, ``u_ar_ptr``
-     - 18 each
-     - write, commit and read pointers of the AW and AR queues
+     - 12 each
+     - write and commit pointers of the AW and AR queues
    * -
      - ``u_aw_ctrl``
      - 448
@@ -203,9 +220,14 @@ from its vote. Related fields share one register, and a table of the tracker
      - 192
      - ARID of each of the 32 queued reads
    * -
+     - ``u_write_head``, ``u_read_head``
+     - 21, 7
+     - oldest ungranted AW (valid, AWID, beats, clipped beats, one-segment
+       flag) and AR (valid, ARID)
+   * -
      - ``u_w_state``
-     - 16
-     - write data buffer pointers and WREADY
+     - 21
+     - write data buffer pointers, uncommitted beat count and WREADY
    * -
      - ``u_w_side``
      - 32
@@ -221,16 +243,21 @@ from its vote. Related fields share one register, and a table of the tracker
      - segment order queue (read, header present, length)
    * -
      - ``u_seg_state``
-     - 12
-     - segment order pointers and beat position in the head segment
+     - 13
+     - segment order pointers, full flag and beat position in the head segment
    * -
      - ``u_open_state``
      - 17
      - open write packet (open flag, beats left, ID) and the read preference
    * -
-     - ``u_aw_queue.u_bypass``, ``u_ar_queue.u_bypass``, ``u_w_queue.u_bypass``
+     - ``u_aw_queue.u_fetch``, ``u_ar_queue.u_fetch``, ``u_w_queue.u_fetch``
+     - 7, 7, 6
+     - fetch pointer and output stage valid
+   * -
+     - ``u_aw_queue.u_queue.u_bypass``, ``u_ar_queue.u_queue.u_bypass``,
+       ``u_w_queue.u_queue.u_bypass``
      - 1 each
-     - head taken from the bypass register
+     - fetched word taken from the bypass register
    * - ``ptd_axi_sub``
      - ``u_loss``
      - 2
@@ -296,7 +323,7 @@ from its vote. Related fields share one register, and a table of the tracker
      - 12
      - drain candidate (valid, ID, head slot)
 
-The voted state totals 4,697 bits, held in 14,091 flops.
+The voted state totals 4,739 bits, held in 14,217 flops.
 
 Payload code words
 ~~~~~~~~~~~~~~~~~~
@@ -314,13 +341,13 @@ code word in bits 71:0.
      - Decoded
    * - AW and AR header qwords 0 and 1
      - at the pins, before the queue
-     - popped beat, corrected on its way to the packer
+     - fetched word, corrected on its way into the output stage
    * - W data and the flag qword (WSTRB, WLAST)
      - at the pins, before the buffer
-     - popped beat, corrected on its way to the packer
+     - fetched word, corrected on its way into the output stage
    * - header qwords 2 and 3, flag qword of a header beat
      - all zero, which is a code word
-     - popped beat
+     - by the retry transmitter
    * - response entry tag
      - by the unpacker
      - as the entry is written, into ``u_in_meta``
@@ -335,19 +362,22 @@ A decoder that checks a word on its way to another stage is a
 ``ptd_secded_fix``, which passes on the corrected code word. It inverts the one
 data or check bit that the syndrome names and keeps the other stored bits, so
 the word is never encoded again, and an upset inside the decoder leaves at most
-one wrong bit for the next decoder. A popped request beat therefore reaches the
-packer as a clean code word. RRESP, RLAST and BRESP are loaded into the voted
+one wrong bit for the next decoder. A request word therefore enters its output
+stage as a clean code word, and the stage passes it to the packer without a
+further check. An upset of the stage is corrected by the retry transmitter,
+which decodes every beat. RRESP, RLAST and BRESP are loaded into the voted
 port registers from the corrected flag qword and header, the R code register
 is loaded with the corrected data codes, and RDATA is decoded from that
 register.
 
 A single error is counted once, on ``br_reg_corrected``, by the first decoder
-that finds it: when a request beat is popped, when a response entry is written
+that finds it: when a request word enters its output stage, when a response entry is written
 (tag) or popped (every qword), and when an R beat is taken at the port (an
 upset of the R code register). A double error is a loss, and the word goes on
-as it was read. In a popped request beat it raises ``br_fsm_loss`` and
-``br_reg_uncorrectable``, and the beat still goes to the packer, where the
-retry transmitter inverts the CRC of its flit. A tag
+as it was read. In a request word entering its output stage it raises
+``br_fsm_loss`` and ``br_reg_uncorrectable``, also for a W beat that is later
+dropped, and the word still goes to the packer, where the retry transmitter
+inverts the CRC of its flit. A tag
 with a double error, or with a correction that names a bit outside the tag, and
 a response entry with a double error in any qword are held at the ingress head,
 which raises one loss pulse. The cut flushes the entry, and its transaction
@@ -385,10 +415,12 @@ All three outputs are registered. Events in one cycle give one pulse.
      - Contents
    * - ``u_aw_queue``, ``u_ar_queue``
      - 32 x 144 each
-     - AW and AR header code words, RAM output and bypass register
+     - AW and AR header code words, RAM output, bypass register and output
+       stage (``head_code_q``)
    * - ``u_w_queue``
      - 16 x 360
-     - W data and flag code words, RAM output and bypass register
+     - W data and flag code words, RAM output, bypass register and output
+       stage (``head_code_q``)
    * - ``u_rsp.u_in_queue``
      - 2 x 360
      - response ingress data and flag code words, RAM output and bypass
@@ -402,7 +434,8 @@ voted in ``u_aw_ctrl``, because the beat travels as payload while the voted
 copy steers the offer. The bridge has no statistics counters. A voter follows
 every voted flop and adds about two gate levels to each path that starts there.
 The ingress head correction runs beside the tracker lookup and ends at the R
-code register and the voted port registers.
+code register and the voted port registers. The request corrections end at the
+output stages.
 
 Upset test
 ~~~~~~~~~~
@@ -415,7 +448,7 @@ and popped request beats wherever their valid qualifies them. The
 second bridge's ``br_reg_mismatch`` must stay low. During the run the test
 flips one random bit of one random copy of a voted register, at a random
 cycle 1 to 24 cycles after the previous upset. Every register is hit once
-per round, in a new order, for 50 rounds (40 registers). The number of cycles in which
+per round, in a new order, for 50 rounds (45 registers). The number of cycles in which
 ``br_reg_mismatch`` is high must equal the number of upsets, every register and
 every copy index must have been used, and the campaign must finish before the
 test ends.
@@ -425,7 +458,8 @@ The upset paths, relative to the subordinate bridge, are:
 * ``u_req.u_aw_ptr``, ``u_req.u_ar_ptr``, ``u_req.u_aw_ctrl``,
   ``u_req.u_ar_id``, ``u_req.u_w_state``, ``u_req.u_w_side``,
   ``u_req.u_burst_count``, ``u_req.u_seg_mem``, ``u_req.u_seg_state``,
-  ``u_req.u_open_state``, and ``u_bypass`` of ``u_req.u_aw_queue``,
+  ``u_req.u_open_state``, ``u_req.u_write_head``, ``u_req.u_read_head``, and
+  ``u_fetch`` and ``u_queue.u_bypass`` of ``u_req.u_aw_queue``,
   ``u_req.u_ar_queue`` and ``u_req.u_w_queue``
 * ``u_loss``
 * ``u_rsp.u_in_state``, ``u_rsp.u_in_meta``, ``u_rsp.u_in_queue.u_bypass``, ``u_rsp.u_write_seq``, ``u_rsp.u_write_blocked``,
@@ -443,14 +477,14 @@ The upset paths, relative to the subordinate bridge, are:
      - Lockstep checks
      - Result
    * - Poppy
-     - 2,000
-     - 2,000
-     - 25,020
+     - 2,250
+     - 2,250
+     - 28,026
      - pass
    * - Verilator
-     - 2,000
-     - 2,000
-     - 25,020
+     - 2,250
+     - 2,250
+     - 28,026
      - pass
 
 Payload upset test
@@ -464,10 +498,10 @@ bridge. The next flip waits until the flip before it has been counted. Each
 flip must give exactly one ``br_reg_corrected`` pulse within 30,000 cycles. The
 thirteen targets are hit in a new order in each of eight rounds, and each must
 be hit at least once. Every popped request beat must equal the lockstep beat
-exactly, because a flipped head word is corrected on its way out, and the check
-bits of every lockstep beat must match an encoder written in the testbench.
-Popped beats whose head word differed from the lockstep bridge before the
-correction are counted, and there must be at least one. RDATA must equal the
+exactly, because a flipped word is corrected on its way into the output stage,
+and the check bits of every lockstep beat must match an encoder written in the
+testbench. Request words that differed from the lockstep bridge as they
+entered an output stage are counted, and there must be at least one. RDATA must equal the
 lockstep bridge and the reference memory exactly.
 
 The double phase flips two bits of one qword code in a W buffer RAM word, an AR
@@ -482,8 +516,11 @@ Forced payload paths
 RAM words are changed by assignment and registers with ``force`` and
 ``release``. The paths, relative to the subordinate bridge, are:
 
-* ``u_req.u_aw_queue``, ``u_req.u_ar_queue``, ``u_req.u_w_queue`` and
-  ``u_rsp.u_in_queue``, each with ``u_ram.g_model.memory_q[i]`` (a live word
+* ``u_req.u_aw_queue.u_queue``, ``u_req.u_ar_queue.u_queue`` and
+  ``u_req.u_w_queue.u_queue``, each with ``u_ram.g_model.memory_q[i]`` (a live
+  word behind the fetch pointer), ``u_ram.g_model.rd_data_q`` and
+  ``bypass_code_q`` (the fetched word, before it enters the stage)
+* ``u_rsp.u_in_queue``, with ``u_ram.g_model.memory_q[i]`` (a live word
   behind the head), ``u_ram.g_model.rd_data_q`` and ``bypass_code_q`` (the head)
 * ``u_rsp.r_code_q``, while RVALID is high and RREADY low
 
@@ -493,17 +530,17 @@ RAM words are changed by assignment and registers with ``force`` and
    * - Simulator
      - Flips
      - Corrections
-     - Flipped request beats
+     - Flipped request words
      - Result
    * - Poppy
-     - 103
-     - 103
-     - 71
+     - 94
+     - 94
+     - 62
      - pass
    * - Verilator
-     - 103
-     - 103
-     - 71
+     - 94
+     - 94
+     - 62
      - pass
 
 Manager bridge
@@ -1004,12 +1041,16 @@ mask of the subordinate (eight write data entries). On an error completion the
 tracker reads the counts and head of the registered drain candidate and of the
 ingress head ID in parallel, and the late choice between the two only selects.
 
-The correction of a popped request beat in the subordinate lies in series on
-the path from the queue RAM output (or bypass register) through the head select
-into the packer's qword placement and its residue register. The decoder is
-placed after the head select, so the path holds one decoder. This path must be
-checked in timing closure, and a registered output stage is the remedy if it
-fails.
+In the subordinate, the request corrections lie between the queue RAM output
+(or bypass register) and the output stages, and ``br_pk_beat`` reaches the
+packer from the stages through the three-way head select. The offer of the
+subordinate starts from voted registers (request heads, uncommitted W count and
+segment queue full flag), and after the grant only selects between values formed
+beforehand, except for the W commit pointer and count, which add the grant
+length. In synthesis of MS at the slow corner (``make synth-ms``), the longest
+path of the subordinate is this loop, from the beats left of the open write
+packet through the offer, the arbiter and the grant length into the W commit
+pointer. It misses 15.625 ns by 0.64 ns in netlist timing with an ideal clock.
 
 Assertions
 ----------
@@ -1025,7 +1066,10 @@ Assertions
        outstanding, counting a response held in the output register. Write data buffer within 16 entries. Every normal R or B has an
        outstanding, not doomed transaction at the head of its ID. RLAST matches
        the remaining beat count. Offer ``held`` at most 8, grant length between 1
-       and ``held``, pop only with a committed beat.
+       and ``held``, pop only with a committed beat. A request word is popped or
+       dropped only from a full output stage. The registered request heads,
+       uncommitted W count and segment queue full flag equal the values formed
+       from the pointers and the voted AW and AR fields.
    * - ``ptd_axi_mgr_chk``
      - Readies low in the first cycle after reset. RREADY and BREADY never both
        high. AW, W and AR stable until accepted. B and R stable until accepted.
@@ -1062,8 +1106,8 @@ issued. Per-ID order, RLAST and every response code are checked.
    * - Test
      - Phases
    * - ``axi_bridges``
-     - random traffic, limits, copying DMA, cut, failed, random traffic, offer
-       order, response rate (seed 1)
+     - random traffic, limits, held requests, copying DMA, cut, failed, random
+       traffic, offer order, response rate (seed 1)
    * - ``axi_bridges_slow``
      - slow link, failed, cut, slow link, copying DMA (seed 7)
    * - ``axi_sub_payload``
@@ -1072,7 +1116,10 @@ issued. Per-ID order, RLAST and every response code are checked.
 The limits phase makes every memory response take 300 cycles and issues short
 transactions, first writes only and then mixed, and fails unless the manager port
 reaches 32 outstanding reads and 32 outstanding writes. The memory model fails
-the test if more than 32 of either kind are open at the fabric. The copying DMA
+the test if more than 32 of either kind are open at the fabric. The held
+requests phase stops the grants of the request link, issues 40 reads and fails
+unless the subordinate's AR queue reaches 32 ungranted requests before the
+grants resume. The copying DMA
 phase sends the first 64 beats of a 128-beat write, then issues
 a read, and sends the second half only after the read data has returned. The cut
 phase cuts the session with reads and writes outstanding, including a write with
