@@ -305,7 +305,7 @@ section of the top-level verification document).
      - 1,810 and 1,732
      - 66 and 57
      - 15 and 25 buffer words, 10 and 14 replay words
-     - fails the counter checks (known issue)
+     - pass
    * - ``top_upset_ms``
      - Verilator
      - 28,488
@@ -319,7 +319,7 @@ section of the top-level verification document).
      - 752 and 813
      - 30 and 27
      - 18 and 22 buffer words, 12 and 12 replay words
-     - fails the counter checks (known issue)
+     - pass
    * - ``top_upset_s4``
      - Verilator
      - 14,195
@@ -337,13 +337,9 @@ section of the top-level verification document).
 
 The cycles are those until the traffic and the register upsets have ended. Verilator starts MS from another
 random state than the simulator of record. Every register of both dies was upset,
-and every copy index of every unit was used. Delivery was exact, and ``CNT_UPSET``, the mismatch counters,
-``CNT_UNCORRECTABLE`` and the status registers read as expected. The counter checks fail because a decoder
-passes a word that it corrected on unchanged, so the next decoder counts the error again. A receive buffer word
-is counted a second time in ``CNT_BUFFER_CORRECT`` by the bridge that takes it from the buffer, and a stream ingress word is
-counted again in ``CNT_REPLAY_CORRECT`` by the retry transmitter and, when the scrubber reads it in the replay
-buffer first, in ``CNT_SCRUB_CORRECT``. Both tests are listed as known issues until the decoders pass the
-corrected word on.
+and every copy index of every unit was used. Delivery was exact, and ``CNT_UPSET``, the mismatch counters, the
+correction counters, ``CNT_UNCORRECTABLE`` and the status registers read as expected, with every flipped buffer
+word counted once where it was first read.
 
 Fault injection
 ---------------
