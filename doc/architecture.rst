@@ -142,29 +142,40 @@ would close this, and are not built.
 Cost
 ~~~~
 
-The table gives the flops of each build from ``make synth``, before the control state of the units was voted
-(only the link state machine, the retry window and the receive-buffer pointers were voted then) and after. The
-receive buffers grew from 64 to 128 entries between the two runs, which changed the SRAM macros and not the
-flops.
+The table gives the flops and area of each build from ``make synth`` at three points: before the control state
+of the units was voted (only the link state machine, the retry window and the receive-buffer pointers were voted
+then), after the voting, and with the end-to-end code on payload of this release. The receive buffers grew from
+64 to 128 entries between the first two runs, which changed the SRAM macros and not the flops. With the code,
+the arrays of the AXI4 subordinate bridge moved from flops into 22 small two-port macros, which lowers the flops
+of MS and raises its area.
 
 .. list-table::
    :header-rows: 1
 
    * - build
-     - flops before
-     - flops after
-     - area before, cells and macros (mm\ :sup:`2`)
-     - area after (mm\ :sup:`2`)
+     - flops before voting
+     - flops after voting
+     - flops with the code
+     - area before voting (mm\ :sup:`2`)
+     - area after voting
+     - area with the code
+     - SRAM macros with the code
    * - MS
      - 40,873
      - 73,089
+     - 66,071
      - 7.41
      - 11.07
+     - 11.81
+     - 72
    * - S4
      - 20,478
      - 46,823
+     - 48,755
      - 6.55
      - 8.44
+     - 8.73
+     - 48
 
 Plain flops
 ~~~~~~~~~~~
