@@ -13,3 +13,4 @@ dv/tb/tb_test.sv
 dv/tb/tb_top_ms.sv
 dv/tb/tb_upset_ms.sv
 dv/tb/tb_ecc_ms.sv
+dv/tb/tb_payload_ms.sv

@@ -11,3 +11,4 @@ dv/tb/tb_test.sv
 dv/tb/tb_top_s4.sv
 dv/tb/tb_upset_s4.sv
 dv/tb/tb_ecc_s4.sv
+dv/tb/tb_payload_s4.sv

@@ -1922,6 +1922,8 @@ module tb_test #(
     expect_no_loss();
   endtask
 
+  `include "tb_test_payload.svh"
+
   // ending
   task automatic finish_test();
     int model_errors;
@@ -2031,6 +2033,7 @@ module tb_test #(
       "reset_traffic": test_reset_traffic();
       "stuck_traffic": test_stuck_traffic();
       "ecc": test_ecc();
+      "payload": test_payload();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
