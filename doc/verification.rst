@@ -139,6 +139,9 @@ Features and tests
      - ``top_upset_ms``, ``top_upset_s4``
    * - every voted register of the design listed exactly once among the upset sites
      - ``top_upset_sites_ms``, ``top_upset_sites_s4``, ``top_upset_ms``, ``top_upset_s4``
+   * - single-bit errors in the payload code registers between the fabric pins of the two dies under full
+       traffic, each counted once by the decoder that the specification names
+     - ``top_payload_upset_ms``, ``top_payload_upset_s4``
 
 Upset injection
 ---------------
@@ -451,6 +454,123 @@ Each wrapper is read at ``wr_en``, ``wr_addr``, ``rd_en`` and ``rd_addr``, and a
        manager response array of die 1, with BREADY and RREADY of the manager model of die 0 low
      - passes on both simulators
 
+Payload code registers
+----------------------
+
+The tests ``top_payload_upset_ms`` and ``top_payload_upset_s4`` run the background traffic of the fault tests
+and invert one bit of a payload code register on the path between the dies. The register is forced with the
+bit inverted on a falling clock edge and released 1 ns later, so it keeps the word until the design writes it
+again. A register is flipped only while it holds a word that will still be used, and the next flip waits until
+the previous one has been counted. The dies take turns, and each flip goes to the live register of that die
+with the fewest flips so far. The injector (``tb_payload_ms`` or ``tb_payload_s4``) is bound into the testbench
+top. Paths are relative to ``g_die[d].u_dut``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 36 20 14
+
+   * - forced path
+     - flipped while
+     - bits
+     - counted in
+   * - ``u_axis_tx<c>.stage_head_q``, ``stage_tail_q``
+     - ``fetch_q.stage_count`` is at least 1 (head) or 2 (tail)
+     - any
+     - ``CNT_REPLAY_CORRECT``
+   * - ``u_link_core.u_flit_packer.residue_q``
+     - qwords below ``count_q``
+     - any
+     - ``CNT_REPLAY_CORRECT``
+   * - ``u_axi_mgr.u_rsp.stage_head_q``, ``stage_tail_q`` (MS)
+     - ``fetch_q.stage_count`` is at least 1 (head) or 2 (tail)
+     - data codes
+     - ``CNT_REPLAY_CORRECT``
+   * - ``u_link_core.u_retry_rx.store_q``, ``store_tail_q``
+     - beats from ``dl_q.next`` of the flit under delivery, or every beat of the flit accepted for delivery in
+       the cycle (``deliver``)
+     - restricted on MS
+     - ``CNT_BUFFER_CORRECT``
+   * - ``u_link_core.u_retry_rx.up_payload_q``, ``u_link_core.u_flit_unpacker.in_payload_q``
+     - ``rr_up_valid`` or ``in_valid_q``, qwords 0 to 2 in beat 3
+     - restricted on MS
+     - ``CNT_BUFFER_CORRECT``
+   * - ``u_link_core.u_flit_unpacker.assembly_q``
+     - filled slots in the data and flag phases
+     - any
+     - ``CNT_BUFFER_CORRECT``
+   * - ``u_link_core.u_flit_unpacker.entry_data_q``, ``entry_flag_q`` (MS)
+     - ``write_q`` set, for the flag on channel 0 or 1
+     - any, restricted for the flag
+     - ``CNT_BUFFER_CORRECT``
+   * - ``u_link_core.g_vc_buffer[v].u_rx_vc_buffer.out_q``
+     - entries below ``out_count_q``
+     - data codes, tag, and the flag on MS channels 0 and 1 (restricted)
+     - ``CNT_BUFFER_CORRECT``
+   * - ``u_axis_rx<c>.out_payload_q``, ``skid_payload_q``
+     - ``out_valid_q`` or ``skid_valid_q``
+     - data codes and tag
+     - ``CNT_BUFFER_CORRECT``
+   * - ``u_axi_mgr.ar_code_q``, ``aw_code_q``, ``w_code_q`` (MS)
+     - ARVALID, AWVALID or WVALID at the manager port
+     - any
+     - ``CNT_BUFFER_CORRECT``
+   * - ``u_axi_sub.u_rsp.r_code_q`` (MS)
+     - RVALID at the subordinate port
+     - any
+     - ``CNT_BUFFER_CORRECT``
+
+A flip that is restricted goes into bits 34:0 or the check bits of its code. On MS a word ahead of the receive
+buffers may be a flag qword, which the memory-mapped buffers and the manager's input array store without bits
+63:35, so a flip there would vanish uncounted. A response stage entry of the manager sends its flag code only in
+a segment with flags, so only its data codes are flipped. Qword 3 of beat 3 is the flit header and CRC, which no
+decoder reads. The head of a receive buffer output stage is left alone in the cycle after it was presented and
+not taken, because the buffer checker requires it to hold steady.
+
+Each flip must raise the named counter of its die by exactly one within 20,000 cycles and leave the other
+counter unchanged. After the traffic has drained, both counters of each die must equal their values before the
+flips plus the flips counted there, ``CNT_UNCORRECTABLE`` must be zero, the scrub, CRC error, replay, retrain,
+upset and loss counters must be unchanged, ``ERR_STATUS`` must hold the corrected bit alone, and no session may
+be cut. The reference model checks every delivered beat and response. Every register of the table, per channel
+and buffer, must take at least 20 flips on each die (``+least_flips``).
+
+.. list-table:: Payload register flip results
+   :header-rows: 1
+
+   * - test
+     - simulator
+     - flips (die 0, die 1)
+     - counted in ``CNT_REPLAY_CORRECT`` and ``CNT_BUFFER_CORRECT`` (die 0, die 1)
+     - cycles
+     - checks
+   * - ``top_payload_upset_s4``
+     - Poppy
+     - 540 and 540
+     - 180 and 360, 180 and 360
+     - 30,733
+     - 1,187
+   * - ``top_payload_upset_s4``
+     - Verilator
+     - 540 and 540
+     - 180 and 360, 180 and 360
+     - 30,737
+     - 1,187
+   * - ``top_payload_upset_ms``
+     - Poppy
+     - 524 and 523
+     - 142 and 382, 143 and 380
+     - 75,186
+     - 1,150
+   * - ``top_payload_upset_ms``
+     - Verilator
+     - 529 and 528
+     - 145 and 384, 143 and 385
+     - 94,003
+     - 1,160
+
+Both tests pass on both simulators. The cycles are those until the traffic has drained. Every flip was counted
+once, where the table says. The MS figures differ between the simulators because each starts the design from
+its own random state.
+
 Cover points
 ------------
 
@@ -472,9 +592,9 @@ Not yet covered
 ---------------
 
 - Line and branch coverage and formal proofs are not yet part of CI.
-- Upsets at the top level are single upsets of voted registers and single-bit errors in stored words. Double
-  errors and transients in the next-state cores of the link state machine are injected only in the unit
-  tests, and plain flops are not upset at the top level.
+- Upsets at the top level are single upsets of voted registers and single-bit errors in stored words and in
+  payload code registers. Double errors and transients in the next-state cores of the link state machine are
+  injected only in the unit tests, and other plain flops are not upset at the top level.
 - The synthesized netlist is not simulated.
 - Double errors in the AXI4 subordinate bridge's arrays are injected only in its unit tests, and a double error in
   a buffer word is injected at most twice per test.

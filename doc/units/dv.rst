@@ -39,6 +39,9 @@ Structure
      - bound into the testbench top, follows the write and read ports of the receive, ingress and AXI4 manager
        RAMs of both dies, so that a test knows which words wait to be read, and inverts bits of a stored word on
        request from ``tb_test``
+   * - ``tb_payload_ms``, ``tb_payload_s4``
+     - bound into the testbench top, shows which payload code registers of both dies hold a live word and
+       inverts one bit of such a register on request from ``tb_test``
    * - ``tb_pkg``
      - testbench constants, control structures and the DPI-C imports
    * - ``dv/model/tb_model.c``
@@ -400,6 +403,11 @@ sources valid 80%, and on MS reads and writes with IDs 0 to 63 and 32 of each ou
      - die 0 or die 1 reset for 20 to 60 cycles at a random point of a cycle; no ready output may be high in
        reset, every stream input, AW, W and AR must be offered in the first cycle after it and an APB read of ID
        must start there, the other die must see a loss, and a new session must carry later traffic exactly
+   * - ``top_payload_upset``
+     - one bit at a time inverted in a live payload code register between the fabric pins of the two dies
+       (white-box, see the payload code register section of the verification plan); every flip must be
+       corrected and counted once, in ``CNT_REPLAY_CORRECT`` or ``CNT_BUFFER_CORRECT`` as the specification
+       places it, delivery must be exact and no session may be cut
    * - ``top_ecc_stream``, ``top_ecc_ingress``, ``top_ecc_mm_receive_ms``, ``top_ecc_manager_ms``
      - one or two bits flipped in a waiting word of a stream receive buffer, a stream ingress buffer, a request or
        response buffer of MS or an array of the AXI4 manager bridge (white-box, see the buffer code word section
