@@ -131,6 +131,11 @@ Features and tests
        packet, loss bit and interrupt on both dies, a new session, exact delivery afterwards
      - ``top_loss_traffic_*``, ``top_replay_double_*``, ``top_repair_second_*``, ``top_reset_traffic0_*``,
        ``top_reset_traffic1_*``
+   * - payload code words through each unit: single-bit flips in every payload register and array of the unit
+       corrected and counted once, double errors with the unit's loss action, a double error in a new flit
+       sent with an inverted CRC, a double error in a parsed segment header stopping the unpacker until the cut
+     - ``stream``, ``flit_payload_upset``, ``flit_buffer``, ``retry_payload_upset``, ``retry_new_double``,
+       ``axi_sub_payload``, ``axi_mgr_ecc``
    * - single and double errors in stored words of the stream receive and ingress buffers, the request and
        response buffers of MS and the AXI4 manager's arrays, with their counters, TUSER, loss bit and interrupt
      - ``top_ecc_stream_*``, ``top_ecc_ingress_*``, ``top_ecc_mm_receive_ms``, ``top_ecc_manager_ms``
