@@ -10,7 +10,7 @@ register state, and ends through a cycle watchdog if it hangs. Expected values c
 from a model written from the specification or from an independent implementation (zlib for CRC-32, a C Hsiao
 decoder for SECDED), never from the design.
 
-``make test`` runs the suite in ``dv/suite`` on both simulators. A test passes only when the simulator exits
+``make test`` runs the suite in ``tests/cases`` on both simulators. A test passes only when the simulator exits
 cleanly, the log holds ``TEST PASSED``, and no error or assertion message appears. A test that checks nothing
 fails. A test listed as a known issue carries an ``xfail`` line with its reason and is reported, not counted.
 

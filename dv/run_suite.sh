@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # usage: run_suite.sh BUILD_DIR SIMULATORS [TEST_NAMES...]
-# Runs every test in dv/suite on each simulator, as many at a time as there are processors, and ends with
+# Runs every test in tests/cases on each simulator, as many at a time as there are processors, and ends with
 # a line "N passed, N failed". A test whose file names xfail= is a known issue:
 # its failure is listed but not counted, and a pass is reported as fixed.
 set -u
@@ -13,9 +13,9 @@ cd "$root" || exit 2
 
 tests=()
 if [ $# -gt 0 ]; then
-  for t in "$@"; do tests+=("dv/suite/$t.test"); done
+  for t in "$@"; do tests+=("tests/cases/$t.test"); done
 else
-  for t in dv/suite/*.test; do tests+=("$t"); done
+  for t in tests/cases/*.test; do tests+=("$t"); done
 fi
 
 jobs=()

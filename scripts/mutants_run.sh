@@ -32,7 +32,7 @@ run_one() {
     echo "GONE $id $file:$line"
     return
   fi
-  out=$("$work/tools/sim_run.sh" "$work/dv/suite/$test.test" primary "$work/build" 2>&1)
+  out=$("$work/tools/sim_run.sh" "$work/tests/cases/$test.test" primary "$work/build" 2>&1)
   last=$(tail -n 1 <<<"$out")
   case "$last" in
     PASS*) echo "SURVIVED $id $test" ;;
