@@ -1,12 +1,14 @@
 #!/usr/bin/env bash
-# usage: mutants_draw.sh COUNT SEED
+# usage: mutants_draw.sh COUNT SEED [FILE...]
 # Draws COUNT mutant lines from the RTL with shuf, half of them in control
 # logic, picks each one's fault from the operator list below, and appends the
-# rows to mutants/table.tsv. Rows already in the table keep their ids.
+# rows to mutants/table.tsv. Rows already in the table keep their ids. With
+# FILE arguments, COUNT lines are drawn from each named file instead.
 set -eu
 cd "$(dirname "$0")/.."
 count=$1
 seed=$2
+shift 2
 table=mutants/table.tsv
 random() { openssl enc -aes-256-ctr -pass pass:"$seed" -nosalt -pbkdf2 </dev/zero 2>/dev/null | head -c 1000000; }
 
@@ -14,7 +16,11 @@ random() { openssl enc -aes-256-ctr -pass pass:"$seed" -nosalt -pbkdf2 </dev/zer
 operators=$'==\t!=\n!=\t==\n&&\t||\n||\t&&\n < \t <= \n > \t >= \n+ 1\t- 1\n- 1\t+ 1\n1\'b1\t1\'b0\n1\'b0\t1\'b1\n!(\t('
 
 # candidate lines: design files only, no package, checkers or comments
-mapfile -t files < <(git ls-files 'rtl/*.sv' | grep -v -e '_chk\.sv$' -e 'ptd_pkg\.sv$' -e '^rtl/top/' -e 'ptd_sram_')
+if [ $# -gt 0 ]; then
+  files=("$@")
+else
+  mapfile -t files < <(git ls-files 'rtl/*.sv' | grep -v -e '_chk\.sv$' -e 'ptd_pkg\.sv$' -e '^rtl/top/' -e 'ptd_sram_')
+fi
 candidates=$(mktemp)
 for f in "${files[@]}"; do
   awk -v file="$f" '
@@ -27,12 +33,32 @@ for f in "${files[@]}"; do
     }' "$f"
 done >"$candidates"
 
-half=$((count / 2))
+# half control, half data, the other class making up a short one
+draw() {
+  local pool=$1 want=$2 control data got
+  control=$(grep -P '\tcontrol$' "$pool" | shuf --random-source=<(random) -n "$((want / 2))")
+  got=$(grep -c . <<<"$control" || true)
+  data=$(grep -P '\tdata$' "$pool" | shuf --random-source=<(random) -n "$((want - got))")
+  got=$((got + $(grep -c . <<<"$data" || true)))
+  [ -n "$control" ] && echo "$control"
+  [ -n "$data" ] && echo "$data"
+  if [ "$got" -lt "$want" ]; then
+    grep -P '\tcontrol$' "$pool" | grep -v -F -x -f <(printf '%s\n' "$control") |
+      shuf --random-source=<(random) -n "$((want - got))"
+  fi
+  return 0
+}
+
 picked=$(mktemp)
-{
-  grep -P '\tcontrol$' "$candidates" | shuf --random-source=<(random) -n "$half"
-  grep -P '\tdata$' "$candidates" | shuf --random-source=<(random) -n "$((count - half))"
-} >"$picked"
+if [ $# -gt 0 ]; then
+  for f in "${files[@]}"; do
+    grep -P "^\Q$f\E\t" "$candidates" >"$candidates.one" || true
+    draw "$candidates.one" "$count"
+  done >"$picked"
+  rm -f "$candidates.one"
+else
+  draw "$candidates" "$count" >"$picked"
+fi
 
 [ -f "$table" ] || printf 'id\tfile\tline\tclass\told\tnew\ttest\n' >"$table"
 # ids continue after the highest one ever drawn, retired rows included
