@@ -1,7 +1,10 @@
 #!/usr/bin/env bash
 # usage: mutants_equiv.sh BUILD_DIR ID TOP FILE...
-# Proves with eqy that mutant ID leaves module TOP equal to the design at its
-# ports. FILE... are the sources TOP needs, the mutated one among them.
+# Proves that mutant ID leaves module TOP equal to the design at its ports.
+# FILE... are the sources TOP needs, the mutated one among them. Both copies are
+# flattened, their nets paired by name, and every pair is proved by SAT over a
+# short unrolling and then by induction over all pairs together, which keeps the
+# voted copies of a register in one proof instead of one run per bit.
 set -eu
 cd "$(dirname "$0")/.."
 build=$(mkdir -p "$1" && cd "$1" && pwd)
@@ -19,25 +22,38 @@ done
 scripts/mutants_apply.sh "$id" "$work/gate/$(basename "$file")" || { echo "GONE $id"; exit 1; }
 names=""
 for f in "$@"; do names="$names $(basename "$f")"; done
-cat >"$work/$id.eqy" <<CONFIG
-[gold]
-read_slang --top $top $(for n in $names; do printf '%s ' "gold/$n"; done)
-prep -top $top
 
-[gate]
-read_slang --top $top $(for n in $names; do printf '%s ' "gate/$n"; done)
+read_side() {
+  cat <<SIDE
+read_slang --top $top $(for n in $names; do printf '%s ' "$1/$n"; done)
 prep -top $top
+flatten
+async2sync
+opt_clean
+rename $top $1
+design -stash $1
+SIDE
+}
 
-[strategy sby]
-use sby
-depth 10
-engine smtbmc bitwuzla
-CONFIG
+{
+  read_side gold
+  read_side gate
+  cat <<PROOF
+design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+equiv_make gold gate equiv
+hierarchy -top equiv
+equiv_simple -seq 2
+equiv_induct -seq 2
+equiv_status -assert
+PROOF
+} >"$work/$id.ys"
+
 cd "$work"
-if eqy -f "$id.eqy" >eqy.log 2>&1 && grep -q "Successfully proved designs equivalent" eqy.log; then
+if yosys -q -l equiv.log "$id.ys" >/dev/null 2>&1 && grep -q "Equivalence successfully proven" equiv.log; then
   echo "EQUIVALENT $id"
 else
-  tail -n 20 eqy.log
+  tail -n 20 equiv.log
   echo "NOT PROVED $id"
   exit 1
 fi
