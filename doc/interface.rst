@@ -146,6 +146,57 @@ A die that comes out of reset holds no session. The other die sees its reset as 
 (see Loss and sessions), both dies train, and a new session starts. Transfers that were outstanding on the
 other die complete with an error there. The die that was reset starts empty and has no record of them.
 
+Reset nets
+~~~~~~~~~~
+
+``rst_n`` is synchronized by three synchronizers and a voter, which drive four reset nets. Every voted register
+is held in three copies, and each copy is cleared by its own net.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - net
+     - clears
+   * - ``copy_n[0]``
+     - copy 0 of every voted register and of the link state machine
+   * - ``copy_n[1]``
+     - copy 1 of every voted register and of the link state machine
+   * - ``copy_n[2]``
+     - copy 2 of every voted register and of the link state machine
+   * - ``voted_n``
+     - the statistics counters, the sideband input synchronizers and the registered event outputs that feed
+       the counters
+
+The three copy nets release at the same clock edge. Registers that hold only payload code words have no reset
+and start with unknown contents. Their contents are used only while a voted valid flag is set, and the
+correction and uncorrectable events of their decoders are counted only then. For that reason every payload
+output (the data, keep, strobe, response and side fields of an AXI4 or AXI4-Stream channel, and
+``phy_tx_data``) may carry any value, unknown values in simulation included, while the valid that qualifies it
+is low. Likewise, the adapter ignores every payload input while its valid is low.
+
+A transient that pulls one copy net low clears one copy of each voted register, which the other two copies
+outvote, so no output changes and the cleared copy reloads the vote at the first edge after the net rises. The
+copies that differ are counted as mismatches. For a transient that holds ``copy_n[k]`` low for exactly one
+clock period, asserted just after a rising edge and released just after the next, the following holds while
+the link is active.
+
+- ``COUNT[8+k]`` (copy ``k`` of the link state machine) increases by exactly 2, because copy ``k`` holds its
+  reset value at the two edges that follow the assertion, and the active state differs from the reset state.
+- ``COUNT[8+j]`` for the two other copies does not change.
+- ``COUNT[21]`` increases by exactly 2, because the mismatch events of all units other than the link state
+  machine reach it in the same cycle and are ORed, and an active link always holds voted registers outside the
+  link state machine away from their reset values (the lane adapter's modes, for one).
+- ``ERR_STATUS`` bits 4 and 10 are set, and no other counter or status bit changes. The link stays active and
+  no flit is lost, replayed or corrupted.
+
+Every count has been made 8 cycles after the net rises. A transient of ``n`` clock periods gives ``n + 1``
+counts in each of the two counters, under the same conditions.
+
+A transient on ``voted_n`` clears the statistics counters. A transient on ``rst_n`` itself, before it branches
+to the three synchronizers, is a reset of the die: the other die sees it as a peer reset and signals a loss, as
+described above. Neither is masked.
+
 PHY lanes
 ---------
 

@@ -161,26 +161,59 @@ multi-bit value is only safe when at most one bit changes at a time, or when
 it is held stable for longer than the synchronizer delay and qualified by a
 synchronized flag.
 
-``ptd_reset_sync`` asserts ``rst_sync_n`` as soon as ``rst_n`` falls and
-releases it on the second rising edge of ``clk`` after ``rst_n`` rises, or on
+``ptd_reset_sync`` drives the four reset nets of ``rst_tree_n``
+(``ptd_pkg::rst_tree_t``). All four fall as soon as ``rst_n`` falls, and all
+four rise on the second rising edge of ``clk`` after ``rst_n`` rises, or on
 the third when a first stage resolves the release a cycle late.
 
 It is built as three two-stage synchronizers (``copy0_q`` to ``copy2_q``, each
-holding second and first stage) and a voter, and ``rst_sync_n`` is the vote
-of the second stages. Every first stage loads 1 and every second stage loads
-the vote of the first stages, so an upset of one flop lasts one cycle and
-never reaches ``rst_sync_n``. The three first stages may see the release one
-cycle apart. Because all second stages load the same vote, they still change
-together, and ``rst_sync_n`` rises once and cleanly. ``rs_reg_mismatch`` is
-high in a cycle in which a copy differs from the vote while ``rst_sync_n`` is
+holding second and first stage) and a voter. The second stage of synchronizer
+``k`` drives ``copy_n[k]``, and ``voted_n`` is the vote of the second stages.
+Every first stage loads 1 and every second stage loads the vote of the first
+stages, so an upset of one flop lasts one cycle. An upset first stage changes
+no net. An upset second stage pulls its own copy net low until the next edge,
+which clears one copy of each voted register and is outvoted, and never
+reaches ``voted_n``. The three first stages may see the release one cycle
+apart. Because all second stages load the same vote, they still change
+together, and the four nets rise at the same edge. ``rs_reg_mismatch`` is
+high in a cycle in which a copy differs from the vote while ``voted_n`` is
 high, so the first stages that differ during a release are not reported. This
 assumes that a metastable first stage resolves within one cycle.
 
+The flops of all three synchronizers are cleared by ``rst_n`` itself, which is
+the one point of the reset that is not triplicated.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type
+     - description
+   * - ``clk``
+     - in
+     - 1
+     - clock
+   * - ``rst_n``
+     - in
+     - 1
+     - reset input, asynchronous
+   * - ``rst_tree_n``
+     - out
+     - ``rst_tree_t``
+     - ``copy_n[2:0]``, one net per copy, and ``voted_n``
+   * - ``rs_reg_mismatch``
+     - out
+     - 1
+     - a synchronizer copy differs from the vote
+
 The unit test ``reset_sync`` releases the reset with zero, one and two late
 first stages (emulated by clearing a first stage after the first edge) and
-checks the release edge, asserts the reset between edges and checks that
-``rst_sync_n`` falls at once, and makes 600 upsets of random copies and stages
-out of reset. ``rst_sync_n`` must never fall while ``rst_n`` is high, and the
+checks the release edge of all four nets, asserts the reset between edges and
+checks that all four fall at once, and makes 600 upsets of random copies and
+stages out of reset. ``voted_n`` must never fall while ``rst_n`` is high, a
+copy net only after an upset of its own second stage and only until the next
+edge, and the three copy nets must equal ``voted_n`` at every other edge. The
 cycles with ``rs_reg_mismatch`` high must equal the upsets. The test upsets
 ``u_dut`` (``copy0_q`` to ``copy2_q``, bits 0 and 1).
 

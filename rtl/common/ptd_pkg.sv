@@ -91,6 +91,12 @@ package ptd_pkg;
   // counters
   localparam int unsigned COUNT_W = 32;
 
+  // reset nets, copy_n[k] clears copy k of every voted register, voted_n the plain counters
+  typedef struct packed {
+    logic       voted_n;
+    logic [2:0] copy_n;
+  } rst_tree_t;
+
   // flit header
   typedef enum logic [1:0] {
     FLIT_IDLE  = 2'd0,

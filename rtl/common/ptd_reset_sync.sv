@@ -1,8 +1,8 @@
 module ptd_reset_sync (
-    input  logic clk,
-    input  logic rst_n,
-    output logic rst_sync_n,
-    output logic rs_reg_mismatch
+    input  logic               clk,
+    input  logic               rst_n,
+    output ptd_pkg::rst_tree_t rst_tree_n,
+    output logic               rs_reg_mismatch
 );
 
   localparam int unsigned STAGES = 2;
@@ -24,8 +24,8 @@ module ptd_reset_sync (
       .mismatch(mismatch)
   );
 
-  // Every second stage loads the vote of the first stages, so the three release in the same cycle even
-  // when one first stage sees the release a cycle late.
+  // Every second stage loads the vote of the first stages, so the three trees release in the same cycle
+  // even when one first stage sees the release a cycle late.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       copy0_q <= '0;
@@ -38,10 +38,13 @@ module ptd_reset_sync (
     end
   end
 
-  // a majority glitches on no single copy change
-  assign rst_sync_n = voted[STAGES-1];
+  // one tree per copy, and the vote for plain counters
+  assign rst_tree_n.copy_n[0] = copy0_q[STAGES-1];
+  assign rst_tree_n.copy_n[1] = copy1_q[STAGES-1];
+  assign rst_tree_n.copy_n[2] = copy2_q[STAGES-1];
+  assign rst_tree_n.voted_n = voted[STAGES-1];
 
   // first stages may differ for a cycle while the reset is released
-  assign rs_reg_mismatch = rst_sync_n && (|mismatch);
+  assign rs_reg_mismatch = rst_tree_n.voted_n && (|mismatch);
 
 endmodule
