@@ -12,5 +12,5 @@ lint_off -rule SYNCASYNCNET -file "*rtl/common/ptd_reset_sync.sv"
 // the stream-only build has no user of the link-up state
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ptd_top_s4.sv" -match "*fsm_link_up*"
 
-// the copy trees are not yet wired to the units
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ptd_top_*.sv" -match "*rst_tree_n*"
+// every unit takes all four reset nets and uses those that its registers need
+lint_off -rule UNUSEDSIGNAL -file "*rtl/*" -match "*'rst_n'*"

@@ -71,7 +71,7 @@ endmodule
 
 bind ptd_tx_arbiter tb_credit_probe u_tb_credit_probe (
     .clk       (clk),
-    .rst_n     (rst_n),
+    .rst_n     (rst_n.voted_n),
     .fsm_cut   (fsm_cut),
     .consumed_q(consumed_q),
     .reported_q(reported_q)

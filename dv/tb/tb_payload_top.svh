@@ -251,7 +251,8 @@
 
     // receive buffer output stages
     for (genvar v = 0; v < 4; v++) begin : g_vc
-      rx_entry_t [1:0] stage_word;
+      rx_code_entry_t [1:0] stage_word;
+      rx_entry_t stage_entry;
       bit held;
       int count;
       int index;
@@ -271,8 +272,10 @@
           count = int'(g_die[d].u_dut.u_link_core.g_vc_buffer[v].u_rx_vc_buffer.out_count_q);
           index = int'(held) + int'(flip_pick[d] % (count - int'(held)));
           stage_word = g_die[d].u_dut.u_link_core.g_vc_buffer[v].u_rx_vc_buffer.out_q;
-          stage_word[index] =
-              flip_entry(stage_word[index], HasAxi && v < 2, flip_pick[d] / 8, flip_bit[d]);
+          stage_entry = '{data: stage_word[index].data, flag: stage_word[index].flag,
+                          tag: stage_word[index].tag, data_bad: 1'b0, tag_bad: 1'b0};
+          stage_entry = flip_entry(stage_entry, HasAxi && v < 2, flip_pick[d] / 8, flip_bit[d]);
+          stage_word[index] = '{data: stage_entry.data, flag: stage_entry.flag, tag: stage_entry.tag};
           `TB_PAYLOAD_FORCE(u_link_core.g_vc_buffer[v].u_rx_vc_buffer.out_q, stage_word)
         end
       end

@@ -318,6 +318,22 @@ module tb_test #(
   endtask
 
   // tests
+  // The payload registers start from random contents and have no reset, so any decoder event before
+  // traffic would be one that its valid flag failed to mask.
+  task automatic check_no_ecc_events();
+    for (int d = 0; d < 2; d++) begin
+      expect_reg(d, RegErrStatus,
+                 (32'd1 << tb_pkg::ErrUncorrectable) | (32'd1 << tb_pkg::ErrCorrected), '0,
+                 "ERR_STATUS decoder bits after training");
+      expect_reg(d, RegCount + 4 * tb_pkg::CountUncorrectable, '1, '0,
+                 "uncorrectable count after training");
+      expect_reg(d, RegCount + 4 * tb_pkg::CountReplayCorrect, '1, '0,
+                 "replay correction count after training");
+      expect_reg(d, RegCount + 4 * tb_pkg::CountBufferCorrect, '1, '0,
+                 "payload correction count after training");
+    end
+  endtask
+
   task automatic test_train(input int bad_lanes);
     logic [1:0][17:0] broken;
     broken = '0;
@@ -335,6 +351,7 @@ module tb_test #(
     check_identity();
     wait_both_active(40000);
     check_lanes(broken);
+    check_no_ecc_events();
     if (bad_lanes > 0) begin
       logic [31:0] repairs[2];
       reg_read(0, RegCount + 4 * CountRepairs, repairs[0]);

@@ -84,7 +84,12 @@
       upset_reached[die][unit][index] = 1'b1;
       upset_copy_hits[unit][copy]++;
       if (unit == UnitLinkFsm) upset_fsm[die][copy]++;
-      else upset_outside[die]++;
+      else if (unit == UnitReset && bit_index % 2 == 1) begin
+        // A second stage drives copy net copy_n[copy], so the upset is a transient on that net across one
+        // edge, which the interface specification counts twice in both mismatch counters.
+        upset_outside[die] += 2;
+        upset_fsm[die][copy] += 2;
+      end else upset_outside[die]++;
     end
   endtask
 

@@ -2,7 +2,7 @@ module ptd_axi_mgr
   import ptd_pkg::*;
 (
     input logic clk,
-    input logic rst_n,
+    input ptd_pkg::rst_tree_t rst_n,
     // axi manager port
     output logic [AXI_ID_W-1:0] m_axi_awid,
     output logic [AXI_ADDR_W-1:0] m_axi_awaddr,
@@ -225,10 +225,8 @@ module ptd_axi_mgr
       .mismatch(ar_id_mismatch)
   );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ar_code_q <= '0;
-    end else if (ar_load) begin
+  always_ff @(posedge clk) begin
+    if (ar_load) begin
       ar_code_q <= in_head_code[HDR_WORDS*CODE_W-1:0];
     end
   end
@@ -267,10 +265,8 @@ module ptd_axi_mgr
       .mismatch(aw_id_mismatch)
   );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      aw_code_q <= '0;
-    end else if (aw_load) begin
+  always_ff @(posedge clk) begin
+    if (aw_load) begin
       aw_code_q <= in_head_code[HDR_WORDS*CODE_W-1:0];
     end
   end
@@ -325,10 +321,8 @@ module ptd_axi_mgr
   );
 
   // the all-zero word is a code word, so a filler beat needs no encoder
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      w_code_q <= '0;
-    end else if (fill_load) begin
+  always_ff @(posedge clk) begin
+    if (fill_load) begin
       w_code_q <= '0;
     end else if (w_load) begin
       w_code_q <= in_head_code;

@@ -188,6 +188,7 @@ endmodule
 
 bind ptd_axi_mgr ptd_axi_mgr_chk u_ptd_axi_mgr_chk (
     .*,
+    .rst_n           (rst_n.voted_n),
     .committed       (u_rsp.queue_q.rd != u_rsp.queue_q.commit),
     .rsp_used        (u_rsp.queue_q.wr - u_rsp.queue_q.rd),
     .read_total      (read_total_q),

@@ -4,28 +4,28 @@ module ptd_axi_mgr_req
     parameter int unsigned DEPTH = 2,
     parameter int unsigned CODE_BITS = QWORDS_PER_BEAT * CODE_W + ECC_W + AXI_STRB_W + 3
 ) (
-    input  logic                      clk,
-    input  logic                      rst_n,
+    input  logic                               clk,
+    input  ptd_pkg::rst_tree_t                 rst_n,
     // incoming receive buffer
-    input  rx_entry_t                 vb_br_entry,
-    input  logic                      vb_br_valid,
-    output logic                      br_vb_ready,
+    input  rx_entry_t                          vb_br_entry,
+    input  logic                               vb_br_valid,
+    output logic                               br_vb_ready,
     // head of the ingress
-    input  logic                      pop,
-    output logic                      head_valid,
-    output logic                      head_sop,
-    output logic                      head_eop,
-    output logic                      head_kind,
-    output logic      [ AXI_ID_W-1:0] head_id,
-    output logic      [          7:0] head_len,
-    output logic      [CODE_BITS-1:0] head_code,
-    output logic                      head_bad,
-    output logic                      head_report,
-    output logic                      head_corrected,
+    input  logic                               pop,
+    output logic                               head_valid,
+    output logic                               head_sop,
+    output logic                               head_eop,
+    output logic                               head_kind,
+    output logic               [ AXI_ID_W-1:0] head_id,
+    output logic               [          7:0] head_len,
+    output logic               [CODE_BITS-1:0] head_code,
+    output logic                               head_bad,
+    output logic                               head_report,
+    output logic                               head_corrected,
     // control
-    input  logic                      fsm_cut,
-    output logic                      push_corrected,
-    output logic                      reg_mismatch
+    input  logic                               fsm_cut,
+    output logic                               push_corrected,
+    output logic                               reg_mismatch
 );
 
   localparam int unsigned IDX_W = $clog2(DEPTH);

@@ -3,28 +3,28 @@ module ptd_axi_mgr_rsp
 #(
     parameter int unsigned DEPTH = INGRESS_DEPTH
 ) (
-    input  logic                             clk,
-    input  logic                             rst_n,
+    input  logic                                     clk,
+    input  ptd_pkg::rst_tree_t                       rst_n,
     // fabric responses
-    input  logic                             push_valid,
-    input  logic                             push_b,
-    input  logic       [       AXI_ID_W-1:0] push_id,
-    input  logic       [     AXI_DATA_W-1:0] push_data,
-    input  logic       [                1:0] push_resp,
-    input  logic                             push_last,
-    output logic       [$clog2(DEPTH+1)-1:0] used_next,
+    input  logic                                     push_valid,
+    input  logic                                     push_b,
+    input  logic               [       AXI_ID_W-1:0] push_id,
+    input  logic               [     AXI_DATA_W-1:0] push_data,
+    input  logic               [                1:0] push_resp,
+    input  logic                                     push_last,
+    output logic               [$clog2(DEPTH+1)-1:0] used_next,
     // outgoing channel port
-    output txc_offer_t                       br_ta_offer,
-    output txc_beat_t                        br_pk_beat,
-    input  logic                             ta_br_grant,
-    input  logic       [      SEG_LEN_W-1:0] ta_br_grant_len,
-    input  logic                             pk_br_pop,
+    output txc_offer_t                               br_ta_offer,
+    output txc_beat_t                                br_pk_beat,
+    input  logic                                     ta_br_grant,
+    input  logic               [      SEG_LEN_W-1:0] ta_br_grant_len,
+    input  logic                                     pk_br_pop,
     // control
-    input  logic                             fsm_cut,
-    output logic                             reg_corrected,
-    output logic                             reg_uncorrectable,
-    output logic                             reg_loss,
-    output logic                             reg_mismatch
+    input  logic                                     fsm_cut,
+    output logic                                     reg_corrected,
+    output logic                                     reg_uncorrectable,
+    output logic                                     reg_loss,
+    output logic                                     reg_mismatch
 );
 
   localparam int unsigned IDX_W = $clog2(DEPTH);

@@ -2,7 +2,7 @@ module ptd_axi_sub
   import ptd_pkg::*;
 (
     input logic clk,
-    input logic rst_n,
+    input ptd_pkg::rst_tree_t rst_n,
     // axi subordinate port
     input logic [AXI_ID_W-1:0] s_axi_awid,
     input logic [AXI_ADDR_W-1:0] s_axi_awaddr,
@@ -222,8 +222,8 @@ module ptd_axi_sub
 
   assign br_fsm_loss = loss_q.pulse;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_n.voted_n) begin
+    if (!rst_n.voted_n) begin
       corrected_q <= 1'b0;
       uncorrectable_q <= 1'b0;
     end else begin

@@ -179,6 +179,7 @@ endmodule
 
 bind ptd_axi_sub ptd_axi_sub_chk u_ptd_axi_sub_chk (
     .*,
+    .rst_n(rst_n.voted_n),
     .committed(u_req.seg_wr_q != u_req.seg_rd_q),
     .aw_pop(u_req.aw_pop),
     .ar_pop(u_req.ar_pop),

@@ -2,17 +2,17 @@ module ptd_axi_sub_queue #(
     parameter int unsigned WORDS = 32,
     parameter int unsigned WIDTH = 2 * ptd_pkg::CODE_W
 ) (
-    input  logic                   clk,
-    input  logic                   rst_n,
+    input  logic                                 clk,
+    input  ptd_pkg::rst_tree_t                   rst_n,
     // write side
-    input  logic                   push,
-    input  logic [$clog2(WORDS):0] push_ptr,
-    input  logic [      WIDTH-1:0] push_code,
+    input  logic                                 push,
+    input  logic               [$clog2(WORDS):0] push_ptr,
+    input  logic               [      WIDTH-1:0] push_code,
     // head
-    input  logic                   head_move,
-    input  logic [$clog2(WORDS):0] head_ptr_next,
-    output logic [      WIDTH-1:0] head_code,
-    output logic [            2:0] reg_mismatch
+    input  logic                                 head_move,
+    input  logic               [$clog2(WORDS):0] head_ptr_next,
+    output logic               [      WIDTH-1:0] head_code,
+    output logic               [            2:0] reg_mismatch
 );
 
   localparam int unsigned IDX_W = $clog2(WORDS);

@@ -6,33 +6,33 @@ module ptd_axi_sub_req
     parameter int unsigned W_DEPTH    = INGRESS_DEPTH,
     parameter int unsigned SEG_DEPTH  = 8
 ) (
-    input  logic                        clk,
-    input  logic                        rst_n,
+    input  logic                                clk,
+    input  ptd_pkg::rst_tree_t                  rst_n,
     // address and write data ingress
-    input  logic       [  AXI_ID_W-1:0] axi_aw_id,
-    input  logic       [           7:0] axi_aw_len,
-    input  logic                        axi_aw_take,
-    input  logic       [  AXI_ID_W-1:0] axi_ar_id,
-    input  logic                        axi_ar_take,
-    input  logic       [HDR_CODE_W-1:0] axi_aw_code,
-    input  logic       [HDR_CODE_W-1:0] axi_ar_code,
-    input  txc_beat_t                   axi_w_code,
-    input  logic       [AXI_STRB_W-1:0] axi_w_strb,
-    input  logic                        axi_w_last,
-    input  logic                        axi_w_valid,
-    output logic                        axi_w_ready_q,
+    input  logic               [  AXI_ID_W-1:0] axi_aw_id,
+    input  logic               [           7:0] axi_aw_len,
+    input  logic                                axi_aw_take,
+    input  logic               [  AXI_ID_W-1:0] axi_ar_id,
+    input  logic                                axi_ar_take,
+    input  logic               [HDR_CODE_W-1:0] axi_aw_code,
+    input  logic               [HDR_CODE_W-1:0] axi_ar_code,
+    input  txc_beat_t                           axi_w_code,
+    input  logic               [AXI_STRB_W-1:0] axi_w_strb,
+    input  logic                                axi_w_last,
+    input  logic                                axi_w_valid,
+    output logic                                axi_w_ready_q,
     // outgoing channel port
-    output txc_offer_t                  br_ta_offer,
-    output txc_beat_t                   br_pk_beat,
-    input  logic                        ta_br_grant,
-    input  logic       [ SEG_LEN_W-1:0] ta_br_grant_len,
-    input  logic                        pk_br_pop,
+    output txc_offer_t                          br_ta_offer,
+    output txc_beat_t                           br_pk_beat,
+    input  logic                                ta_br_grant,
+    input  logic               [ SEG_LEN_W-1:0] ta_br_grant_len,
+    input  logic                                pk_br_pop,
     // control
-    input  logic                        fsm_cut,
-    input  logic                        fsm_failed,
-    output logic                        reg_corrected,
-    output logic                        reg_uncorrectable,
-    output logic                        reg_mismatch
+    input  logic                                fsm_cut,
+    input  logic                                fsm_failed,
+    output logic                                reg_corrected,
+    output logic                                reg_uncorrectable,
+    output logic                                reg_mismatch
 );
 
   localparam int unsigned ADDR_IDX_W = $clog2(ADDR_DEPTH);

@@ -3,41 +3,41 @@ module ptd_axi_sub_rsp
 #(
     parameter int unsigned IN_DEPTH = 2
 ) (
-    input  logic                       clk,
-    input  logic                       rst_n,
+    input  logic                                clk,
+    input  ptd_pkg::rst_tree_t                  rst_n,
     // accepted requests
-    input  logic                       axi_aw_take,
-    input  logic      [  AXI_ID_W-1:0] axi_aw_id,
-    input  logic                       axi_ar_take,
-    input  logic      [  AXI_ID_W-1:0] axi_ar_id,
-    input  logic      [           7:0] axi_ar_len,
-    input  logic                       axi_w_last_take,
-    output logic                       axi_aw_ready_q,
-    output logic                       axi_ar_ready_q,
+    input  logic                                axi_aw_take,
+    input  logic               [  AXI_ID_W-1:0] axi_aw_id,
+    input  logic                                axi_ar_take,
+    input  logic               [  AXI_ID_W-1:0] axi_ar_id,
+    input  logic               [           7:0] axi_ar_len,
+    input  logic                                axi_w_last_take,
+    output logic                                axi_aw_ready_q,
+    output logic                                axi_ar_ready_q,
     // responses
-    output logic      [  AXI_ID_W-1:0] axi_b_id_q,
-    output logic      [           1:0] axi_b_resp_q,
-    output logic                       axi_b_valid_q,
-    input  logic                       axi_b_ready,
-    output logic      [  AXI_ID_W-1:0] axi_r_id_q,
-    output logic      [AXI_DATA_W-1:0] axi_r_data,
-    output logic      [           1:0] axi_r_resp_q,
-    output logic                       axi_r_last_q,
-    output logic                       axi_r_valid_q,
-    input  logic                       axi_r_ready,
+    output logic               [  AXI_ID_W-1:0] axi_b_id_q,
+    output logic               [           1:0] axi_b_resp_q,
+    output logic                                axi_b_valid_q,
+    input  logic                                axi_b_ready,
+    output logic               [  AXI_ID_W-1:0] axi_r_id_q,
+    output logic               [AXI_DATA_W-1:0] axi_r_data,
+    output logic               [           1:0] axi_r_resp_q,
+    output logic                                axi_r_last_q,
+    output logic                                axi_r_valid_q,
+    input  logic                                axi_r_ready,
     // incoming receive buffer
     /* verilator lint_off UNUSEDSIGNAL */  // a memory-mapped buffer never passes a bad entry
-    input  rx_entry_t                  vb_br_entry,
+    input  rx_entry_t                           vb_br_entry,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                       vb_br_valid,
-    output logic                       br_vb_ready,
+    input  logic                                vb_br_valid,
+    output logic                                br_vb_ready,
     // control
-    input  logic                       fsm_cut,
-    input  logic                       fsm_failed,
-    output logic                       reg_corrected,
-    output logic                       reg_uncorrectable,
-    output logic                       reg_loss,
-    output logic                       reg_mismatch
+    input  logic                                fsm_cut,
+    input  logic                                fsm_failed,
+    output logic                                reg_corrected,
+    output logic                                reg_uncorrectable,
+    output logic                                reg_loss,
+    output logic                                reg_mismatch
 );
 
   localparam int unsigned IDS = 1 << AXI_ID_W;
@@ -415,9 +415,8 @@ module ptd_axi_sub_rsp
   assign axi_r_last_q  = r_port_q.last;
 
   // the all-zero word is a code word
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) r_code_q <= '0;
-    else if (r_drain_go) r_code_q <= '0;
+  always_ff @(posedge clk) begin
+    if (r_drain_go) r_code_q <= '0;
     else if (r_resp_go) r_code_q <= in_head_fixed[BEAT_CODE_W-1:0];
   end
 

@@ -4,20 +4,20 @@ module ptd_axi_sub_stage
     parameter int unsigned WORDS = 32,
     parameter int unsigned WIDTH = 2 * CODE_W
 ) (
-    input  logic                   clk,
-    input  logic                   rst_n,
+    input  logic                                 clk,
+    input  ptd_pkg::rst_tree_t                   rst_n,
     // write side
-    input  logic                   push,
-    input  logic [$clog2(WORDS):0] push_ptr,
-    input  logic [      WIDTH-1:0] push_code,
+    input  logic                                 push,
+    input  logic               [$clog2(WORDS):0] push_ptr,
+    input  logic               [      WIDTH-1:0] push_code,
     // output stage
-    input  logic                   pop,
-    input  logic                   flush,
-    output logic [      WIDTH-1:0] head_code_q,
-    output logic                   head_valid_q,
-    output logic                   reg_corrected,
-    output logic                   reg_uncorrectable,
-    output logic [            2:0] reg_mismatch
+    input  logic                                 pop,
+    input  logic                                 flush,
+    output logic               [      WIDTH-1:0] head_code_q,
+    output logic                                 head_valid_q,
+    output logic                                 reg_corrected,
+    output logic                                 reg_uncorrectable,
+    output logic               [            2:0] reg_mismatch
 );
 
   localparam int unsigned PTR_W = $clog2(WORDS) + 1;

@@ -4,33 +4,33 @@ module ptd_axi_sub_tracker
     parameter int unsigned SLOTS  = AXI_OUTSTANDING,
     parameter int unsigned INFO_W = 9
 ) (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic                         fsm_cut,
+    input  logic                                       clk,
+    input  ptd_pkg::rst_tree_t                         rst_n,
+    input  logic                                       fsm_cut,
     // allocation
-    input  logic                         alloc_valid,
-    input  logic [         AXI_ID_W-1:0] alloc_id,
-    input  logic [           INFO_W-1:0] alloc_info,
-    input  logic                         alloc_doomed,
-    input  logic                         held_next,
-    output logic                         room_q,
+    input  logic                                       alloc_valid,
+    input  logic               [         AXI_ID_W-1:0] alloc_id,
+    input  logic               [           INFO_W-1:0] alloc_info,
+    input  logic                                       alloc_doomed,
+    input  logic                                       held_next,
+    output logic                                       room_q,
     // lookup by id
-    input  logic [         AXI_ID_W-1:0] look_id,
-    output logic                         look_busy,
-    output logic                         look_doomed,
-    output logic [           INFO_W-1:0] look_info,
+    input  logic               [         AXI_ID_W-1:0] look_id,
+    output logic                                       look_busy,
+    output logic                                       look_doomed,
+    output logic               [           INFO_W-1:0] look_info,
     // error completion candidate
-    input  logic [(1 << AXI_ID_W) - 1:0] drain_mask,
-    output logic                         drain_valid,
-    output logic [         AXI_ID_W-1:0] drain_id,
-    output logic [           INFO_W-1:0] drain_info,
+    input  logic               [(1 << AXI_ID_W) - 1:0] drain_mask,
+    output logic                                       drain_valid,
+    output logic               [         AXI_ID_W-1:0] drain_id,
+    output logic               [           INFO_W-1:0] drain_info,
     // head update, of the drain candidate or of the looked-up id
-    input  logic                         update_valid,
-    input  logic                         update_drain,
-    input  logic                         update_pop,
-    input  logic [           INFO_W-1:0] update_info,
-    output logic [  $clog2(SLOTS+1)-1:0] total_q,
-    output logic                         reg_mismatch
+    input  logic                                       update_valid,
+    input  logic                                       update_drain,
+    input  logic                                       update_pop,
+    input  logic               [           INFO_W-1:0] update_info,
+    output logic               [  $clog2(SLOTS+1)-1:0] total_q,
+    output logic                                       reg_mismatch
 );
 
   localparam int unsigned IDS = 1 << AXI_ID_W;

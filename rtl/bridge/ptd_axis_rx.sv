@@ -1,24 +1,24 @@
 module ptd_axis_rx
   import ptd_pkg::*;
 (
-    input  logic                       clk,
-    input  logic                       rst_n,
+    input  logic                                clk,
+    input  ptd_pkg::rst_tree_t                  rst_n,
     // receive buffer
     // verilator lint_off UNUSEDSIGNAL // a stream needs no flag, kind or id
-    input  rx_entry_t                  vb_br_entry,
+    input  rx_entry_t                           vb_br_entry,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                       vb_br_valid,
-    output logic                       br_vb_ready,
+    input  logic                                vb_br_valid,
+    output logic                                br_vb_ready,
     // stream output
-    output logic      [    BEAT_W-1:0] m_axis_tdata,
-    output logic      [BEAT_BYTES-1:0] m_axis_tkeep,
-    output logic                       m_axis_tlast,
-    output logic                       m_axis_tuser,
-    output logic                       m_axis_tvalid,
-    input  logic                       m_axis_tready,
-    output logic                       br_reg_corrected,
-    output logic                       br_reg_loss,
-    output logic                       br_reg_mismatch
+    output logic               [    BEAT_W-1:0] m_axis_tdata,
+    output logic               [BEAT_BYTES-1:0] m_axis_tkeep,
+    output logic                                m_axis_tlast,
+    output logic                                m_axis_tuser,
+    output logic                                m_axis_tvalid,
+    input  logic                                m_axis_tready,
+    output logic                                br_reg_corrected,
+    output logic                                br_reg_loss,
+    output logic                                br_reg_mismatch
 );
 
   typedef struct packed {
@@ -147,8 +147,8 @@ module ptd_axis_rx
       .mismatch(packet_mismatch)
   );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_n.voted_n) begin
+    if (!rst_n.voted_n) begin
       br_reg_loss <= 1'b0;
     end else begin
       br_reg_loss <= entry_take && entry_loss;
@@ -240,8 +240,8 @@ module ptd_axis_rx
   end
 
   // a correction is counted once, when its beat leaves
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_n.voted_n) begin
+    if (!rst_n.voted_n) begin
       br_reg_corrected <= 1'b0;
     end else begin
       br_reg_corrected <= out_valid_q && m_axis_tready && (|out_single);

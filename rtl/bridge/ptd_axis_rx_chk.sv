@@ -68,7 +68,7 @@ endmodule
 
 bind ptd_axis_rx ptd_axis_rx_chk u_chk (
     .clk             (clk),
-    .rst_n           (rst_n),
+    .rst_n           (rst_n.voted_n),
     .vb_br_valid     (vb_br_valid),
     .br_vb_ready     (br_vb_ready),
     .m_axis_tdata    (m_axis_tdata),

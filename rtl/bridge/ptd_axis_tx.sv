@@ -3,28 +3,28 @@ module ptd_axis_tx
 #(
     parameter int unsigned DEPTH = INGRESS_DEPTH
 ) (
-    input  logic                        clk,
-    input  logic                        rst_n,
+    input  logic                                clk,
+    input  ptd_pkg::rst_tree_t                  rst_n,
     // stream input
-    input  logic       [    BEAT_W-1:0] s_axis_tdata,
-    input  logic       [BEAT_BYTES-1:0] s_axis_tkeep,
-    input  logic                        s_axis_tlast,
-    input  logic                        s_axis_tvalid,
-    output logic                        s_axis_tready,
+    input  logic               [    BEAT_W-1:0] s_axis_tdata,
+    input  logic               [BEAT_BYTES-1:0] s_axis_tkeep,
+    input  logic                                s_axis_tlast,
+    input  logic                                s_axis_tvalid,
+    output logic                                s_axis_tready,
     // channel port
-    output txc_offer_t                  br_ta_offer,
-    output txc_beat_t                   br_pk_beat,
-    input  logic                        ta_br_grant,
-    input  logic       [ SEG_LEN_W-1:0] ta_br_grant_len,
-    input  logic                        pk_br_pop,
+    output txc_offer_t                          br_ta_offer,
+    output txc_beat_t                           br_pk_beat,
+    input  logic                                ta_br_grant,
+    input  logic               [ SEG_LEN_W-1:0] ta_br_grant_len,
+    input  logic                                pk_br_pop,
     // control
-    input  logic                        fsm_cut,
-    input  logic                        fsm_failed,
-    output logic                        br_reg_keep_error,
-    output logic                        br_reg_corrected,
-    output logic                        br_reg_uncorrectable,
-    output logic                        br_fsm_loss,
-    output logic                        br_reg_mismatch
+    input  logic                                fsm_cut,
+    input  logic                                fsm_failed,
+    output logic                                br_reg_keep_error,
+    output logic                                br_reg_corrected,
+    output logic                                br_reg_uncorrectable,
+    output logic                                br_fsm_loss,
+    output logic                                br_reg_mismatch
 );
 
   localparam int unsigned ADDR_W = $clog2(DEPTH);

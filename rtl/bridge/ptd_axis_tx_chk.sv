@@ -134,7 +134,7 @@ bind ptd_axis_tx ptd_axis_tx_chk #(
     .DEPTH(DEPTH)
 ) u_chk (
     .clk                 (clk),
-    .rst_n               (rst_n),
+    .rst_n               (rst_n.voted_n),
     .s_axis_tdata        (s_axis_tdata),
     .s_axis_tkeep        (s_axis_tkeep),
     .s_axis_tlast        (s_axis_tlast),

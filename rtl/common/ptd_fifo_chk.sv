@@ -59,7 +59,7 @@ bind ptd_fifo ptd_fifo_chk #(
     .DEPTH(DEPTH)
 ) u_ptd_fifo_chk (
     .clk  (clk),
-    .rst_n(rst_n),
+    .rst_n(rst_n.voted_n),
     .flush(flush),
     .push (push),
     .full (full),

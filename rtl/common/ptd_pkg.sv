@@ -225,6 +225,13 @@ package ptd_pkg;
     logic         tag_bad;
   } rx_entry_t;
 
+  // the code words of an entry alone, as a buffer's output stage holds them
+  typedef struct packed {
+    beat_code_t   data;
+    qword_code_t  flag;
+    rx_tag_code_t tag;
+  } rx_code_entry_t;
+
   // segment chosen by the arbiter, handed to the packer
   typedef struct packed {
     logic [VC_W-1:0]       vc;

@@ -4,7 +4,7 @@ module ptd_regs
     parameter bit BUILD_S4 = 1'b0
 ) (
     input  logic                           clk,
-    input  logic                           rst_n,
+    input  ptd_pkg::rst_tree_t                           rst_n,
     // apb
     input  logic                           apb_psel,
     input  logic                           apb_penable,
@@ -283,8 +283,8 @@ module ptd_regs
   );
 
   // counters, a write of any value clears and an event in that cycle counts
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_n.voted_n) begin
+    if (!rst_n.voted_n) begin
       for (int i = 0; i < NUM_COUNTERS; i++) begin
         count_q[i] <= '0;
       end

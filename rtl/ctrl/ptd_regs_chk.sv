@@ -66,7 +66,7 @@ endmodule
 
 bind ptd_regs ptd_regs_chk u_chk (
     .clk         (clk),
-    .rst_n       (rst_n),
+    .rst_n       (rst_n.voted_n),
     .apb_psel    (apb_psel),
     .apb_penable (apb_penable),
     .apb_pwrite  (apb_pwrite),

@@ -1,15 +1,15 @@
 module ptd_credit_report
   import ptd_pkg::*;
 (
-    input  logic                              clk,
-    input  logic                              rst_n,
-    input  logic [  NUM_VC-1:0][CREDIT_W-1:0] vb_up_freed,
-    output logic [    VC_W-1:0]               cr_rt_vc,
-    output logic [CREDIT_W-1:0]               cr_rt_count,
-    input  logic                              rt_cr_sent,
-    input  logic                              fsm_cut,
-    input  logic                              fsm_link_up,
-    output logic                              cr_reg_mismatch
+    input  logic                                            clk,
+    input  ptd_pkg::rst_tree_t                              rst_n,
+    input  logic               [  NUM_VC-1:0][CREDIT_W-1:0] vb_up_freed,
+    output logic               [    VC_W-1:0]               cr_rt_vc,
+    output logic               [CREDIT_W-1:0]               cr_rt_count,
+    input  logic                                            rt_cr_sent,
+    input  logic                                            fsm_cut,
+    input  logic                                            fsm_link_up,
+    output logic                                            cr_reg_mismatch
 );
 
   localparam int unsigned PERIOD_W = $clog2(CREDIT_FORCE_PERIOD);

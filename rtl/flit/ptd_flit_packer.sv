@@ -1,23 +1,23 @@
 module ptd_flit_packer
   import ptd_pkg::*;
 (
-    input  logic                         clk,
-    input  logic                         rst_n,
+    input  logic                                 clk,
+    input  ptd_pkg::rst_tree_t                   rst_n,
     // arbiter
-    input  seg_desc_t                    ta_pk_desc,
-    input  logic                         ta_pk_valid,
-    output logic                         pk_ta_ready,
+    input  seg_desc_t                            ta_pk_desc,
+    input  logic                                 ta_pk_valid,
+    output logic                                 pk_ta_ready,
     // bridges
-    input  txc_beat_t  [     NUM_VC-1:0] br_pk_beat,
-    output logic       [     NUM_VC-1:0] pk_br_pop,
+    input  txc_beat_t          [     NUM_VC-1:0] br_pk_beat,
+    output logic               [     NUM_VC-1:0] pk_br_pop,
     // retry transmitter
-    output logic                         pk_rt_avail,
-    input  logic                         rt_pk_take,
-    input  logic       [FLIT_BEAT_W-1:0] rt_pk_beat_idx,
-    output beat_code_t                   pk_rt_payload,
+    output logic                                 pk_rt_avail,
+    input  logic                                 rt_pk_take,
+    input  logic               [FLIT_BEAT_W-1:0] rt_pk_beat_idx,
+    output beat_code_t                           pk_rt_payload,
     // control
-    input  logic                         fsm_cut,
-    output logic                         pk_reg_mismatch
+    input  logic                                 fsm_cut,
+    output logic                                 pk_reg_mismatch
 );
 
   localparam int unsigned RESIDUE_QWORDS = 14;
@@ -50,6 +50,7 @@ module ptd_flit_packer
   logic                                         pad_d;
   logic        [        FILL_W-1:0]             take_qwords;
   logic        [        FILL_W-1:0]             consumed;
+  logic                                         residue_en;
   logic        [        FILL_W-1:0]             kept;
   logic                                         space_ok;
   logic                                         seg_start;
@@ -149,10 +150,11 @@ module ptd_flit_packer
     count_d = kept + (produce ? chunk_len : '0);
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      residue_q <= '0;
-    end else begin
+  // code words only, the voted count qualifies them
+  assign residue_en = produce || (consumed != '0);
+
+  always_ff @(posedge clk) begin
+    if (residue_en) begin
       residue_q <= residue_d;
     end
   end

@@ -82,7 +82,7 @@ endmodule
 
 bind ptd_flit_packer ptd_flit_packer_chk u_chk (
     .clk           (clk),
-    .rst_n         (rst_n),
+    .rst_n         (rst_n.voted_n),
     .ta_pk_len     (ta_pk_desc.len),
     .ta_pk_valid   (ta_pk_valid),
     .pk_ta_ready   (pk_ta_ready),

@@ -2,7 +2,7 @@ module ptd_flit_unpacker
   import ptd_pkg::*;
 (
     input  logic                                       clk,
-    input  logic                                       rst_n,
+    input  ptd_pkg::rst_tree_t                                       rst_n,
     // retry receiver
     input  beat_code_t                                 rr_up_payload,
     input  logic                                       rr_up_valid,
@@ -145,10 +145,8 @@ module ptd_flit_unpacker
   assign in_valid_q    = in_state_q.valid;
   assign in_beat_idx_q = in_state_q.beat_idx;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      in_payload_q <= '0;
-    end else if (rr_up_valid) begin
+  always_ff @(posedge clk) begin
+    if (rr_up_valid) begin
       in_payload_q <= rr_up_payload;
     end
   end
@@ -279,10 +277,8 @@ module ptd_flit_unpacker
   assign slot_q       = parse_q.slot;
   assign beats_left_q = parse_q.beats_left;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      assembly_q <= '0;
-    end else if (in_valid_q) begin
+  always_ff @(posedge clk) begin
+    if (in_valid_q) begin
       assembly_q <= assembly_d;
     end
   end
@@ -317,11 +313,8 @@ module ptd_flit_unpacker
       .mismatch(tag_mismatch)
   );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      entry_data_q <= '0;
-      entry_flag_q <= '0;
-    end else if (complete) begin
+  always_ff @(posedge clk) begin
+    if (complete) begin
       entry_data_q <= complete_data;
       entry_flag_q <= complete_flag;
     end
@@ -340,8 +333,8 @@ module ptd_flit_unpacker
   assign up_vb_write = write_q & {NUM_VC{!fsm_cut}};
 
   // header decode events
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_n.voted_n) begin
+    if (!rst_n.voted_n) begin
       up_reg_corrected <= 1'b0;
     end else begin
       up_reg_corrected <= header_corrected;

@@ -57,7 +57,7 @@ endmodule
 
 bind ptd_flit_unpacker ptd_flit_unpacker_chk u_chk (
     .clk           (clk),
-    .rst_n         (rst_n),
+    .rst_n         (rst_n.voted_n),
     .rr_up_valid   (rr_up_valid),
     .rr_up_beat_idx(rr_up_beat_idx),
     .up_vb_write   (up_vb_write),

@@ -3,22 +3,22 @@ module ptd_rx_vc_buffer
 #(
     parameter bit STREAM = 1'b1
 ) (
-    input  logic                     clk,
-    input  logic                     rst_n,
+    input  logic                              clk,
+    input  ptd_pkg::rst_tree_t                rst_n,
     // unpacker
-    input  logic                     up_vb_write,
-    input  rx_entry_t                up_vb_entry,
-    output logic      [CREDIT_W-1:0] vb_up_freed,
+    input  logic                              up_vb_write,
+    input  rx_entry_t                         up_vb_entry,
+    output logic               [CREDIT_W-1:0] vb_up_freed,
     // bridge
-    output rx_entry_t                vb_br_entry,
-    output logic                     vb_br_valid,
-    input  logic                     br_vb_ready,
+    output rx_entry_t                         vb_br_entry,
+    output logic                              vb_br_valid,
+    input  logic                              br_vb_ready,
     // control
-    input  logic                     fsm_cut,
-    output logic                     vb_fsm_loss,
-    output logic                     vb_reg_corrected,
-    output logic                     vb_reg_uncorrectable,
-    output logic                     vb_reg_mismatch
+    input  logic                              fsm_cut,
+    output logic                              vb_fsm_loss,
+    output logic                              vb_reg_corrected,
+    output logic                              vb_reg_uncorrectable,
+    output logic                              vb_reg_mismatch
 );
 
   localparam int unsigned DATA_WORDS = QWORDS_PER_BEAT;
@@ -75,51 +75,52 @@ module ptd_rx_vc_buffer
     logic tag;
   } bad_t;
 
-  logic      [     PTR_W-1:0] wr_ptr_q;
-  logic      [     PTR_W-1:0] wr_ptr_d;
-  logic      [     PTR_W-1:0] rd_ptr_q;
-  logic      [     PTR_W-1:0] rd_ptr_d;
-  logic      [  CREDIT_W-1:0] freed_q;
-  logic      [  CREDIT_W-1:0] freed_d;
-  logic      [     PTR_W-1:0] ram_count;
-  logic                       open_q;
-  logic                       open_d;
-  logic                       withhold_q;
-  logic                       withhold_d;
-  logic                       inflight_q;
-  logic                       inflight_d;
-  logic      [           1:0] out_count_q;
-  logic      [           1:0] out_count_d;
-  control_t                   control_q;
-  control_t                   control_d;
-  rx_entry_t [ OUT_DEPTH-1:0] out_q;
-  logic                       pop;
-  logic                       issue;
-  logic                       marker;
-  logic                       ram_wr_en;
+  logic           [     PTR_W-1:0] wr_ptr_q;
+  logic           [     PTR_W-1:0] wr_ptr_d;
+  logic           [     PTR_W-1:0] rd_ptr_q;
+  logic           [     PTR_W-1:0] rd_ptr_d;
+  logic           [  CREDIT_W-1:0] freed_q;
+  logic           [  CREDIT_W-1:0] freed_d;
+  logic           [     PTR_W-1:0] ram_count;
+  logic                            open_q;
+  logic                            open_d;
+  logic                            withhold_q;
+  logic                            withhold_d;
+  logic                            inflight_q;
+  logic                            inflight_d;
+  logic           [           1:0] out_count_q;
+  logic           [           1:0] out_count_d;
+  control_t                        control_q;
+  control_t                        control_d;
+  rx_code_entry_t [ OUT_DEPTH-1:0] out_q;
+  rx_code_entry_t                  out_load;
+  logic                            pop;
+  logic                            issue;
+  logic                            marker;
+  logic                            ram_wr_en;
   // verilator lint_off UNUSEDSIGNAL // only the stored bits of the flag and the tag are kept
-  rx_entry_t                  wr_entry;
+  rx_entry_t                       wr_entry;
   // verilator lint_on UNUSEDSIGNAL
-  logic      [   STORE_W-1:0] wr_store;
-  logic      [   STORE_W-1:0] rd_store;
-  rx_entry_t                  rd_entry;
-  logic      [DATA_WORDS-1:0] data_single;
-  logic      [DATA_WORDS-1:0] data_double;
-  logic                       flag_single;
-  logic                       flag_double;
-  logic                       tag_single;
-  logic                       tag_double;
-  logic      [ OUT_DEPTH-1:0] out_bad;
-  bad_t      [ OUT_DEPTH-1:0] bad_q;
-  bad_t      [ OUT_DEPTH-1:0] bad_d;
-  logic      [    HELD_W-1:0] held_after_cut;
-  logic      [    HELD_W-1:0] free_after_cut;
+  logic           [   STORE_W-1:0] wr_store;
+  logic           [   STORE_W-1:0] rd_store;
+  rx_entry_t                       rd_entry;
+  logic           [DATA_WORDS-1:0] data_single;
+  logic           [DATA_WORDS-1:0] data_double;
+  logic                            flag_single;
+  logic                            flag_double;
+  logic                            tag_single;
+  logic                            tag_double;
+  logic           [ OUT_DEPTH-1:0] out_bad;
+  bad_t           [ OUT_DEPTH-1:0] bad_q;
+  bad_t           [ OUT_DEPTH-1:0] bad_d;
+  logic           [    HELD_W-1:0] held_after_cut;
+  logic           [    HELD_W-1:0] free_after_cut;
 
-  logic      [           2:0] wr_ptr_mismatch;
-  logic      [           2:0] rd_ptr_mismatch;
-  logic      [           2:0] freed_mismatch;
-  logic      [           2:0] control_mismatch;
-  logic      [           2:0] bad_mismatch;
+  logic           [           2:0] wr_ptr_mismatch;
+  logic           [           2:0] rd_ptr_mismatch;
+  logic           [           2:0] freed_mismatch;
+  logic           [           2:0] control_mismatch;
+  logic           [           2:0] bad_mismatch;
 
   ptd_tmr_reg #(
       .WIDTH(PTR_W)
@@ -325,8 +326,8 @@ module ptd_rx_vc_buffer
   assign rd_entry.data_bad = |data_double || flag_double;
   assign rd_entry.tag_bad = tag_double;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_n.voted_n) begin
+    if (!rst_n.voted_n) begin
       vb_reg_corrected     <= 1'b0;
       vb_reg_uncorrectable <= 1'b0;
     end else begin
@@ -345,19 +346,18 @@ module ptd_rx_vc_buffer
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_q <= '0;
-    end else begin
-      if (pop) begin
-        out_q[0] <= out_q[1];
-      end
-      if (inflight_q) begin
-        if (out_count_q == 2'd0 || (out_count_q == 2'd1 && pop)) begin
-          out_q[0] <= rd_entry;
-        end else begin
-          out_q[1] <= rd_entry;
-        end
+  // code words only, qualified by the voted count, and the bad marks go to u_bad
+  assign out_load = '{data: rd_entry.data, flag: rd_entry.flag, tag: rd_entry.tag};
+
+  always_ff @(posedge clk) begin
+    if (pop) begin
+      out_q[0] <= out_q[1];
+    end
+    if (inflight_q) begin
+      if (out_count_q == 2'd0 || (out_count_q == 2'd1 && pop)) begin
+        out_q[0] <= out_load;
+      end else begin
+        out_q[1] <= out_load;
       end
     end
   end
@@ -389,7 +389,9 @@ module ptd_rx_vc_buffer
   );
 
   always_comb begin
-    vb_br_entry          = out_q[0];
+    vb_br_entry.data     = out_q[0].data;
+    vb_br_entry.flag     = out_q[0].flag;
+    vb_br_entry.tag      = out_q[0].tag;
     vb_br_entry.data_bad = bad_q[0].data;
     vb_br_entry.tag_bad  = bad_q[0].tag;
   end

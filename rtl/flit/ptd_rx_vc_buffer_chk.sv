@@ -108,7 +108,7 @@ bind ptd_rx_vc_buffer ptd_rx_vc_buffer_chk #(
     .STREAM(STREAM)
 ) u_chk (
     .clk        (clk),
-    .rst_n      (rst_n),
+    .rst_n      (rst_n.voted_n),
     .up_vb_write(up_vb_write),
     .vb_br_entry(vb_br_entry),
     .vb_br_valid(vb_br_valid),

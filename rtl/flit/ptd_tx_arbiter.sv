@@ -2,7 +2,7 @@ module ptd_tx_arbiter
   import ptd_pkg::*;
 (
     input  logic                                      clk,
-    input  logic                                      rst_n,
+    input  ptd_pkg::rst_tree_t                                      rst_n,
     // bridges
     input  txc_offer_t [   NUM_VC-1:0]                br_ta_offer,
     output logic       [   NUM_VC-1:0]                ta_br_grant,

@@ -137,7 +137,7 @@ endmodule
 
 bind ptd_tx_arbiter ptd_tx_arbiter_chk u_chk (
     .clk            (clk),
-    .rst_n          (rst_n),
+    .rst_n          (rst_n.voted_n),
     .br_ta_offer    (br_ta_offer),
     .ta_br_grant    (ta_br_grant),
     .ta_br_grant_len(ta_br_grant_len),

@@ -1,16 +1,16 @@
 module ptd_lane_align
   import ptd_pkg::*;
 (
-    input  logic              clk,
-    input  logic              rst_n,
-    input  logic              clear,
-    input  logic              search,
-    input  logic [LANE_W-1:0] phy_word,
-    input  logic              phy_valid,
-    input  logic              window_valid,
-    output logic [LANE_W-1:0] al_word,
-    output logic              al_locked,
-    output logic              mismatch
+    input  logic                            clk,
+    input  ptd_pkg::rst_tree_t              rst_n,
+    input  logic                            clear,
+    input  logic                            search,
+    input  logic               [LANE_W-1:0] phy_word,
+    input  logic                            phy_valid,
+    input  logic                            window_valid,
+    output logic               [LANE_W-1:0] al_word,
+    output logic                            al_locked,
+    output logic                            mismatch
 );
 
   localparam int unsigned OFFSET_W = $clog2(LANE_W);

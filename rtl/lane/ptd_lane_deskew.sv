@@ -1,17 +1,17 @@
 module ptd_lane_deskew
   import ptd_pkg::*;
 (
-    input  logic              clk,
-    input  logic              rst_n,
-    input  logic              flush,
-    input  logic [LANE_W-1:0] lg_word,
-    input  logic              lg_valid,
-    input  logic              pop,
-    output logic [LANE_W-1:0] head_word,
-    output logic              head_valid,
-    output logic              marker_seen,
-    output logic              overflow,
-    output logic              mismatch
+    input  logic                            clk,
+    input  ptd_pkg::rst_tree_t              rst_n,
+    input  logic                            flush,
+    input  logic               [LANE_W-1:0] lg_word,
+    input  logic                            lg_valid,
+    input  logic                            pop,
+    output logic               [LANE_W-1:0] head_word,
+    output logic                            head_valid,
+    output logic                            marker_seen,
+    output logic                            overflow,
+    output logic                            mismatch
 );
 
   localparam int unsigned PTR_W = $clog2(DESKEW_DEPTH);

@@ -36,7 +36,7 @@ endmodule
 
 bind ptd_lane_deskew ptd_lane_deskew_chk u_lane_deskew_chk (
     .clk       (clk),
-    .rst_n     (rst_n),
+    .rst_n     (rst_n.voted_n),
     .lg_valid  (lg_valid),
     .marker_q  (st_q.marker),
     .overflow_q(st_q.overflow),

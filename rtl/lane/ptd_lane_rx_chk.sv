@@ -80,7 +80,7 @@ endmodule
 
 bind ptd_lane_rx ptd_lane_rx_chk u_lane_rx_chk (
     .clk               (clk),
-    .rst_n             (rst_n),
+    .rst_n             (rst_n.voted_n),
     .fsm_lr_mode       (fsm_lr_mode),
     .fsm_lr_lane_mask  (fsm_lr_lane_mask),
     .lr_fsm_test_done  (lr_fsm_test_done),

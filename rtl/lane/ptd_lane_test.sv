@@ -1,16 +1,16 @@
 module ptd_lane_test
   import ptd_pkg::*;
 (
-    input  logic              clk,
-    input  logic              rst_n,
-    input  logic              test_en,
-    input  logic              start_open,
-    input  logic              al_locked,
-    input  logic [LANE_W-1:0] al_word,
-    input  logic              al_valid,
-    output logic              test_done,
-    output logic              test_pass,
-    output logic              mismatch
+    input  logic                            clk,
+    input  ptd_pkg::rst_tree_t              rst_n,
+    input  logic                            test_en,
+    input  logic                            start_open,
+    input  logic                            al_locked,
+    input  logic               [LANE_W-1:0] al_word,
+    input  logic                            al_valid,
+    output logic                            test_done,
+    output logic                            test_pass,
+    output logic                            mismatch
 );
 
   localparam int unsigned WINDOW_W = $clog2(PRBS_WINDOW_WORDS);

@@ -1,17 +1,17 @@
 module ptd_lane_tx
   import ptd_pkg::*;
 (
-    input  logic                                      clk,
-    input  logic                                      rst_n,
-    input  lane_tx_mode_e                             fsm_lt_mode,
-    input  logic          [PHY_LANES-1:0]             fsm_lt_lane_mask,
-    output lane_tx_mode_e                             lt_fsm_mode,
-    input  logic          [   BEAT_W-1:0]             rt_lt_beat,
-    input  logic                                      rt_lt_last,
-    output logic                                      lt_rt_ready,
-    output logic          [PHY_LANES-1:0][LANE_W-1:0] phy_tx_data,
-    output logic                                      phy_tx_valid,
-    output logic                                      lt_reg_mismatch
+    input  logic                                           clk,
+    input  ptd_pkg::rst_tree_t                             rst_n,
+    input  lane_tx_mode_e                                  fsm_lt_mode,
+    input  logic               [PHY_LANES-1:0]             fsm_lt_lane_mask,
+    output lane_tx_mode_e                                  lt_fsm_mode,
+    input  logic               [   BEAT_W-1:0]             rt_lt_beat,
+    input  logic                                           rt_lt_last,
+    output logic                                           lt_rt_ready,
+    output logic               [PHY_LANES-1:0][LANE_W-1:0] phy_tx_data,
+    output logic                                           phy_tx_valid,
+    output logic                                           lt_reg_mismatch
 );
 
   localparam int unsigned LEAD_W = $clog2(DESKEW_LEAD_WORDS + 2);
@@ -178,8 +178,8 @@ module ptd_lane_tx
   end
 
   // phy outputs, the lane words under the flit crc
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) phy_data_q <= '0;
+  always_ff @(posedge clk or negedge rst_n.voted_n) begin
+    if (!rst_n.voted_n) phy_data_q <= '0;
     else phy_data_q <= phy_data_next;
   end
 

@@ -70,7 +70,7 @@ endmodule
 
 bind ptd_lane_tx ptd_lane_tx_chk u_lane_tx_chk (
     .clk             (clk),
-    .rst_n           (rst_n),
+    .rst_n           (rst_n.voted_n),
     .fsm_lt_mode     (fsm_lt_mode),
     .fsm_lt_lane_mask(fsm_lt_lane_mask),
     .lt_fsm_mode     (lt_fsm_mode),

@@ -3,12 +3,12 @@ module ptd_prbs
 #(
     parameter logic [PRBS_W-1:0] SEED = {PRBS_W{1'b1}}
 ) (
-    input  logic              clk,
-    input  logic              rst_n,
-    input  logic              load,
-    input  logic              advance,
-    output logic [LANE_W-1:0] word,
-    output logic              mismatch
+    input  logic                            clk,
+    input  ptd_pkg::rst_tree_t              rst_n,
+    input  logic                            load,
+    input  logic                            advance,
+    output logic               [LANE_W-1:0] word,
+    output logic                            mismatch
 );
 
   logic [PRBS_W-1:0] state_q;

@@ -4,15 +4,15 @@ module ptd_prbs_check
     parameter int unsigned LOCK_WORDS = 8,
     parameter int unsigned ERR_W = 10
 ) (
-    input  logic              clk,
-    input  logic              rst_n,
-    input  logic              clear,
-    input  logic              prime,
-    input  logic              check,
-    input  logic [LANE_W-1:0] word,
-    output logic [ ERR_W-1:0] err_count,
-    output logic              locked,
-    output logic              mismatch
+    input  logic                            clk,
+    input  ptd_pkg::rst_tree_t              rst_n,
+    input  logic                            clear,
+    input  logic                            prime,
+    input  logic                            check,
+    input  logic               [LANE_W-1:0] word,
+    output logic               [ ERR_W-1:0] err_count,
+    output logic                            locked,
+    output logic                            mismatch
 );
 
   localparam int unsigned RUN_W = $clog2(LOCK_WORDS + 1);

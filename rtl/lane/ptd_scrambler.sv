@@ -3,12 +3,12 @@ module ptd_scrambler
 #(
     parameter logic [SCRAMBLE_W-1:0] SEED = {SCRAMBLE_W{1'b1}}
 ) (
-    input  logic              clk,
-    input  logic              rst_n,
-    input  logic              load,
-    input  logic              advance,
-    output logic [LANE_W-1:0] key,
-    output logic              mismatch
+    input  logic                            clk,
+    input  ptd_pkg::rst_tree_t              rst_n,
+    input  logic                            load,
+    input  logic                            advance,
+    output logic               [LANE_W-1:0] key,
+    output logic                            mismatch
 );
 
   logic [SCRAMBLE_W-1:0] state_q;

@@ -3,7 +3,7 @@ module ptd_link_fsm
   import ptd_link_fsm_pkg::*;
 (
     input logic clk,
-    input logic rst_n,
+    input ptd_pkg::rst_tree_t rst_n,
     // lane adapter
     output lane_tx_mode_e fsm_lt_mode,
     output logic [PHY_LANES-1:0] fsm_lt_lane_mask,
@@ -153,22 +153,34 @@ module ptd_link_fsm
 
   assign voted_next = link_fsm_state_t'(voted_next_bits);
 
-  // every copy loads the vote
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  // every copy loads the vote, each cleared by its own reset tree
+  always_ff @(posedge clk or negedge rst_n.copy_n[0]) begin
+    if (!rst_n.copy_n[0]) begin
       copy0_q <= '0;
-      copy1_q <= '0;
-      copy2_q <= '0;
     end else begin
       copy0_q <= voted_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n.copy_n[1]) begin
+    if (!rst_n.copy_n[1]) begin
+      copy1_q <= '0;
+    end else begin
       copy1_q <= voted_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n.copy_n[2]) begin
+    if (!rst_n.copy_n[2]) begin
+      copy2_q <= '0;
+    end else begin
       copy2_q <= voted_next;
     end
   end
 
   // mismatch event one cycle late, off the voter paths
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_n.voted_n) begin
+    if (!rst_n.voted_n) begin
       fsm_reg_tmr_mismatch <= '0;
     end else begin
       fsm_reg_tmr_mismatch <= state_mismatch | next_mismatch;

@@ -4,6 +4,7 @@ module ptd_link_fsm_chk
 (
     input logic                  clk,
     input logic                  rst_n,
+    input logic            [2:0] copy_rst_n,
     // verilator lint_off UNUSEDSIGNAL
     input link_fsm_state_t       voted_q,                // only some fields are checked
     // verilator lint_on UNUSEDSIGNAL
@@ -150,8 +151,9 @@ module ptd_link_fsm_chk
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(state_mismatch))
   else $error("ptd_link_fsm: more than one copy differs from the vote");
 
+  // a copy held by its own reset net reloads at the first edge after the net rises
   a_upset_repaired :
-  assert property (@(posedge clk) disable iff (!rst_n) |state_mismatch |=> state_mismatch == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) |state_mismatch && &copy_rst_n |=> state_mismatch == '0)
   else $error("ptd_link_fsm: copy not repaired by the next load");
 
   // lane modes
@@ -215,7 +217,8 @@ endmodule
 
 bind ptd_link_fsm ptd_link_fsm_chk u_link_fsm_chk (
     .clk                  (clk),
-    .rst_n                (rst_n),
+    .rst_n                (rst_n.voted_n),
+    .copy_rst_n           (rst_n.copy_n),
     .voted_q              (voted_q),
     .state_mismatch       (state_mismatch),
     .fsm_lt_mode          (fsm_lt_mode),

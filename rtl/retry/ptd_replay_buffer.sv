@@ -1,32 +1,32 @@
 module ptd_replay_buffer
   import ptd_pkg::*;
 (
-    input  logic                          clk,
-    input  logic                          rst_n,
+    input  logic                                  clk,
+    input  ptd_pkg::rst_tree_t                    rst_n,
     // new flit write
-    input  logic                          wr_en,
-    input  logic       [      SLOT_W-1:0] wr_slot,
-    input  logic       [ FLIT_BEAT_W-1:0] wr_beat,
-    input  beat_code_t                    wr_data,
+    input  logic                                  wr_en,
+    input  logic               [      SLOT_W-1:0] wr_slot,
+    input  logic               [ FLIT_BEAT_W-1:0] wr_beat,
+    input  beat_code_t                            wr_data,
     // replay read
-    input  logic                          rd_en,
-    input  logic       [      SLOT_W-1:0] rd_slot,
-    input  logic       [ FLIT_BEAT_W-1:0] rd_beat,
-    input  logic                          rd_flush,
-    output logic                          rd_valid,
-    output beat_code_t                    rd_data,
-    input  logic                          rd_pop,
+    input  logic                                  rd_en,
+    input  logic               [      SLOT_W-1:0] rd_slot,
+    input  logic               [ FLIT_BEAT_W-1:0] rd_beat,
+    input  logic                                  rd_flush,
+    output logic                                  rd_valid,
+    output beat_code_t                            rd_data,
+    input  logic                                  rd_pop,
     // scrubber
-    input  logic                          scrub_en,
-    input  logic                          cut,
-    input  logic       [      SLOT_W-1:0] oldest_slot,
-    input  logic       [        SLOT_W:0] outstanding,
-    output logic       [REPLAY_SLOTS-1:0] poison,
-    output logic                          scrub_idle_request,
-    output logic                          fill_done,
-    output logic                          scrub_correct,
-    output logic                          scrub_uncorrectable,
-    output logic                          mismatch
+    input  logic                                  scrub_en,
+    input  logic                                  cut,
+    input  logic               [      SLOT_W-1:0] oldest_slot,
+    input  logic               [        SLOT_W:0] outstanding,
+    output logic               [REPLAY_SLOTS-1:0] poison,
+    output logic                                  scrub_idle_request,
+    output logic                                  fill_done,
+    output logic                                  scrub_correct,
+    output logic                                  scrub_uncorrectable,
+    output logic                                  mismatch
 );
 
   localparam int unsigned BANK_W = $clog2(REPLAY_BANKS);

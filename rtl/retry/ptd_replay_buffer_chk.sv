@@ -66,7 +66,7 @@ endmodule
 
 bind ptd_replay_buffer ptd_replay_buffer_chk u_ptd_replay_buffer_chk (
     .clk          (clk),
-    .rst_n        (rst_n),
+    .rst_n        (rst_n.voted_n),
     .wr_use       (wr_use),
     .rd_use       (rd_use),
     .scrub_use    (scrub_use),

@@ -102,7 +102,7 @@ endmodule
 
 bind ptd_retry_rx ptd_retry_rx_chk u_ptd_retry_rx_chk (
     .clk               (clk),
-    .rst_n             (rst_n),
+    .rst_n             (rst_n.voted_n),
     .fsm_cut           (fsm_cut),
     .fsm_rr_accept_en  (fsm_rr_accept_en),
     .rr_up_valid       (rr_up_valid),

@@ -1,45 +1,45 @@
 module ptd_retry_tx
   import ptd_pkg::*;
 (
-    input  logic                         clk,
-    input  logic                         rst_n,
+    input  logic                                 clk,
+    input  ptd_pkg::rst_tree_t                   rst_n,
     // packer
-    input  logic                         pk_rt_avail,
-    output logic                         rt_pk_take,
-    output logic       [FLIT_BEAT_W-1:0] rt_pk_beat_idx,
-    input  beat_code_t                   pk_rt_payload,
+    input  logic                                 pk_rt_avail,
+    output logic                                 rt_pk_take,
+    output logic               [FLIT_BEAT_W-1:0] rt_pk_beat_idx,
+    input  beat_code_t                           pk_rt_payload,
     // lane transmitter
-    output logic       [     BEAT_W-1:0] rt_lt_beat,
-    output logic                         rt_lt_last,
-    input  logic                         lt_rt_ready,
+    output logic               [     BEAT_W-1:0] rt_lt_beat,
+    output logic                                 rt_lt_last,
+    input  logic                                 lt_rt_ready,
     // retry receiver
-    input  logic                         rr_rt_ack_valid,
-    input  logic       [      SEQ_W-1:0] rr_rt_ack,
-    input  logic                         rr_rt_nak,
-    input  logic       [      SEQ_W-1:0] rr_rt_tx_ack,
-    input  logic                         rr_rt_tx_nak,
-    output logic                         rt_rr_nak_sent,
+    input  logic                                 rr_rt_ack_valid,
+    input  logic               [      SEQ_W-1:0] rr_rt_ack,
+    input  logic                                 rr_rt_nak,
+    input  logic               [      SEQ_W-1:0] rr_rt_tx_ack,
+    input  logic                                 rr_rt_tx_nak,
+    output logic                                 rt_rr_nak_sent,
     // credit report
-    input  logic       [       VC_W-1:0] cr_rt_vc,
-    input  logic       [   CREDIT_W-1:0] cr_rt_count,
-    output logic                         rt_cr_sent,
+    input  logic               [       VC_W-1:0] cr_rt_vc,
+    input  logic               [   CREDIT_W-1:0] cr_rt_count,
+    output logic                                 rt_cr_sent,
     // link state machine
-    input  logic                         fsm_rt_data_en,
-    input  logic                         fsm_rt_resume,
-    input  logic                         fsm_cut,
-    output logic                         rt_fsm_outstanding,
-    output logic                         rt_fsm_ack_advance,
-    output logic                         rt_fsm_loss,
+    input  logic                                 fsm_rt_data_en,
+    input  logic                                 fsm_rt_resume,
+    input  logic                                 fsm_cut,
+    output logic                                 rt_fsm_outstanding,
+    output logic                                 rt_fsm_ack_advance,
+    output logic                                 rt_fsm_loss,
     // registers
-    input  logic       [    TIMER_W-1:0] reg_rt_replay_timeout,
-    input  logic                         reg_rt_scrub_en,
-    output logic                         rt_reg_replay,
-    output logic                         rt_reg_nak_received,
-    output logic                         rt_reg_scrub_correct,
-    output logic                         rt_reg_uncorrectable,
-    output logic                         rt_reg_replay_correct,
-    output logic                         rt_reg_flit_sent,
-    output logic                         rt_reg_mismatch
+    input  logic               [    TIMER_W-1:0] reg_rt_replay_timeout,
+    input  logic                                 reg_rt_scrub_en,
+    output logic                                 rt_reg_replay,
+    output logic                                 rt_reg_nak_received,
+    output logic                                 rt_reg_scrub_correct,
+    output logic                                 rt_reg_uncorrectable,
+    output logic                                 rt_reg_replay_correct,
+    output logic                                 rt_reg_flit_sent,
+    output logic                                 rt_reg_mismatch
 );
 
   localparam logic [CRC_W-1:0] CRC_INIT = 32'hFFFF_FFFF;
@@ -422,8 +422,8 @@ module ptd_retry_tx
 
   // output beat and running crc
   // an upset in either fails the flit crc at the peer and costs a replay, so both stay plain
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_n.voted_n) begin
+    if (!rst_n.voted_n) begin
       out_q <= '0;
       crc_q <= CRC_IDLE_BEAT0;
     end else if (advance) begin
@@ -631,8 +631,8 @@ module ptd_retry_tx
   );
 
   // events that only feed counters
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_n.voted_n) begin
+    if (!rst_n.voted_n) begin
       nak_received_q <= 1'b0;
       flit_sent_q    <= 1'b0;
     end else begin

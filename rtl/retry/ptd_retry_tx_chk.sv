@@ -231,7 +231,7 @@ endmodule
 
 bind ptd_retry_tx ptd_retry_tx_chk u_ptd_retry_tx_chk (
     .clk           (clk),
-    .rst_n         (rst_n),
+    .rst_n         (rst_n.voted_n),
     .fsm_cut       (fsm_cut),
     .pk_rt_avail   (pk_rt_avail),
     .rt_pk_take    (rt_pk_take),

@@ -4,31 +4,31 @@ module ptd_scrubber
     parameter int unsigned PASS_BUDGET = SCRUB_PASS_LIMIT / 2,
     parameter int unsigned MARGIN      = 32
 ) (
-    input  logic                                      clk,
-    input  logic                                      rst_n,
-    input  logic                                      scrub_en,
-    input  logic                                      cut,
+    input  logic                                                    clk,
+    input  ptd_pkg::rst_tree_t                                      rst_n,
+    input  logic                                                    scrub_en,
+    input  logic                                                    cut,
     // bank use by the new-flit write and the replay read
-    input  logic [REPLAY_BANKS-1:0]                   bank_free,
-    input  logic [REPLAY_BANKS-1:0]                   bank_write,
-    input  logic [REPLAY_ROW_W-1:0]                   write_row,
+    input  logic               [REPLAY_BANKS-1:0]                   bank_free,
+    input  logic               [REPLAY_BANKS-1:0]                   bank_write,
+    input  logic               [REPLAY_ROW_W-1:0]                   write_row,
     // ram output, the cycle after a read
-    input  logic [REPLAY_BANKS-1:0][      CODE_W-1:0] read_code,
+    input  logic               [REPLAY_BANKS-1:0][      CODE_W-1:0] read_code,
     // replay window
-    input  logic [      SLOT_W-1:0]                   oldest_slot,
-    input  logic [        SLOT_W:0]                   outstanding,
+    input  logic               [      SLOT_W-1:0]                   oldest_slot,
+    input  logic               [        SLOT_W:0]                   outstanding,
     // bank requests
-    output logic [REPLAY_BANKS-1:0]                   scrub_use,
-    output logic [REPLAY_BANKS-1:0]                   scrub_we,
-    output logic [REPLAY_BANKS-1:0][REPLAY_ROW_W-1:0] scrub_row,
-    output logic [REPLAY_BANKS-1:0][      CODE_W-1:0] scrub_code,
+    output logic               [REPLAY_BANKS-1:0]                   scrub_use,
+    output logic               [REPLAY_BANKS-1:0]                   scrub_we,
+    output logic               [REPLAY_BANKS-1:0][REPLAY_ROW_W-1:0] scrub_row,
+    output logic               [REPLAY_BANKS-1:0][      CODE_W-1:0] scrub_code,
     // status
-    output logic [REPLAY_SLOTS-1:0]                   poison,
-    output logic                                      idle_request,
-    output logic                                      fill_done,
-    output logic                                      correct,
-    output logic                                      uncorrectable,
-    output logic                                      mismatch
+    output logic               [REPLAY_SLOTS-1:0]                   poison,
+    output logic                                                    idle_request,
+    output logic                                                    fill_done,
+    output logic                                                    correct,
+    output logic                                                    uncorrectable,
+    output logic                                                    mismatch
 );
 
   localparam int unsigned PTR_W = REPLAY_ROW_W + 1;
@@ -175,10 +175,8 @@ module ptd_scrubber
     );
 
     // corrected word, or zero for a double error outside the window
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        pending_code_q <= '0;
-      end else if (capture) begin
+    always_ff @(posedge clk) begin
+      if (capture) begin
         pending_code_q <= read_single ? corrected_code : '0;
       end
     end

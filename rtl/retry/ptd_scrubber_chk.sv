@@ -39,7 +39,7 @@ bind ptd_scrubber ptd_scrubber_chk #(
     .TIMER_BITS (TIMER_BITS)
 ) u_ptd_scrubber_chk (
     .clk         (clk),
-    .rst_n       (rst_n),
+    .rst_n       (rst_n.voted_n),
     .walk_on     (walk_on),
     .timer_q     (timer_q),
     .scrub_use   (scrub_use),

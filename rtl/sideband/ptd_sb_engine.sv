@@ -4,7 +4,7 @@ module ptd_sb_engine
     parameter int unsigned REPEAT_CYCLES = SB_REPEAT_CYCLES
 ) (
     input  logic    clk,
-    input  logic    rst_n,
+    input  ptd_pkg::rst_tree_t    rst_n,
     // pins, rx pins are asynchronous
     output logic    sb_tx_clk,
     output logic    sb_tx_data,

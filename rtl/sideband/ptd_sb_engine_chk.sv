@@ -92,7 +92,7 @@ endmodule
 
 bind ptd_sb_engine ptd_sb_engine_chk u_sb_engine_chk (
     .clk            (clk),
-    .rst_n          (rst_n),
+    .rst_n          (rst_n.voted_n),
     .sb_tx_clk      (sb_tx_clk),
     .sb_tx_data     (sb_tx_data),
     .eng_phy_valid  (eng_phy_valid),

@@ -2,7 +2,7 @@ module ptd_sb_phy
   import ptd_pkg::*;
 (
     input  logic    clk,
-    input  logic    rst_n,
+    input  ptd_pkg::rst_tree_t    rst_n,
     // message in and out
     input  logic    eng_phy_valid,
     // verilator lint_off UNUSEDSIGNAL
@@ -87,8 +87,8 @@ module ptd_sb_phy
   );
 
   // the message bits are under the crc, so an upset is seen by the far receiver
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_n.voted_n) begin
+    if (!rst_n.voted_n) begin
       tx_shift_q <= '0;
     end else if (tx_start) begin
       tx_shift_q <= {sb_crc(eng_phy_msg[FIELD_W-1:0]), eng_phy_msg[FIELD_W-1:0]};
@@ -97,8 +97,8 @@ module ptd_sb_phy
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) tx_data_q <= 1'b0;
+  always_ff @(posedge clk or negedge rst_n.voted_n) begin
+    if (!rst_n.voted_n) tx_data_q <= 1'b0;
     else tx_data_q <= tx_q.busy && tx_shift_q[0];
   end
 
@@ -175,8 +175,8 @@ module ptd_sb_phy
   );
 
   // message bits, under the crc
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_n.voted_n) begin
+    if (!rst_n.voted_n) begin
       rx_shift_q <= '0;
       phy_eng_rx_msg <= '0;
     end else if (rx_rise) begin

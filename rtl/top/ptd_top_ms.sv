@@ -160,7 +160,7 @@ module ptd_top_ms (
       .BUILD_S4(1'b0)
   ) u_link_core (
       .clk                 (clk),
-      .rst_n               (rst_tree_n.voted_n),
+      .rst_n               (rst_tree_n),
       .phy_tx_data         (phy_tx_data),
       .phy_tx_valid        (phy_tx_valid),
       .sb_tx_clk           (sb_tx_clk),
@@ -211,7 +211,7 @@ module ptd_top_ms (
   // requests leave on channel 0 and responses on channel 1
   ptd_axi_sub u_axi_sub (
       .clk                 (clk),
-      .rst_n               (rst_tree_n.voted_n),
+      .rst_n               (rst_tree_n),
       .s_axi_awid          (s_axi_awid),
       .s_axi_awaddr        (s_axi_awaddr),
       .s_axi_awlen         (s_axi_awlen),
@@ -270,7 +270,7 @@ module ptd_top_ms (
 
   ptd_axi_mgr u_axi_mgr (
       .clk                 (clk),
-      .rst_n               (rst_tree_n.voted_n),
+      .rst_n               (rst_tree_n),
       .m_axi_awid          (m_axi_awid),
       .m_axi_awaddr        (m_axi_awaddr),
       .m_axi_awlen         (m_axi_awlen),
@@ -329,7 +329,7 @@ module ptd_top_ms (
 
   ptd_axis_tx u_axis_tx0 (
       .clk                 (clk),
-      .rst_n               (rst_tree_n.voted_n),
+      .rst_n               (rst_tree_n),
       .s_axis_tdata        (s_axis0_tdata),
       .s_axis_tkeep        (s_axis0_tkeep),
       .s_axis_tlast        (s_axis0_tlast),
@@ -351,7 +351,7 @@ module ptd_top_ms (
 
   ptd_axis_rx u_axis_rx0 (
       .clk             (clk),
-      .rst_n           (rst_tree_n.voted_n),
+      .rst_n           (rst_tree_n),
       .vb_br_entry     (vb_br_entry[2]),
       .vb_br_valid     (vb_br_valid[2]),
       .br_vb_ready     (br_vb_ready[2]),
@@ -368,7 +368,7 @@ module ptd_top_ms (
 
   ptd_axis_tx u_axis_tx1 (
       .clk                 (clk),
-      .rst_n               (rst_tree_n.voted_n),
+      .rst_n               (rst_tree_n),
       .s_axis_tdata        (s_axis1_tdata),
       .s_axis_tkeep        (s_axis1_tkeep),
       .s_axis_tlast        (s_axis1_tlast),
@@ -390,7 +390,7 @@ module ptd_top_ms (
 
   ptd_axis_rx u_axis_rx1 (
       .clk             (clk),
-      .rst_n           (rst_tree_n.voted_n),
+      .rst_n           (rst_tree_n),
       .vb_br_entry     (vb_br_entry[3]),
       .vb_br_valid     (vb_br_valid[3]),
       .br_vb_ready     (br_vb_ready[3]),

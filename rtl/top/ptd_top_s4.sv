@@ -102,7 +102,7 @@ module ptd_top_s4 (
       .BUILD_S4(1'b1)
   ) u_link_core (
       .clk                 (clk),
-      .rst_n               (rst_tree_n.voted_n),
+      .rst_n               (rst_tree_n),
       .phy_tx_data         (phy_tx_data),
       .phy_tx_valid        (phy_tx_valid),
       .sb_tx_clk           (sb_tx_clk),
@@ -152,7 +152,7 @@ module ptd_top_s4 (
 
   ptd_axis_tx u_axis_tx0 (
       .clk                 (clk),
-      .rst_n               (rst_tree_n.voted_n),
+      .rst_n               (rst_tree_n),
       .s_axis_tdata        (s_axis0_tdata),
       .s_axis_tkeep        (s_axis0_tkeep),
       .s_axis_tlast        (s_axis0_tlast),
@@ -174,7 +174,7 @@ module ptd_top_s4 (
 
   ptd_axis_rx u_axis_rx0 (
       .clk             (clk),
-      .rst_n           (rst_tree_n.voted_n),
+      .rst_n           (rst_tree_n),
       .vb_br_entry     (vb_br_entry[0]),
       .vb_br_valid     (vb_br_valid[0]),
       .br_vb_ready     (br_vb_ready[0]),
@@ -191,7 +191,7 @@ module ptd_top_s4 (
 
   ptd_axis_tx u_axis_tx1 (
       .clk                 (clk),
-      .rst_n               (rst_tree_n.voted_n),
+      .rst_n               (rst_tree_n),
       .s_axis_tdata        (s_axis1_tdata),
       .s_axis_tkeep        (s_axis1_tkeep),
       .s_axis_tlast        (s_axis1_tlast),
@@ -213,7 +213,7 @@ module ptd_top_s4 (
 
   ptd_axis_rx u_axis_rx1 (
       .clk             (clk),
-      .rst_n           (rst_tree_n.voted_n),
+      .rst_n           (rst_tree_n),
       .vb_br_entry     (vb_br_entry[1]),
       .vb_br_valid     (vb_br_valid[1]),
       .br_vb_ready     (br_vb_ready[1]),
@@ -230,7 +230,7 @@ module ptd_top_s4 (
 
   ptd_axis_tx u_axis_tx2 (
       .clk                 (clk),
-      .rst_n               (rst_tree_n.voted_n),
+      .rst_n               (rst_tree_n),
       .s_axis_tdata        (s_axis2_tdata),
       .s_axis_tkeep        (s_axis2_tkeep),
       .s_axis_tlast        (s_axis2_tlast),
@@ -252,7 +252,7 @@ module ptd_top_s4 (
 
   ptd_axis_rx u_axis_rx2 (
       .clk             (clk),
-      .rst_n           (rst_tree_n.voted_n),
+      .rst_n           (rst_tree_n),
       .vb_br_entry     (vb_br_entry[2]),
       .vb_br_valid     (vb_br_valid[2]),
       .br_vb_ready     (br_vb_ready[2]),
@@ -269,7 +269,7 @@ module ptd_top_s4 (
 
   ptd_axis_tx u_axis_tx3 (
       .clk                 (clk),
-      .rst_n               (rst_tree_n.voted_n),
+      .rst_n               (rst_tree_n),
       .s_axis_tdata        (s_axis3_tdata),
       .s_axis_tkeep        (s_axis3_tkeep),
       .s_axis_tlast        (s_axis3_tlast),
@@ -291,7 +291,7 @@ module ptd_top_s4 (
 
   ptd_axis_rx u_axis_rx3 (
       .clk             (clk),
-      .rst_n           (rst_tree_n.voted_n),
+      .rst_n           (rst_tree_n),
       .vb_br_entry     (vb_br_entry[3]),
       .vb_br_valid     (vb_br_valid[3]),
       .br_vb_ready     (br_vb_ready[3]),

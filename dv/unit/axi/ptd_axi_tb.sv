@@ -82,7 +82,7 @@ module ptd_axi_tb;
 
   ptd_axi_sub u_sub (
       .clk                 (clk),
-      .rst_n               (rst_n),
+      .rst_n               ({4{rst_n}}),
       .s_axi_awid          (s_awid),
       .s_axi_awaddr        (s_awaddr),
       .s_axi_awlen         (s_awlen),
@@ -140,7 +140,7 @@ module ptd_axi_tb;
 
   ptd_axi_mgr u_mgr (
       .clk                 (clk),
-      .rst_n               (rst_n),
+      .rst_n               ({4{rst_n}}),
       .m_axi_awid          (m_awid),
       .m_axi_awaddr        (m_awaddr),
       .m_axi_awlen         (m_awlen),

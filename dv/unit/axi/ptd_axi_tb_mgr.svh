@@ -19,7 +19,7 @@
 
   ptd_axi_mgr u_mgr_shadow (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          ({4{rst_n}}),
       .m_axi_awid     (shadow_awid),
       .m_axi_awaddr   (shadow_awaddr),
       .m_axi_awlen    (shadow_awlen),

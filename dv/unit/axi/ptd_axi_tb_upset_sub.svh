@@ -15,7 +15,7 @@ txc_beat_t sub_ref_beat;
 
 ptd_axi_sub u_sub_ref (
     .clk            (clk),
-    .rst_n          (rst_n),
+    .rst_n          ({4{rst_n}}),
     .s_axi_awid     (u_sub.s_axi_awid),
     .s_axi_awaddr   (u_sub.s_axi_awaddr),
     .s_axi_awlen    (u_sub.s_axi_awlen),

@@ -12,6 +12,7 @@ module tb_fifo_env #(
   logic        [      WIDTH-1:0] pop_data;
   logic                          empty;
   logic        [$clog2(DEPTH):0] count;
+  logic                          mismatch;
 
   logic        [      WIDTH-1:0] model       [$];
   int unsigned                   push_weight;
@@ -24,7 +25,7 @@ module tb_fifo_env #(
       .WIDTH(WIDTH)
   ) u_dut (
       .clk      (tb_fifo.clk),
-      .rst_n    (tb_fifo.rst_n),
+      .rst_n    ({4{tb_fifo.rst_n}}),
       .flush    (flush),
       .push     (push),
       .push_data(push_data),
@@ -32,7 +33,8 @@ module tb_fifo_env #(
       .pop      (pop),
       .pop_data (pop_data),
       .empty    (empty),
-      .count    (count)
+      .count    (count),
+      .mismatch (mismatch)
   );
 
   function automatic logic [WIDTH-1:0] random_word();
@@ -69,6 +71,7 @@ module tb_fifo_env #(
       end
       if (empty != (model.size() == 0)) fail("empty flag");
       if (full != (model.size() == DEPTH)) fail("full flag");
+      if (mismatch !== 1'b0) fail("mismatch without an upset");
       if (model.size() != 0 && pop_data !== model[0]) begin
         fail($sformatf("head %0h, model %0h", pop_data, model[0]));
       end

@@ -64,7 +64,7 @@ module tb_flit;
 
   ptd_tx_arbiter u_tx_arbiter (
       .clk               (clk),
-      .rst_n             (rst_n),
+      .rst_n             ({4{rst_n}}),
       .br_ta_offer       (br_ta_offer),
       .ta_br_grant       (ta_br_grant),
       .ta_br_grant_len   (ta_br_grant_len),
@@ -81,7 +81,7 @@ module tb_flit;
 
   ptd_flit_packer u_flit_packer (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          ({4{rst_n}}),
       .ta_pk_desc     (ta_pk_desc),
       .ta_pk_valid    (ta_pk_valid),
       .pk_ta_ready    (pk_ta_ready),
@@ -97,7 +97,7 @@ module tb_flit;
 
   ptd_flit_unpacker u_flit_unpacker (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           ({4{rst_n}}),
       .rr_up_payload   (rr_up_payload),
       .rr_up_valid     (rr_up_valid),
       .rr_up_beat_idx  (rr_up_beat_idx),
@@ -124,7 +124,7 @@ module tb_flit;
         .STREAM(vc >= 2)
     ) u_rx_vc_buffer (
         .clk                 (clk),
-        .rst_n               (rst_n),
+        .rst_n               ({4{rst_n}}),
         .up_vb_write         (up_vb_write[vc]),
         .up_vb_entry         (up_vb_entry),
         .vb_up_freed         (vb_up_freed[vc]),
@@ -167,7 +167,7 @@ module tb_flit;
 
   ptd_tx_arbiter u_shadow_tx_arbiter (
       .clk               (clk),
-      .rst_n             (rst_n),
+      .rst_n             ({4{rst_n}}),
       .br_ta_offer       (br_ta_offer),
       .ta_br_grant       (shadow_ta_br_grant),
       .ta_br_grant_len   (shadow_ta_br_grant_len),
@@ -184,7 +184,7 @@ module tb_flit;
 
   ptd_flit_packer u_shadow_flit_packer (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          ({4{rst_n}}),
       .ta_pk_desc     (shadow_ta_pk_desc),
       .ta_pk_valid    (shadow_ta_pk_valid),
       .pk_ta_ready    (shadow_pk_ta_ready),
@@ -200,7 +200,7 @@ module tb_flit;
 
   ptd_flit_unpacker u_shadow_flit_unpacker (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           ({4{rst_n}}),
       .rr_up_payload   (rr_up_payload),
       .rr_up_valid     (rr_up_valid),
       .rr_up_beat_idx  (rr_up_beat_idx),
@@ -222,7 +222,7 @@ module tb_flit;
         .STREAM(vc >= 2)
     ) u_rx_vc_buffer (
         .clk                 (clk),
-        .rst_n               (rst_n),
+        .rst_n               ({4{rst_n}}),
         .up_vb_write         (shadow_up_vb_write[vc]),
         .up_vb_entry         (shadow_up_vb_entry),
         .vb_up_freed         (shadow_vb_up_freed[vc]),
@@ -333,12 +333,15 @@ module tb_flit;
       return "packer handshake";
     if (pk_rt_avail !== shadow_pk_rt_avail || (!payload_on && pk_rt_payload !== shadow_pk_rt_payload))
       return "payload";
-    if (up_vb_write !== shadow_up_vb_write || up_vb_entry.tag !== shadow_up_vb_entry.tag
-        || (!payload_on && up_vb_entry !== shadow_up_vb_entry))
+    // the entry registers have no reset, so an entry is compared only while it is written or valid
+    if (up_vb_write !== shadow_up_vb_write || (up_vb_write != '0 &&
+        (up_vb_entry.tag !== shadow_up_vb_entry.tag || (!payload_on && up_vb_entry !== shadow_up_vb_entry))))
       return "buffer write";
     if (cr_rt_vc !== shadow_cr_rt_vc || cr_rt_count !== shadow_cr_rt_count) return "credit report";
     if (vb_up_freed !== shadow_vb_up_freed) return "freed counter";
-    if ((!payload_on && vb_br_entry !== shadow_vb_br_entry) || vb_br_valid !== shadow_vb_br_valid)
+    if (vb_br_valid !== shadow_vb_br_valid) return "buffer output";
+    for (int vc = 0; vc < NUM_VC; vc++)
+    if (!payload_on && vb_br_valid[vc] && vb_br_entry[vc] !== shadow_vb_br_entry[vc])
       return "buffer output";
     if ((!payload_on && (vb_reg_corrected !== shadow_vb_reg_corrected
         || up_reg_corrected !== shadow_up_reg_corrected))
@@ -403,28 +406,28 @@ module tb_flit;
     TARGET_OUTPUT = TARGET_RAM + NUM_VC
   } payload_target_e;
 
-  logic        [(14 * CODE_W)-1:0] tb_residue_word;
-  beat_code_t                      tb_beat_word;
-  qword_code_t                     tb_qword_word;
-  rx_entry_t   [              1:0] tb_output_word;
-  int unsigned                     payload_pct = 0;
-  int unsigned                     payload_hits            [PAYLOAD_TARGETS];
-  int unsigned                     transmit_flips = 0;
-  int unsigned                     transmit_events = 0;
-  int unsigned                     receive_flips = 0;
-  int unsigned                     receive_events = 0;
-  int unsigned                     transmit_since = 0;
-  int unsigned                     receive_since = 0;
-  bit                              transmit_pending = 1'b0;
-  bit                              receive_pending = 1'b0;
-  bit                              wait_design = 1'b0;
-  bit                              wait_output = 1'b0;
-  bit                              output_stalled          [         NUM_VC];
-  int unsigned                     singles_seen = 0;
-  int unsigned                     header_checks = 0;
-  int unsigned                     output_singles = 0;
-  int unsigned                     packer_singles = 0;
-  int unsigned                     flip_position;
+  logic           [(14 * CODE_W)-1:0] tb_residue_word;
+  beat_code_t                         tb_beat_word;
+  qword_code_t                        tb_qword_word;
+  rx_code_entry_t [              1:0] tb_output_word;
+  int unsigned                        payload_pct = 0;
+  int unsigned                        payload_hits            [PAYLOAD_TARGETS];
+  int unsigned                        transmit_flips = 0;
+  int unsigned                        transmit_events = 0;
+  int unsigned                        receive_flips = 0;
+  int unsigned                        receive_events = 0;
+  int unsigned                        transmit_since = 0;
+  int unsigned                        receive_since = 0;
+  bit                                 transmit_pending = 1'b0;
+  bit                                 receive_pending = 1'b0;
+  bit                                 wait_design = 1'b0;
+  bit                                 wait_output = 1'b0;
+  bit                                 output_stalled          [         NUM_VC];
+  int unsigned                        singles_seen = 0;
+  int unsigned                        header_checks = 0;
+  int unsigned                        output_singles = 0;
+  int unsigned                        packer_singles = 0;
+  int unsigned                        flip_position;
 
   // parse phase encodings of the unpacker
   localparam int unsigned PHASE_DATA = 1;
@@ -510,6 +513,14 @@ module tb_flit;
     return entry;
   endfunction
 
+  // the output stage holds the code words of an entry without its bad marks
+  function automatic rx_code_entry_t flip_stage(int vc, rx_code_entry_t word);
+    rx_entry_t entry;
+    entry = '{data: word.data, flag: word.flag, tag: word.tag, data_bad: 1'b0, tag_bad: 1'b0};
+    entry = flip_entry(vc, entry);
+    return '{data: entry.data, flag: entry.flag, tag: entry.tag};
+  endfunction
+
   // the head is left alone while it waits to be taken, because its checker requires it to hold steady
   task automatic flip_output(int vc, output bit done);
     int unsigned index;
@@ -519,25 +530,25 @@ module tb_flit;
     case (vc)
       0: begin
         tb_output_word        = g_buffer[0].u_rx_vc_buffer.out_q;
-        tb_output_word[index] = flip_entry(0, tb_output_word[index]);
+        tb_output_word[index] = flip_stage(0, tb_output_word[index]);
         force g_buffer[0].u_rx_vc_buffer.out_q = tb_output_word;
         #1 release g_buffer[0].u_rx_vc_buffer.out_q;
       end
       1: begin
         tb_output_word        = g_buffer[1].u_rx_vc_buffer.out_q;
-        tb_output_word[index] = flip_entry(1, tb_output_word[index]);
+        tb_output_word[index] = flip_stage(1, tb_output_word[index]);
         force g_buffer[1].u_rx_vc_buffer.out_q = tb_output_word;
         #1 release g_buffer[1].u_rx_vc_buffer.out_q;
       end
       2: begin
         tb_output_word        = g_buffer[2].u_rx_vc_buffer.out_q;
-        tb_output_word[index] = flip_entry(2, tb_output_word[index]);
+        tb_output_word[index] = flip_stage(2, tb_output_word[index]);
         force g_buffer[2].u_rx_vc_buffer.out_q = tb_output_word;
         #1 release g_buffer[2].u_rx_vc_buffer.out_q;
       end
       default: begin
         tb_output_word        = g_buffer[3].u_rx_vc_buffer.out_q;
-        tb_output_word[index] = flip_entry(3, tb_output_word[index]);
+        tb_output_word[index] = flip_stage(3, tb_output_word[index]);
         force g_buffer[3].u_rx_vc_buffer.out_q = tb_output_word;
         #1 release g_buffer[3].u_rx_vc_buffer.out_q;
       end

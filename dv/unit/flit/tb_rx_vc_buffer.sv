@@ -57,7 +57,7 @@ module tb_rx_vc_buffer;
       .STREAM(1'b1)
   ) u_stream (
       .clk                 (clk),
-      .rst_n               (rst_n),
+      .rst_n               ({4{rst_n}}),
       .up_vb_write         (write[0]),
       .up_vb_entry         (write_entry[0]),
       .vb_up_freed         (freed[0]),
@@ -75,7 +75,7 @@ module tb_rx_vc_buffer;
       .STREAM(1'b0)
   ) u_mapped (
       .clk                 (clk),
-      .rst_n               (rst_n),
+      .rst_n               ({4{rst_n}}),
       .up_vb_write         (write[1]),
       .up_vb_entry         (write_entry[1]),
       .vb_up_freed         (freed[1]),

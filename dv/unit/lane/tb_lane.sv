@@ -59,7 +59,7 @@ module tb_lane;
 
   ptd_lane_tx u_tx (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           ({4{rst_n}}),
       .fsm_lt_mode     (fsm_lt_mode),
       .fsm_lt_lane_mask(fsm_lt_lane_mask),
       .lt_fsm_mode     (lt_fsm_mode),
@@ -73,7 +73,7 @@ module tb_lane;
 
   ptd_lane_tx u_tx_shadow (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           ({4{rst_n}}),
       .fsm_lt_mode     (fsm_lt_mode),
       .fsm_lt_lane_mask(fsm_lt_lane_mask),
       .lt_fsm_mode     (s_lt_fsm_mode),
@@ -87,7 +87,7 @@ module tb_lane;
 
   ptd_lane_rx u_rx (
       .clk               (clk),
-      .rst_n             (rst_n),
+      .rst_n             ({4{rst_n}}),
       .phy_rx_data       (phy_rx_data),
       .phy_rx_valid      (phy_rx_valid),
       .fsm_lr_mode       (fsm_lr_mode),
@@ -103,7 +103,7 @@ module tb_lane;
 
   ptd_lane_rx u_rx_shadow (
       .clk               (clk),
-      .rst_n             (rst_n),
+      .rst_n             ({4{rst_n}}),
       .phy_rx_data       (phy_rx_data),
       .phy_rx_valid      (phy_rx_valid),
       .fsm_lr_mode       (fsm_lr_mode),
@@ -590,7 +590,7 @@ module tb_lane;
     wait_cycles(1 + rnd_below(4));
     if (lr_fsm_good_mask !== good) fail("good mask not held");
     if (test_only) begin
-      noalign_on <= 1'b0;
+      noalign_on  <= 1'b0;
       fsm_lt_mode <= LANE_TX_ALIGN;
       fsm_lr_mode <= LANE_RX_ALIGN;
       return;

@@ -135,7 +135,7 @@ module tb_link;
 
   ptd_sb_engine u_sb_a (
       .clk            (clk_a),
-      .rst_n          (rst_a_n),
+      .rst_n          ({4{rst_a_n}}),
       .sb_tx_clk      (a_sb_tx_clk),
       .sb_tx_data     (a_sb_tx_data),
       .sb_rx_clk      (a_sb_rx_clk),
@@ -152,7 +152,7 @@ module tb_link;
 
   ptd_sb_engine u_sb_shadow (
       .clk            (clk_a),
-      .rst_n          (rst_a_n),
+      .rst_n          ({4{rst_a_n}}),
       .sb_tx_clk      (s_sb_tx_clk),
       .sb_tx_data     (s_sb_tx_data),
       .sb_rx_clk      (a_sb_rx_clk),
@@ -169,7 +169,7 @@ module tb_link;
 
   ptd_link_fsm u_fsm_a (
       .clk                  (clk_a),
-      .rst_n                (rst_a_n),
+      .rst_n                ({4{rst_a_n}}),
       .fsm_lt_mode          (a_fsm_lt_mode),
       .fsm_lt_lane_mask     (a_fsm_lt_lane_mask),
       .lt_fsm_mode          (a_lt_fsm_mode),
@@ -216,7 +216,7 @@ module tb_link;
 
   ptd_link_fsm u_fsm_shadow (
       .clk                  (clk_a),
-      .rst_n                (rst_a_n),
+      .rst_n                ({4{rst_a_n}}),
       .fsm_lt_mode          (s_fsm_lt_mode),
       .fsm_lt_lane_mask     (s_fsm_lt_lane_mask),
       .lt_fsm_mode          (a_lt_fsm_mode),
@@ -278,7 +278,7 @@ module tb_link;
 
   ptd_sb_engine u_sb_b (
       .clk            (clk_b),
-      .rst_n          (rst_b_n),
+      .rst_n          ({4{rst_b_n}}),
       .sb_tx_clk      (b_sb_tx_clk),
       .sb_tx_data     (b_sb_tx_data),
       .sb_rx_clk      (b_sb_rx_clk),
@@ -295,7 +295,7 @@ module tb_link;
 
   ptd_link_fsm u_fsm_b (
       .clk                  (clk_b),
-      .rst_n                (rst_b_n),
+      .rst_n                ({4{rst_b_n}}),
       .fsm_lt_mode          (b_fsm_lt_mode),
       .fsm_lt_lane_mask     (b_fsm_lt_lane_mask),
       .lt_fsm_mode          (b_lt_fsm_mode),

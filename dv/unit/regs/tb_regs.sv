@@ -76,7 +76,7 @@ module tb_regs;
       .BUILD_S4(1'b0)
   ) u_ms (
       .clk               (clk),
-      .rst_n             (rst_n),
+      .rst_n             ({4{rst_n}}),
       .apb_psel          (psel_ms),
       .apb_penable       (penable),
       .apb_pwrite        (pwrite),
@@ -108,7 +108,7 @@ module tb_regs;
       .BUILD_S4(1'b1)
   ) u_s4 (
       .clk               (clk),
-      .rst_n             (rst_n),
+      .rst_n             ({4{rst_n}}),
       .apb_psel          (psel_s4),
       .apb_penable       (penable),
       .apb_pwrite        (pwrite),
@@ -143,7 +143,7 @@ module tb_regs;
       .BUILD_S4(1'b0)
   ) u_ref (
       .clk               (clk),
-      .rst_n             (rst_n),
+      .rst_n             ({4{rst_n}}),
       .apb_psel          (psel_ms),
       .apb_penable       (penable),
       .apb_pwrite        (pwrite),

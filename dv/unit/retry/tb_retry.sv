@@ -144,7 +144,7 @@ module tb_retry;
 
   ptd_retry_tx u_a_tx (
       .clk                  (clk),
-      .rst_n                (rst_n),
+      .rst_n                ({4{rst_n}}),
       .pk_rt_avail          (pk_avail),
       .rt_pk_take           (pk_take),
       .rt_pk_beat_idx       (pk_beat_idx),
@@ -180,7 +180,7 @@ module tb_retry;
 
   ptd_retry_rx u_b_rx (
       .clk                 (clk),
-      .rst_n               (rst_n),
+      .rst_n               ({4{rst_n}}),
       .lr_rr_beat          (b_rx_beat),
       .lr_rr_valid         (b_rx_valid),
       .lr_rr_beat_idx      (b_rx_idx),
@@ -209,7 +209,7 @@ module tb_retry;
 
   ptd_retry_tx u_b_tx (
       .clk                  (clk),
-      .rst_n                (rst_n),
+      .rst_n                ({4{rst_n}}),
       .pk_rt_avail          (1'b0),
       .rt_pk_take           (b_pk_take),
       .rt_pk_beat_idx       (b_pk_beat_idx),
@@ -245,7 +245,7 @@ module tb_retry;
 
   ptd_retry_rx u_a_rx (
       .clk                 (clk),
-      .rst_n               (rst_n),
+      .rst_n               ({4{rst_n}}),
       .lr_rr_beat          (a_rx_beat),
       .lr_rr_valid         (a_rx_valid),
       .lr_rr_beat_idx      (a_rx_idx),
@@ -289,7 +289,7 @@ module tb_retry;
 
   ptd_retry_tx u_a_tx_ref (
       .clk                  (clk),
-      .rst_n                (rst_n),
+      .rst_n                ({4{rst_n}}),
       .pk_rt_avail          (pk_avail),
       .rt_pk_take           (ref_tx_bits[0]),
       .rt_pk_beat_idx       (ref_pk_beat_idx),
@@ -327,7 +327,7 @@ module tb_retry;
 
   ptd_retry_rx u_b_rx_ref (
       .clk                 (clk),
-      .rst_n               (rst_n),
+      .rst_n               ({4{rst_n}}),
       .lr_rr_beat          (b_rx_beat),
       .lr_rr_valid         (b_rx_valid),
       .lr_rr_beat_idx      (b_rx_idx),

@@ -91,7 +91,7 @@ module tb_stream;
   for (genvar c = 0; c < NCH; c++) begin : g_ch
     ptd_axis_tx u_tx (
         .clk                 (clk),
-        .rst_n               (rst_n),
+        .rst_n               ({4{rst_n}}),
         .s_axis_tdata        (s_tdata[c]),
         .s_axis_tkeep        (s_tkeep[c]),
         .s_axis_tlast        (s_tlast[c]),
@@ -113,7 +113,7 @@ module tb_stream;
 
     ptd_axis_tx u_tx_ref (
         .clk                 (clk),
-        .rst_n               (rst_n),
+        .rst_n               ({4{rst_n}}),
         .s_axis_tdata        (s_tdata[c]),
         .s_axis_tkeep        (s_tkeep[c]),
         .s_axis_tlast        (s_tlast[c]),
@@ -135,7 +135,7 @@ module tb_stream;
 
     ptd_axis_rx u_rx (
         .clk             (clk),
-        .rst_n           (rst_n),
+        .rst_n           ({4{rst_n}}),
         .vb_br_entry     (vb_entry[c]),
         .vb_br_valid     (vb_valid[c]),
         .br_vb_ready     (vb_ready[c]),
@@ -152,7 +152,7 @@ module tb_stream;
 
     ptd_axis_rx u_rx_ref (
         .clk             (clk),
-        .rst_n           (rst_n),
+        .rst_n           ({4{rst_n}}),
         .vb_br_entry     (vb_entry[c]),
         .vb_br_valid     (vb_valid[c]),
         .br_vb_ready     (ref_vb_ready[c]),
