@@ -92,8 +92,42 @@ Clocks and resets
 
 There is one clock domain. APB runs on ``clk``. The only asynchronous inputs are the two receive sideband wires,
 which pass through ``ptd_sync``. ``rst_n`` is asserted asynchronously and released through ``ptd_reset_sync``
-in the top. Every control register is reset. Ready outputs are registered, so they are low in reset and in the
-first cycle after it.
+in the top. Ready outputs are registered, so they are low in reset and in the first cycle after it.
+
+``ptd_reset_sync`` drives four reset nets, carried to every unit as one ``ptd_pkg::rst_tree_t`` named
+``rst_tree_n`` in the top and ``rst_n`` in the units. The second stage of synchronizer ``k`` drives
+``copy_n[k]``, which clears copy ``k`` of every voted register and of the link state machine and nothing else.
+The vote of the three second stages drives ``voted_n``. Every second stage loads the vote of the first stages,
+so the three copy nets release at the same edge. After clock-tree synthesis, recovery and removal must be timed
+on each of the four nets at both corners, because a copy net that is buffered late would keep its copies in
+reset for one more cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - flops
+     - reset
+   * - copy ``k`` of every voted register and of the link state machine
+     - ``copy_n[k]``
+   * - statistics counters, event pulses that only feed counters, the mismatch flops of the link state
+       machine, sideband synchronizers, and plain data flops covered by the flit or sideband CRC
+     - ``voted_n``
+   * - registers and arrays that hold only payload code words qualified by a voted valid, count or pointer
+     - none
+   * - the three synchronizers of ``ptd_reset_sync``
+     - ``rst_n``
+
+Payload registers have no reset, because a code word cleared to zero by a transient on its reset net is a
+valid word and would be delivered silently. Their contents are unknown after reset, so every decoder qualifies
+its correction and uncorrectable events with the voted valid, count or pointer of the word that it checks, and
+the payload pins may carry any value while their valid is low. The plain data flops covered by a CRC stay on
+``voted_n``, because a cleared flit beat or sideband message fails its CRC and the reset value keeps the
+running CRC of the first flit consistent.
+
+The synthesis summary of ``make synth`` lists the flops on each net. For the S4 build it reports 6 flops on
+``rst_n``, 3,974 on each of ``copy_n[0]`` to ``copy_n[2]``, 1,531 on ``voted_n`` and 35,296 without reset. The MS
+build has not been synthesized with the reset nets.
 
 Memories
 --------
@@ -132,12 +166,13 @@ The voters are not triplicated. A transient in one copy's next-state logic is ou
 voter's output that coincides with a clock edge is loaded by all three copies. The design does not protect
 against that case, whose rate is set by the width of the voter's output window in one cycle.
 
-The synchronized reset is one net that clears all three copies of every voted register. A reset is level
-sensitive, so a transient on that net at any time in the cycle clears all three copies of the registers behind
-the hit buffer, and the vote cannot restore them. A transient on a branch of the tree can therefore put one unit
-back to its reset state while the rest of the die runs (for example the transmit arbiter's consumed-credit
-counts, which would then exceed the credits). Three reset nets, one per copy, each from its own synchronizer,
-would close this, and are not built.
+Each copy of a voted register has its own reset net (see Clocks and resets). A transient on one copy net,
+or an upset of one synchronizer copy, clears one copy of the registers behind it for at most the length of the
+transient plus one cycle. The other two copies outvote it, no output changes, and the copy reloads the vote.
+The mismatch counters record it as the interface specification defines. A transient on ``voted_n`` clears the
+statistics counters and the CRC-covered data flops, which costs counts and at most a replay. A transient on
+``rst_n`` before it branches to the three synchronizers clears all of them. That is a reset of the die, which
+the far die sees as a peer reset and signals as a loss, and it is not masked.
 
 Cost
 ~~~~

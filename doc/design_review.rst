@@ -274,9 +274,9 @@ found the following.
        of its tree clears all copies of, for example, the consumed-credit counts, so the arbiter grants beyond
        the credits and a receive buffer overruns.
      - serious
-     - Not fixed. Three reset nets, one per copy, are needed. The limit is stated in the architecture document
-       and listed in the README.
-     - none
+     - Fixed. Each copy has its own reset net from its own synchronizer, the three release at the same edge,
+       and payload registers have no reset (rows V1 to V5).
+     - ``tmr_reg``, ``reset_sync``, synthesis summary (reset nets)
    * - F4
      - The memory table, the stream bridge section, the test descriptions and the README still described
        64-entry receive buffers and a 16-beat ingress buffer in macros.
@@ -346,3 +346,50 @@ on a reused slot, and the counting of one upset by several decoders, and found t
      - minor
      - Documents updated (Loss and sessions, the sideband cause field, Upset protection).
      - documents
+
+Reset trees
+-----------
+
+The reset trees (one net per copy, a voted net for plain counters, no reset on payload registers) were reviewed
+before they were built, with the following findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - V1
+     - Registers without reset start with random bits, so a decoder whose events are not masked counts phantom
+       corrections and uncorrectable words after each reset and sets the sticky loss bit. In a netlist started
+       from unknown values the payload pins are unknown after reset.
+     - serious
+     - Every decoder qualifies its events with the voted valid, count or pointer of the word it checks (every
+       instance was checked). The interface specification states that the payload pins may carry any value
+       while their valid is low.
+     - ``top_train_ms``, ``top_train_s4`` (random start state, no decoder event after training), ``flit``
+   * - V2
+     - Plain statistics counters on one copy's net are all cleared by one upset in that copy of the
+       synchronizer, including the counters that should record it.
+     - serious
+     - Statistics counters, event pulses that feed them and the mismatch flops of the link state machine are
+       cleared by the voted net.
+     - synthesis summary (flops on ``voted_n``), ``tmr_reg``
+   * - V4
+     - Nothing times the release of three separately buffered nets, so a late net keeps its copies in reset a
+       cycle longer, and two late nets at one register keep its vote in reset, which loses an access in the
+       first cycle after reset.
+     - minor
+     - Recovery and removal must be timed on every net at both corners after clock-tree synthesis, which the
+       architecture document requires. The synchronizer releases the three nets at the same edge.
+     - ``reset_sync``, ``tmr_reg`` (one net a cycle late); the timing after clock-tree synthesis has not been run
+   * - V5
+     - A transient on ``rst_n`` before it branches to the three synchronizers clears all of them and resets the
+       die in mid-traffic.
+     - minor
+     - Stated as a limit in the interface specification. It is a reset of the die, which the far die signals
+       as a peer reset and loss.
+     - ``top_reset_die_ms``, ``top_reset_die_s4``

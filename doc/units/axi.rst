@@ -404,7 +404,11 @@ beat is taken and raises the loss in the next cycle.
      - 1
      - one-cycle loss event for the link state machine
 
-All three outputs are registered. Events in one cycle give one pulse.
+All three outputs are registered. Events in one cycle give one pulse. The
+correction and uncorrectable flops of the subordinate bridge only feed the
+counters and are cleared by ``voted_n``. The registers and arrays below have no
+reset, and every decoder on them counts only under the voted valid or pointer
+of its word.
 
 .. list-table:: Plain payload registers and arrays
    :header-rows: 1
@@ -684,6 +688,10 @@ loaded into the bypass register, and the head is taken from there. The head
 is corrected to find uncorrectable words and to read the burst length, and
 the corrected code words are loaded into the output registers. The pins are
 driven by decoders on those registers.
+
+The code registers and arrays of the manager bridge have no reset. The AR, AW
+and W decoders count only at the port handshake, and the head decoders only
+while the voted head valid is set.
 
 A single error is counted once on ``br_reg_corrected``, by the first decoder of
 the bridge that sees it, as listed below. The words after that decoder are

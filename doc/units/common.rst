@@ -5,7 +5,27 @@ The common unit contains the building blocks that the other units share: the
 CRC-32 update, the SECDED codec, the FIFO, the synchronizers and the RAM
 wrappers. Every block is parameterized and has no knowledge of the protocol.
 The shared package ``ptd_pkg``, the TMR voter and the TMR register are also
-placed in ``rtl/common`` and are described with the link state machine.
+placed in ``rtl/common`` and are described with the link state machine, except
+for the reset nets of the TMR register, which are given below.
+
+TMR register
+------------
+
+``ptd_tmr_reg`` takes the four reset nets of ``ptd_pkg::rst_tree_t`` on
+``rst_n``. Copy ``k`` is cleared to ``RESET`` only by ``copy_n[k]``, in a
+process of its own, and ``voted_n`` is not used. A transient that holds one net
+low for ``n`` clock periods leaves ``q`` unchanged, and ``mismatch[k]`` is high
+at ``n + 1`` edges when the register holds a value other than ``RESET``, and at
+none otherwise. When one net is released a cycle after the other two, ``q``
+follows the two released copies, and the late copy differs from the vote for
+one cycle if the register loads a value other than ``RESET`` at the first edge.
+
+The unit test ``tmr_reg`` holds a value and pulses each net alone for one, two
+and three periods, pulses each net over a held ``RESET``, pulses ``voted_n``,
+releases each net a cycle late after a full reset with a load at the first
+edge, and then pulses random nets for 200 transients while the register loads
+random values. ``q`` is compared with a plain reference register at every edge
+and the mismatch cycles of each copy with the counts above.
 
 CRC-32 update
 -------------
@@ -149,14 +169,21 @@ A push while full or a pop while empty is a protocol error of the user. The
 FIFO ignores such a request and the checker reports it. A push and a pop in
 the same cycle are both carried out when neither is an error. A full FIFO
 cannot accept a push in the cycle of a pop, and an empty FIFO cannot pass a
-pushed word through in the same cycle. The storage flops are not reset, only
-the pointers and the count are.
+pushed word through in the same cycle. The storage flops have no reset. The
+pointers and the count are control state and are held in one ``ptd_tmr_reg``,
+whose copies are cleared by their own reset nets, and ``mismatch`` is high in a
+cycle in which a copy differs from the vote. Neither build instantiates the
+FIFO at present.
 
 Synchronizers
 -------------
 
 ``ptd_sync`` passes each bit of ``async_in`` through ``STAGES`` flops (at
-least two) that reset to zero. The bits are synchronized independently, so a
+least two) that reset to zero. They are cleared by ``voted_n`` and are not
+voted, because a voter between the stages would take part of the cycle that
+metastability needs to settle, and three copies could resolve one change in
+different cycles. An upset of a stage is a one-cycle glitch of the input, which
+the user of the synchronized bit must tolerate in any case. The bits are synchronized independently, so a
 multi-bit value is only safe when at most one bit changes at a time, or when
 it is held stable for longer than the synchronizer delay and qualified by a
 synchronized flag.
@@ -225,7 +252,9 @@ RAM wrappers
 
 All RAMs of the design are instantiated through two wrappers. Read data
 appears one cycle after the address is presented and is held until the next
-read of the same port.
+read of the same port. The wrappers have no reset. Their words are SECDED code
+words whose validity is held by voted pointers and counts in the user, and a
+RAM macro cannot be cleared.
 
 .. list-table::
    :header-rows: 1

@@ -564,36 +564,52 @@ which pulses for one cycle for every upset copy.
 The unit holds 355 voted bits (1,065 flops), of which 132 are in the four
 receive buffers. The flops below stay plain. The payload registers hold
 (72,64) code words, and an upset in one is corrected by the next decoder on
-the path. The event pulses only feed counters.
+the path. They have no reset and load only under an explicit enable, and their
+words are used only where a voted count, valid or write strobe says that they
+are live (the packer's count, the unpacker's input valid and entry write, the
+buffer's output count). The event pulses only feed counters and are cleared by
+``voted_n``.
 
 .. list-table:: Plain flops
    :header-rows: 1
-   :widths: 35 15 50
+   :widths: 32 12 12 44
 
    * - Register
      - Bits
+     - Reset
      - Contents
    * - packer ``residue_q``
      - 1,008
+     - none
      - 14 code words waiting for the flit (headers, beats, flag qwords)
    * - unpacker ``in_payload_q``
      - 288
+     - none
      - received beat, four code words
    * - unpacker ``assembly_q``
      - 288
+     - none
      - partial beat being assembled, four code words
    * - unpacker ``entry_data_q``, ``entry_flag_q``
      - 360
+     - none
      - data and flag code words of the completed entry
    * - unpacker ``up_reg_corrected``
      - 1
+     - ``voted_n``
      - header correction pulse
    * - buffer ``out_q``
-     - 2 x 385
+     - 2 x 383
+     - none
      - output stage entries (data, flag and tag code words)
    * - buffer ``vb_reg_corrected``, ``vb_reg_uncorrectable``
      - 2
+     - ``voted_n``
      - decoder event pulses for the counters
+
+The output stage holds the code words of an entry (``ptd_pkg::rx_code_entry_t``)
+and no bad marks. The marks of both entries live only in the voted ``u_bad``,
+and ``vb_br_entry`` takes them from there.
 
 Payload code
 ~~~~~~~~~~~~

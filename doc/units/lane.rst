@@ -370,7 +370,9 @@ needs and nothing else.
 The lane words stay in plain flops, because they are covered by the flit CRC.
 An upset in one of them fails the CRC of its flit, which is then replayed.
 During training the same upset looks like a bit error on one lane, which the
-aligner and the lane test already tolerate.
+aligner and the lane test already tolerate. ``phy_data_q`` drives the pins and
+is cleared by ``voted_n``, so ``phy_tx_data`` is zero in reset. The other lane
+words have no reset.
 
 .. list-table:: Plain flops
    :header-rows: 1

@@ -80,7 +80,11 @@ The message bits stay in plain flops, because the CRC-8 covers them. An upset
 in ``tx_shift_q``, the ``sb_tx_data`` flop, ``rx_shift_q`` or
 ``phy_eng_rx_msg`` before its check gives a CRC error, and the message is
 dropped and repeated. The state machine reads ``sb_lf_rx_msg`` only with
-``sb_lf_rx_valid``. The two flops of each pin in ``ptd_sync`` also stay plain.
+``sb_lf_rx_valid``. These flops are cleared by ``voted_n``, so a transient on
+one copy net leaves a message in flight alone. A message cleared by
+``voted_n`` fails its CRC, because the CRC-8 starts from all ones. The two
+flops of each pin in ``ptd_sync`` also stay plain and are cleared by
+``voted_n``.
 A two-flop synchronizer is a standard cell pattern whose flops must sit next to
 each other without logic between them, so that metastability has the whole
 cycle to settle, and a voter would take part of that time. An upset in one of
@@ -458,6 +462,12 @@ in one core never reaches a register. ``fsm_reg_tmr_mismatch`` is the OR of
 both voters' per-copy mismatch flags, registered, so it pulses one cycle after
 the upset. The registers carry ``keep`` and the core
 instances ``keep_hierarchy``, so synthesis must not merge the copies.
+
+Register ``copyk_q`` is cleared only by reset net ``copy_n[k]``. A transient on
+one net clears one copy, which the other two outvote, and the copy loads the
+voted next state at the first edge after its net rises. The mismatch flop
+behind the voters is cleared by ``voted_n``, so such a transient is counted and
+not lost.
 
 Assertions
 ----------

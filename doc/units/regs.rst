@@ -312,7 +312,8 @@ copy is repaired at the next edge.
      - ``irq``
 
 The 22 counters (704 flops) are plain, because an upset there changes a statistic and nothing that the link
-does. PRDATA and PSLVERR are combinational. The voted registers take 237 flops.
+does. They are cleared by ``voted_n``, so a transient on one copy net, which the mismatch counters must record,
+leaves them alone. PRDATA and PSLVERR are combinational. The voted registers take 237 flops.
 
 A mismatch of any copy of these registers is ORed with ``ev_reg_count[CNT_UPSET]`` and
 ``ev_reg_err[ERR_UPSET]``, so ``CNT_UPSET`` counts the cycles in which a copy anywhere outside the link state

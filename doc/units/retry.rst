@@ -612,6 +612,12 @@ The following flops stay plain.
      - 3
      - statistics pulses that feed only counters
 
+The code word flops have no reset and are read only under a voted valid or
+pointer. The output beat, the CRC states and the statistics pulses are cleared
+by ``voted_n``. The reset value of the transmitter's beat and CRC state is the
+first beat of an IDLE flit with its CRC, so the first flit after reset needs no
+special case, and a transient on one copy net does not touch them.
+
 An upset in a code word flop is corrected by the next decoder, which is the
 transmitter's for the read queue, the unpacker's for the receiver, and a
 later scrub read or replay for a write-back word. An upset in the packer's

@@ -359,7 +359,8 @@ mismatch of any copy raises ``br_reg_mismatch`` for that cycle.
      - 2
      - dropping to the next start of packet, bad data qword in the open packet
 
-The loss event and correction flops are plain, because they only feed the counters.
+The loss event and correction flops are plain, because they only feed the counters, and are cleared by
+``voted_n``. The output and skid code registers have no reset.
 
 Payload code
 ~~~~~~~~~~~~
