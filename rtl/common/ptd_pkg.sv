@@ -91,6 +91,12 @@ package ptd_pkg;
   // counters
   localparam int unsigned COUNT_W = 32;
 
+  // reset nets, copy_n[k] clears copy k of every voted register, voted_n the plain counters
+  typedef struct packed {
+    logic       voted_n;
+    logic [2:0] copy_n;
+  } rst_tree_t;
+
   // flit header
   typedef enum logic [1:0] {
     FLIT_IDLE  = 2'd0,
@@ -218,6 +224,13 @@ package ptd_pkg;
     logic         data_bad;
     logic         tag_bad;
   } rx_entry_t;
+
+  // the code words of an entry alone, as a buffer's output stage holds them
+  typedef struct packed {
+    beat_code_t   data;
+    qword_code_t  flag;
+    rx_tag_code_t tag;
+  } rx_code_entry_t;
 
   // segment chosen by the arbiter, handed to the packer
   typedef struct packed {
