@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
 # synth.sh TOP FILE_LIST OUT_DIR: full-size synthesis of one build for IHP SG13G2 and its summary
+# SYNTH_THREADS sets the thread count (2), since the machine is shared
 set -u
 top=$1
 file_list=$2
@@ -13,7 +14,7 @@ rm -rf "$out"
 mkdir -p "$out"
 start=$(date +%s)
 if ! gatesyn --run-record "$out/run.json" tools/synth.tcl "$top" "$file_list" syn/ptd.sdc "$out" \
-    "$(nproc)" >"$out/synth.log" 2>&1; then
+    "${SYNTH_THREADS:-2}" >"$out/synth.log" 2>&1; then
   tail -n 30 "$out/synth.log"
   echo "FAIL synthesis of $top, log in $out/synth.log"
   exit 1
