@@ -26,6 +26,12 @@ if grep -E "\[SDC-00(2|6)\]" "$out/synth.log"; then
   exit 1
 fi
 
+# wires must come from the technology LEF, never from the library's wire load model
+if grep -E "\[SDC-007\] wires go by the wire load model" "$out/synth.log"; then
+  echo "FAIL wires were taken from the wire load model, not from the technology LEF"
+  exit 1
+fi
+
 export SYNTH_WALL_S=$(($(date +%s) - start))
 python3 tools/synth_report.py "$out" "$top" "$file_list" "$std_lib" \
   "$kit"/sg13g2_sram/lib/*_slow_1p08V_125C.lib

@@ -214,6 +214,9 @@ for line in (out / "setup_ends.rpt").read_text().splitlines():
         errors.append(f"setup_ends.rpt: unread line: {line.strip()}")
 if not worst or not total or len(ends) < 10:
     errors.append("setup slack or the worst ten paths were not read")
+figures = re.search(r"wire_per_sink (\S+) wire_per_um (\S+)", (out / "estimate.rpt").read_text())
+if not figures:
+    errors.append("estimate.rpt: wire figures of the LEF not read")
 latest = re.findall(r"^Path from (\S+) to (\S+): starts at \S+, arrives at \S+, "
                     r"is needed at \S+, slack (\S+)$", (out / "estimate.rpt").read_text(), re.M)
 if not latest:
@@ -222,6 +225,8 @@ lines += ["", "setup timing",
           f"  layout estimate    {verdict.group(1) if verdict else 'none'}",
           f"  netlist, ideal clock and fan-out wires: worst {worst.group(1) if worst else '?'} ns,"
           f" total {total.group(1) if total else '?'} ns",
+          f"  wires of the technology LEF: {figures.group(1) if figures else '?'} fF per sink,"
+          f" {figures.group(2) if figures else '?'} fF per um",
           "", "latest paths by the layout estimate, of each kind (register or port to register or port)",
           "   slack  start -> end"]
 for start, end, slack in sorted(latest, key=lambda path: float(path[2])):
