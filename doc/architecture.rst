@@ -219,8 +219,11 @@ check bits sit above the data in a 72-bit word (``qword_code_t``), and a beat is
   and sends the corrected data.
 * The retry receiver encodes each qword beside its CRC step and holds codes until the CRC is known. The flit
   header is held in a voted register.
-* The unpacker parses corrected copies of the segment headers and passes the codes of data and flag qwords on.
-  It encodes the implied flag qword of a segment without flags, and the entry's tag.
+* The unpacker decodes every qword of a beat in a stage of its own and parses the segment headers from the
+  corrected copies in the next cycle. The fields of the copies that the parse reads lie outside the code, so
+  they are held in voted registers (``ptd_tmr_reg``), and a single upset there is outvoted and counted. The
+  unpacker passes the codes of data and flag qwords on, and encodes the implied flag qword of a segment
+  without flags and the entry's tag.
 * The side fields of a receive-buffer entry (start and end of packet, valid bytes, ID, kind, abort mark) form a
   tag (``rx_tag_t``). The tag is zero-extended to 64 bits and encoded with the same code, and only its eight
   check bits are stored beside it. A syndrome that names a bit outside the tag is uncorrectable.

@@ -157,11 +157,14 @@ Parsing
 ~~~~~~~
 
 ``rr_up_payload`` arrives as four code words and is registered first. In the
-next cycle the valid qwords of the beat (4, or qwords 0 to 2 of beat 3) pass
-through four copies of the parse step, in qword order. Each of the four code
-words is decoded into a copy in parallel, and the header phase works on the
-corrected copy. Data and flag qwords are passed on as the received code
-words. The parser has three phases.
+next cycle, the decode stage, each of the four code words is decoded into a
+corrected copy in parallel. The stage registers the code words beside the
+fields of each copy that the parse reads: the decoder's single and double
+error flags, whether the copy is zero, and the segment header fields. In the
+cycle after that the valid qwords of the beat (4, or qwords 0 to 2 of beat 3)
+pass through four copies of the parse step, in qword order. The header phase
+works on the registered fields of the corrected copy, and data and flag qwords
+are passed on as the received code words. The parser has three phases.
 
 .. list-table:: Unpacker parse phases
    :header-rows: 1
@@ -219,7 +222,8 @@ Its fields are set as follows.
 
 The entry is registered, and ``up_vb_write`` is one-hot on the segment's
 channel in the following cycle. A received beat therefore reaches the buffer
-write port two cycles after it is presented. The write is suppressed in the
+write port three cycles after it is presented (input register, decode stage
+and entry register). The write is suppressed in the
 cycle of ``fsm_cut``, so an entry that completes just before the cut is
 dropped along with the partial segment.
 
@@ -227,7 +231,8 @@ Header errors
 ~~~~~~~~~~~~~
 
 A single error in a qword parsed in the header phase (a header or padding)
-is corrected in the copy, and ``up_reg_corrected`` pulses one cycle later.
+is corrected in the copy, and ``up_reg_corrected`` pulses in the cycle after
+the parse.
 It pulses once per beat, however many qwords of the beat were corrected.
 
 A double error in such a qword leaves the segment boundaries unknown. The
@@ -530,6 +535,15 @@ which pulses for one cycle for every upset copy.
    * - ``u_flit_unpacker.u_in_state``
      - 3
      - input valid and beat index
+   * - ``u_flit_unpacker.u_decode_valid``
+     - 4
+     - valid qwords of the beat in the decode stage
+   * - ``u_flit_unpacker.u_decode_fields``
+     - 96
+     - for each qword of the decode stage, the single and double error flags
+       of its decoder, a zero flag of the corrected copy and the header
+       fields that the parse takes (``vc``, ``sop``, ``eop``, ``len``,
+       ``last_bytes``, ``flags``, ``kind``, ``id``)
    * - ``u_flit_unpacker.u_parse``
      - 30
      - halt bit (loss request), parse phase, assembly slot (flag-qword
@@ -561,10 +575,16 @@ which pulses for one cycle for every upset copy.
      - 4
      - data and tag damage marks of the two output stage entries
 
-The unit holds 355 voted bits (1,065 flops), of which 132 are in the four
+The unit holds 455 voted bits (1,365 flops), of which 132 are in the four
 receive buffers. The flops below stay plain. The payload registers hold
 (72,64) code words, and an upset in one is corrected by the next decoder on
 the path. The event pulses only feed counters.
+
+The decoded fields of the decode stage lie outside the code, because they are
+taken from the corrected copy, so they are voted. A single upset there is
+outvoted and counted as a mismatch, and never changes the parse. The code
+words of the decode stage are plain, and a header or padding code word there
+is not read again.
 
 .. list-table:: Plain flops
    :header-rows: 1
@@ -579,6 +599,10 @@ the path. The event pulses only feed counters.
    * - unpacker ``in_payload_q``
      - 288
      - received beat, four code words
+   * - unpacker ``decode_payload_q``
+     - 288
+     - the same beat in the decode stage, without reset, because only
+       qwords that ``u_decode_valid`` marks are read
    * - unpacker ``assembly_q``
      - 288
      - partial beat being assembled, four code words
@@ -616,8 +640,9 @@ are made.
        the zero code word.
    * - unpacker
      - Passes data and flag codes from ``rr_up_payload`` to
-       ``up_vb_entry``. Decodes copies of every valid qword and parses
-       headers and padding from the corrected copy. Encodes the implied flag
+       ``up_vb_entry``. Decodes copies of every valid qword in the decode
+       stage, votes the fields that the parse reads, and parses headers and
+       padding from them. Encodes the implied flag
        qword from the voted segment state and the tag check bits from the
        voted tag register.
    * - receive buffer
@@ -646,10 +671,9 @@ A flagged entry then follows the rules of the section on uncorrectable
 entries. A code word that leaves the packer with an error is decoded by the
 retry transmitter, and one that leaves the output stage by the bridge.
 
-Note that the header decoder lies in series with the four parse steps of the
-unpacker, because a header must be parsed from its corrected value. The
-input register and the parse state are both registers, so the path starts
-at a flop.
+The header decoders and the four parse steps of the unpacker sit in separate
+cycles, because together they do not fit one cycle. The parse starts from
+the voted fields of the decode stage and the voted parse state.
 
 Assertions
 ----------

@@ -244,6 +244,8 @@
     `TB_UPSET_SITE(UnitUnpacker, 2, u_link_core.u_flit_unpacker.u_write)
     `TB_UPSET_SITE(UnitUnpacker, 3, u_link_core.u_flit_unpacker.u_tag)
     `TB_UPSET_SITE(UnitUnpacker, 4, u_link_core.u_flit_unpacker.u_credit_report.u_state)
+    `TB_UPSET_SITE(UnitUnpacker, 5, u_link_core.u_flit_unpacker.u_decode_valid)
+    `TB_UPSET_SITE(UnitUnpacker, 6, u_link_core.u_flit_unpacker.u_decode_fields)
 
     `TB_UPSET_SITE(UnitRegs, 0, u_link_core.u_regs.u_ready_reg)
     `TB_UPSET_SITE(UnitRegs, 1, u_link_core.u_regs.u_ctrl_reg)

@@ -57,6 +57,16 @@ module ptd_flit_unpacker
     logic [FLIT_BEAT_W-1:0] beat_idx;
   } input_state_t;
 
+  // what the parse reads of the corrected copy of one qword
+  typedef struct packed {
+    logic      corrected;
+    logic      uncorrectable;
+    logic      nonzero;
+    open_seg_t seg;
+  } qword_fields_t;
+
+  typedef qword_fields_t [QWORDS_PER_BEAT-1:0] beat_fields_t;
+
   // verilator lint_off UNUSEDSIGNAL // the valid and reserved bits are not kept
   function automatic open_seg_t open_fields(seg_hdr_t header);
     open_seg_t fields;
@@ -87,8 +97,13 @@ module ptd_flit_unpacker
   logic         [    FLIT_BEAT_W-1:0]              in_beat_idx_q;
   logic         [QWORDS_PER_BEAT-1:0]              lane_valid;
   logic         [QWORDS_PER_BEAT-1:0][QWORD_W-1:0] lane_copy;
-  logic         [QWORDS_PER_BEAT-1:0]              lane_single;
-  logic         [QWORDS_PER_BEAT-1:0]              lane_double;
+  beat_fields_t                                    fields_d;
+  logic         [QWORDS_PER_BEAT-1:0]              decode_valid_d;
+  logic         [QWORDS_PER_BEAT-1:0]              decode_valid_q;
+  beat_fields_t                                    decode_fields_q;
+  beat_code_t                                      decode_payload_q;
+  logic         [                2:0]              decode_valid_mismatch;
+  logic         [                2:0]              decode_fields_mismatch;
 
   logic                                            halt_q;
   logic                                            halt_d;
@@ -160,14 +175,49 @@ module ptd_flit_unpacker
     end
   end
 
-  // decoded copies for the header and padding tests, the code words go on unchanged
+  // decode stage, the code words go on unchanged
   for (genvar lane = 0; lane < QWORDS_PER_BEAT; lane++) begin : g_decode
     ptd_secded_dec u_dec (
         .code  (in_payload_q[lane]),
         .data  (lane_copy[lane]),
-        .single(lane_single[lane]),
-        .double(lane_double[lane])
+        .single(fields_d[lane].corrected),
+        .double(fields_d[lane].uncorrectable)
     );
+
+    assign fields_d[lane].nonzero = lane_copy[lane] != '0;
+    assign fields_d[lane].seg     = open_fields(seg_hdr_t'(lane_copy[lane]));
+  end
+
+  // decode stage registers
+  assign decode_valid_d = lane_valid & {QWORDS_PER_BEAT{!fsm_cut}};
+
+  ptd_tmr_reg #(
+      .WIDTH(QWORDS_PER_BEAT)
+  ) u_decode_valid (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (1'b1),
+      .d       (decode_valid_d),
+      .q       (decode_valid_q),
+      .mismatch(decode_valid_mismatch)
+  );
+
+  // the decoded fields are outside the code, so they are voted
+  ptd_tmr_reg #(
+      .WIDTH($bits(beat_fields_t))
+  ) u_decode_fields (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (in_valid_q),
+      .d       (fields_d),
+      .q       (decode_fields_q),
+      .mismatch(decode_fields_mismatch)
+  );
+
+  always_ff @(posedge clk) begin
+    if (in_valid_q) begin
+      decode_payload_q <= in_payload_q;
+    end
   end
 
   // an entry needs four qwords after the previous one, so at most one completes per beat and it uses the
@@ -200,16 +250,16 @@ module ptd_flit_unpacker
     complete_tag.abort      = 1'b0;
 
     for (int lane = 0; lane < QWORDS_PER_BEAT; lane++) begin
-      if (lane_valid[lane] && !halt_d) begin
+      if (decode_valid_q[lane] && !halt_d) begin
         unique case (phase_d)
           PARSE_HEADER: begin
             // an uncorrectable header leaves the segment boundaries unknown, so parsing stops until the cut
-            if (lane_double[lane]) begin
+            if (decode_fields_q[lane].uncorrectable) begin
               halt_d = 1'b1;
             end else begin
-              header_corrected = header_corrected || lane_single[lane];
-              if (lane_copy[lane] != '0) begin
-                seg_d = open_fields(seg_hdr_t'(lane_copy[lane]));
+              header_corrected = header_corrected || decode_fields_q[lane].corrected;
+              if (decode_fields_q[lane].nonzero) begin
+                seg_d = decode_fields_q[lane].seg;
                 header_bad = header_bad || seg_d.len == '0 || seg_d.len > SEG_LEN_W'(MAX_SEG_BEATS);
                 beats_left_d = seg_d.len;
                 slot_d = '0;
@@ -218,7 +268,7 @@ module ptd_flit_unpacker
             end
           end
           PARSE_DATA: begin
-            assembly_d[slot_d] = in_payload_q[lane];
+            assembly_d[slot_d] = decode_payload_q[lane];
             if (slot_d == BEAT_SLOT_W'(QWORDS_PER_BEAT - 1)) begin
               if (seg_d.flags) begin
                 phase_d = PARSE_FLAG;
@@ -235,7 +285,7 @@ module ptd_flit_unpacker
           PARSE_FLAG: begin
             complete       = 1'b1;
             complete_count = complete_count + 2'd1;
-            complete_flag  = in_payload_q[lane];
+            complete_flag  = decode_payload_q[lane];
             complete_data  = assembly_d;
             beats_left_d   = beats_left_d - SEG_LEN_W'(1);
             phase_d        = (beats_left_d == '0) ? PARSE_HEADER : PARSE_DATA;
@@ -282,7 +332,7 @@ module ptd_flit_unpacker
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       assembly_q <= '0;
-    end else if (in_valid_q) begin
+    end else if (decode_valid_q[0]) begin
       assembly_q <= assembly_d;
     end
   end
@@ -363,6 +413,14 @@ module ptd_flit_unpacker
       .cr_reg_mismatch(cr_reg_mismatch)
   );
 
-  assign up_reg_mismatch = |{in_mismatch, parse_mismatch, write_mismatch, tag_mismatch, cr_reg_mismatch};
+  assign up_reg_mismatch = |{
+    in_mismatch,
+    decode_valid_mismatch,
+    decode_fields_mismatch,
+    parse_mismatch,
+    write_mismatch,
+    tag_mismatch,
+    cr_reg_mismatch
+  };
 
 endmodule

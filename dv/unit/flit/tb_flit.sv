@@ -252,7 +252,7 @@ module tb_flit;
   int unsigned errors = 0;
 
   // upsets in one copy of a voted register
-  localparam int unsigned UPSET_REGISTERS = 31;
+  localparam int unsigned UPSET_REGISTERS = 33;
   localparam int unsigned UNITS = 3 + NUM_VC;
 
   logic        [`TB_UPSET_MAX_W-1:0] tb_upset_word;
@@ -267,8 +267,8 @@ module tb_flit;
   function automatic int unsigned unit_of(int unsigned register);
     if (register < 5) return 0;
     if (register < 6) return 1;
-    if (register < 11) return 2;
-    return 3 + (register - 11) / 5;
+    if (register < 13) return 2;
+    return 3 + (register - 13) / 5;
   endfunction
 
   task automatic upset(int unsigned register, int unsigned copy, int unsigned position);
@@ -284,25 +284,27 @@ module tb_flit;
       8: `TB_UPSET(u_flit_unpacker.u_write, copy, position)
       9: `TB_UPSET(u_flit_unpacker.u_tag, copy, position)
       10: `TB_UPSET(u_flit_unpacker.u_credit_report.u_state, copy, position)
-      11: `TB_UPSET(g_buffer[0].u_rx_vc_buffer.u_wr_ptr, copy, position)
-      12: `TB_UPSET(g_buffer[0].u_rx_vc_buffer.u_rd_ptr, copy, position)
-      13: `TB_UPSET(g_buffer[0].u_rx_vc_buffer.u_freed, copy, position)
-      14: `TB_UPSET(g_buffer[0].u_rx_vc_buffer.u_control, copy, position)
-      15: `TB_UPSET(g_buffer[0].u_rx_vc_buffer.u_bad, copy, position)
-      16: `TB_UPSET(g_buffer[1].u_rx_vc_buffer.u_wr_ptr, copy, position)
-      17: `TB_UPSET(g_buffer[1].u_rx_vc_buffer.u_rd_ptr, copy, position)
-      18: `TB_UPSET(g_buffer[1].u_rx_vc_buffer.u_freed, copy, position)
-      19: `TB_UPSET(g_buffer[1].u_rx_vc_buffer.u_control, copy, position)
-      20: `TB_UPSET(g_buffer[1].u_rx_vc_buffer.u_bad, copy, position)
-      21: `TB_UPSET(g_buffer[2].u_rx_vc_buffer.u_wr_ptr, copy, position)
-      22: `TB_UPSET(g_buffer[2].u_rx_vc_buffer.u_rd_ptr, copy, position)
-      23: `TB_UPSET(g_buffer[2].u_rx_vc_buffer.u_freed, copy, position)
-      24: `TB_UPSET(g_buffer[2].u_rx_vc_buffer.u_control, copy, position)
-      25: `TB_UPSET(g_buffer[2].u_rx_vc_buffer.u_bad, copy, position)
-      26: `TB_UPSET(g_buffer[3].u_rx_vc_buffer.u_wr_ptr, copy, position)
-      27: `TB_UPSET(g_buffer[3].u_rx_vc_buffer.u_rd_ptr, copy, position)
-      28: `TB_UPSET(g_buffer[3].u_rx_vc_buffer.u_freed, copy, position)
-      29: `TB_UPSET(g_buffer[3].u_rx_vc_buffer.u_control, copy, position)
+      11: `TB_UPSET(u_flit_unpacker.u_decode_valid, copy, position)
+      12: `TB_UPSET(u_flit_unpacker.u_decode_fields, copy, position)
+      13: `TB_UPSET(g_buffer[0].u_rx_vc_buffer.u_wr_ptr, copy, position)
+      14: `TB_UPSET(g_buffer[0].u_rx_vc_buffer.u_rd_ptr, copy, position)
+      15: `TB_UPSET(g_buffer[0].u_rx_vc_buffer.u_freed, copy, position)
+      16: `TB_UPSET(g_buffer[0].u_rx_vc_buffer.u_control, copy, position)
+      17: `TB_UPSET(g_buffer[0].u_rx_vc_buffer.u_bad, copy, position)
+      18: `TB_UPSET(g_buffer[1].u_rx_vc_buffer.u_wr_ptr, copy, position)
+      19: `TB_UPSET(g_buffer[1].u_rx_vc_buffer.u_rd_ptr, copy, position)
+      20: `TB_UPSET(g_buffer[1].u_rx_vc_buffer.u_freed, copy, position)
+      21: `TB_UPSET(g_buffer[1].u_rx_vc_buffer.u_control, copy, position)
+      22: `TB_UPSET(g_buffer[1].u_rx_vc_buffer.u_bad, copy, position)
+      23: `TB_UPSET(g_buffer[2].u_rx_vc_buffer.u_wr_ptr, copy, position)
+      24: `TB_UPSET(g_buffer[2].u_rx_vc_buffer.u_rd_ptr, copy, position)
+      25: `TB_UPSET(g_buffer[2].u_rx_vc_buffer.u_freed, copy, position)
+      26: `TB_UPSET(g_buffer[2].u_rx_vc_buffer.u_control, copy, position)
+      27: `TB_UPSET(g_buffer[2].u_rx_vc_buffer.u_bad, copy, position)
+      28: `TB_UPSET(g_buffer[3].u_rx_vc_buffer.u_wr_ptr, copy, position)
+      29: `TB_UPSET(g_buffer[3].u_rx_vc_buffer.u_rd_ptr, copy, position)
+      30: `TB_UPSET(g_buffer[3].u_rx_vc_buffer.u_freed, copy, position)
+      31: `TB_UPSET(g_buffer[3].u_rx_vc_buffer.u_control, copy, position)
       default: `TB_UPSET(g_buffer[3].u_rx_vc_buffer.u_bad, copy, position)
     endcase
   endtask
@@ -389,13 +391,14 @@ module tb_flit;
   endtask
 
   // payload flips, one code word at a time on each side so that every flip is seen once
-  localparam int unsigned PAYLOAD_TARGETS = 5 + 2 * NUM_VC;
+  localparam int unsigned PAYLOAD_TARGETS = 6 + 2 * NUM_VC;
   localparam int unsigned PAYLOAD_TIMEOUT = 5000;
   localparam int unsigned FLAG_BITS = AXI_STRB_W + 3;
 
   typedef enum int {
     TARGET_RESIDUE,
     TARGET_INPUT,
+    TARGET_DECODE,
     TARGET_ASSEMBLY,
     TARGET_ENTRY_DATA,
     TARGET_ENTRY_FLAG,
@@ -572,6 +575,25 @@ module tb_flit;
         tb_beat_word[slot][flip_position] = ~tb_beat_word[slot][flip_position];
         force u_flit_unpacker.in_payload_q = tb_beat_word;
         #1 release u_flit_unpacker.in_payload_q;
+        done = 1'b1;
+      end
+      TARGET_DECODE: begin
+        // the lanes that the parse is sure to take as data or flag: the rest of the beat being assembled
+        if (!u_flit_unpacker.decode_valid_q[0] || u_flit_unpacker.halt_q) return;
+        if (int'(u_flit_unpacker.phase_q) == PHASE_FLAG) lanes = 1;
+        else if (int'(u_flit_unpacker.phase_q) == PHASE_DATA)
+          lanes = QWORDS_PER_BEAT - u_flit_unpacker.slot_q;
+        else lanes = 0;
+        if (!u_flit_unpacker.decode_valid_q[QWORDS_PER_BEAT-1] && lanes == QWORDS_PER_BEAT)
+          lanes = QWORDS_PER_BEAT - 1;
+        if (lanes == 0) return;
+        slot = $urandom_range(lanes - 1);
+        tb_beat_word = u_flit_unpacker.decode_payload_q;
+        if (int'(u_flit_unpacker.phase_q) == PHASE_FLAG) flip_position = stored_bit();
+        else flip_position = $urandom_range(CODE_W - 1);
+        tb_beat_word[slot][flip_position] = ~tb_beat_word[slot][flip_position];
+        force u_flit_unpacker.decode_payload_q = tb_beat_word;
+        #1 release u_flit_unpacker.decode_payload_q;
         done = 1'b1;
       end
       TARGET_ASSEMBLY: begin
@@ -1200,7 +1222,7 @@ module tb_flit;
     do begin
       @(posedge clk);
       #3;
-    end while (!(u_flit_unpacker.in_valid_q && int'(u_flit_unpacker.phase_q) == 0 &&
+    end while (!(u_flit_unpacker.in_valid_q && int'(u_flit_unpacker.parse_d.phase) == 0 &&
                  u_flit_unpacker.in_payload_q[0][QWORD_W-1:0] != '0));
     header_double_sent = 1'b1;
     lockstep_on = 1'b0;
@@ -1209,7 +1231,7 @@ module tb_flit;
     tb_beat_word[0][41] = ~tb_beat_word[0][41];
     force u_flit_unpacker.in_payload_q = tb_beat_word;
     #1 release u_flit_unpacker.in_payload_q;
-    @(posedge clk);
+    repeat (2) @(posedge clk);
     #2;
     header_checks++;
     if (!up_fsm_loss) fail("no loss request after an uncorrectable header");
