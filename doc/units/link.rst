@@ -451,13 +451,20 @@ decode of the state, so outputs are registered.
 
 Three registers (``copy0_q`` to ``copy2_q``) hold the struct and are voted by
 ``ptd_tmr_voter``. Three instances of ``ptd_link_fsm_core`` compute the next
-state from the voted state and the inputs. Their results are voted again, and
-every register loads the voted next state. An upset in one register is
-therefore outvoted at once and overwritten in the next cycle, and a transient
-in one core never reaches a register. ``fsm_reg_tmr_mismatch`` is the OR of
-both voters' per-copy mismatch flags, registered, so it pulses one cycle after
-the upset. The registers carry ``keep`` and the core
+state from the voted state and the inputs, and each register loads the result
+of its own core. An upset in one register is therefore outvoted at once and
+overwritten in the next cycle, because every core starts from the vote. A
+transient in one core is loaded only by that core's register, where it is
+outvoted in the same way. ``fsm_reg_tmr_mismatch[k]`` is the voter's mismatch
+flag of copy k against the vote, registered, so it pulses one cycle after an
+upset of a register and two cycles after a transient in a core. No mismatch is
+taken from the next-state logic, which keeps the comparison off the longest
+path of the machine. The registers carry ``keep`` and the core
 instances ``keep_hierarchy``, so synthesis must not merge the copies.
+
+The step and watchdog timers are compared with their limits before the
+increment, against the limit less one, which gives the same decisions with the
+adder outside the path into the restart logic.
 
 Assertions
 ----------

@@ -62,11 +62,8 @@ module ptd_link_fsm
   link_fsm_state_t copy0_next;
   link_fsm_state_t copy1_next;
   link_fsm_state_t copy2_next;
-  link_fsm_state_t voted_next;
   logic [LINK_FSM_STATE_W-1:0] voted_q_bits;
-  logic [LINK_FSM_STATE_W-1:0] voted_next_bits;
   logic [2:0] state_mismatch;
-  logic [2:0] next_mismatch;
 
   // vote of the registers
   ptd_tmr_voter #(
@@ -140,29 +137,16 @@ module ptd_link_fsm
       .next_state        (copy2_next)
   );
 
-  // vote of the next states, so a transient in one core is masked too
-  ptd_tmr_voter #(
-      .WIDTH(LINK_FSM_STATE_W)
-  ) u_next_voter (
-      .copy0   (copy0_next),
-      .copy1   (copy1_next),
-      .copy2   (copy2_next),
-      .voted   (voted_next_bits),
-      .mismatch(next_mismatch)
-  );
-
-  assign voted_next = link_fsm_state_t'(voted_next_bits);
-
-  // every copy loads the vote
+  // each copy loads its own core, so a transient in one core shows as a copy mismatch and is outvoted
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       copy0_q <= '0;
       copy1_q <= '0;
       copy2_q <= '0;
     end else begin
-      copy0_q <= voted_next;
-      copy1_q <= voted_next;
-      copy2_q <= voted_next;
+      copy0_q <= copy0_next;
+      copy1_q <= copy1_next;
+      copy2_q <= copy2_next;
     end
   end
 
@@ -171,7 +155,7 @@ module ptd_link_fsm
     if (!rst_n) begin
       fsm_reg_tmr_mismatch <= '0;
     end else begin
-      fsm_reg_tmr_mismatch <= state_mismatch | next_mismatch;
+      fsm_reg_tmr_mismatch <= state_mismatch;
     end
   end
 

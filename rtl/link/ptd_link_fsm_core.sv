@@ -46,6 +46,7 @@ module ptd_link_fsm_core
 
   logic [TIMER_W-1:0] ack_timer_next;
   logic [TIMER_W-1:0] rx_timer_next;
+  logic [TIMER_W-1:0] watchdog_limit;
   logic watchdog_ack;
   logic watchdog_rx;
 
@@ -58,6 +59,7 @@ module ptd_link_fsm_core
   logic attempt_clear;
   logic fresh_training;
   logic cut_event;
+  logic tx_mask_usable;
 
   assign cur = voted_state;
   assign next_state = nxt;
@@ -144,12 +146,16 @@ module ptd_link_fsm_core
   end
 
   // watchdog
+  // the timers are compared before their increment, against the limit less one, to keep the adder off the
+  // path into the restart logic
   always_comb begin
     ack_timer_next = (!rt_fsm_outstanding || rt_fsm_ack_advance) ? '0 :
         saturating_inc(cur.ack_timer);
     rx_timer_next = rr_fsm_good_flit ? '0 : saturating_inc(cur.rx_timer);
-    watchdog_ack = reg_watchdog != '0 && ack_timer_next >= reg_watchdog;
-    watchdog_rx = reg_watchdog != '0 && rx_timer_next >= reg_watchdog;
+    watchdog_limit = reg_watchdog - TIMER_W'(1);
+    watchdog_ack = reg_watchdog != '0 && rt_fsm_outstanding && !rt_fsm_ack_advance &&
+        cur.ack_timer >= watchdog_limit;
+    watchdog_rx = reg_watchdog != '0 && !rr_fsm_good_flit && cur.rx_timer >= watchdog_limit;
   end
 
   // restarts of the training
@@ -198,7 +204,7 @@ module ptd_link_fsm_core
     nxt.ans_type = SB_NONE;
 
     nxt.step_timer = saturating_inc(cur.step_timer);
-    timeout = nxt.step_timer >= step_limit(cur.state);
+    timeout = cur.step_timer >= step_limit(cur.state) - TIMER_W'(1);
     if (cur.state == LINK_ACTIVE) begin
       nxt.ack_timer = ack_timer_next;
       nxt.rx_timer  = rx_timer_next;
@@ -353,10 +359,13 @@ module ptd_link_fsm_core
     if (set_hello && nxt.state != LINK_DISABLED) begin
       nxt.peer_hello = 1'b1;
     end
+    // both lane counts are taken ahead of the choice of mask
+    tx_mask_usable = mask_usable(cur.tx_mask);
     if (!attempt_clear) begin
       if (set_report) begin
         nxt.peer_report = 1'b1;
         nxt.tx_mask = sb_lf_rx_msg.lane_mask;
+        tx_mask_usable = mask_usable(sb_lf_rx_msg.lane_mask);
       end
       if (set_deskew) begin
         nxt.peer_deskew = 1'b1;
@@ -428,7 +437,7 @@ module ptd_link_fsm_core
         nxt.rx_mode = LANE_RX_TEST;
       end
       LINK_LANE_REPORT: begin
-        nxt.tx_mode = (nxt.peer_report && mask_usable(nxt.tx_mask)) ? LANE_TX_LINK : LANE_TX_PRBS;
+        nxt.tx_mode = (nxt.peer_report && tx_mask_usable) ? LANE_TX_LINK : LANE_TX_PRBS;
         nxt.rx_mode = LANE_RX_LINK;
       end
       LINK_DESKEW, LINK_LINK_UP, LINK_ACTIVE: begin
