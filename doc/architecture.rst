@@ -284,7 +284,7 @@ Budgets
    * - credit round trip, PHY at 2 cycles plus 3 words of skew
      - at most 119 cycles, so that it plus one 8-beat segment fits the 127 entries a 128-entry stream buffer
        advertises
-     - measured 56 cycles on average and 65 at worst, from the grant of an entry to the report that returns
+     - measured 57 cycles on average and 66 at worst, from the grant of an entry to the report that returns
        its credit, one stream channel at full rate (``make test``, test ``top_credit_rtt_s4``). Each receive
        buffer is 128 x 304 bits (stream) or 128 x 346 bits (MS) in 10 or 11 dual-port macros of 256 words
        (``RM_IHPSG13_2P_256x32`` and, for a stream buffer, one ``RM_IHPSG13_2P_256x16``), upper half unused.
@@ -307,6 +307,30 @@ Budgets
      - 15.6 ns per cycle
      - ``make synth``: met by the synthesis tool's estimate of the layout, missed by 1.5 ns (MS) and 1.4 ns
        (S4) in timing of the netlist with an ideal clock, see the README
+
+Pipeline stages added for the clock
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Stages added to meet the clock are listed here with the cycles that they add. Throughput stays at one beat per
+cycle in each direction.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - stage
+     - cycles added
+     - effect
+   * - unpacker decode stage
+     - 1
+     - a received beat reaches the receive-buffer write port three cycles after ``rr_up_payload`` instead of
+       two, and ``up_reg_corrected`` and ``up_fsm_loss`` follow the parse one cycle later. The credit round
+       trip grows by the same cycle.
+   * - link state machine, mismatch of a core
+     - 1
+     - a transient in one core is reported in ``fsm_reg_tmr_mismatch`` two cycles after it, once the register
+       of that copy has loaded it. Upsets of a register are reported one cycle after them, as before. No
+       output of the machine changes its timing.
 
 Unit reference
 --------------

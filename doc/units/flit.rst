@@ -450,8 +450,8 @@ cycles of one entry divide as follows.
      - 7 to 10
    * - pop to write into the peer's buffer (packer residue, retry
        transmitter, lanes, PHY, deskew, CRC check of the whole flit,
-       unpacker)
-     - 22
+       unpacker with its decode stage)
+     - 23
    * - write to read by the bridge
      - 3
    * - read to the header that reports the freed count
@@ -475,8 +475,8 @@ covers a round trip of up to 119 cycles with one 8-beat segment.
      - Mean
      - Worst
    * - ``top_credit_rtt_s4``, both directions
-     - 56.0 and 56.1 cycles
-     - 65 cycles (test bound 120)
+     - 57.0 and 56.9 cycles
+     - 66 cycles (test bound 120)
 
 The buffers map onto the dual-port macros of the kit as below. The kit has
 no 128-word dual-port macro, so ``ptd_ram_2p`` uses 256-word macros with the
