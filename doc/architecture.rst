@@ -254,8 +254,11 @@ check bits sit above the data in a 72-bit word (``qword_code_t``), and a beat is
   and sends the corrected data.
 * The retry receiver encodes each qword beside its CRC step and holds codes until the CRC is known. The flit
   header is held in a voted register.
-* The unpacker parses corrected copies of the segment headers and passes the codes of data and flag qwords on.
-  It encodes the implied flag qword of a segment without flags, and the entry's tag.
+* The unpacker decodes every qword of a beat in a stage of its own and parses the segment headers from the
+  corrected copies in the next cycle. The fields of the copies that the parse reads lie outside the code, so
+  they are held in voted registers (``ptd_tmr_reg``), and a single upset there is outvoted and counted. The
+  unpacker passes the codes of data and flag qwords on, and encodes the implied flag qword of a segment
+  without flags and the entry's tag.
 * The side fields of a receive-buffer entry (start and end of packet, valid bytes, ID, kind, abort mark) form a
   tag (``rx_tag_t``). The tag is zero-extended to 64 bits and encoded with the same code, and only its eight
   check bits are stored beside it. A syndrome that names a bit outside the tag is uncorrectable.
@@ -316,7 +319,7 @@ Budgets
    * - credit round trip, PHY at 2 cycles plus 3 words of skew
      - at most 119 cycles, so that it plus one 8-beat segment fits the 127 entries a 128-entry stream buffer
        advertises
-     - measured 56 cycles on average and 65 at worst, from the grant of an entry to the report that returns
+     - measured 57 cycles on average and 66 at worst, from the grant of an entry to the report that returns
        its credit, one stream channel at full rate (``make test``, test ``top_credit_rtt_s4``). Each receive
        buffer is 128 x 304 bits (stream) or 128 x 346 bits (MS) in 10 or 11 dual-port macros of 256 words
        (``RM_IHPSG13_2P_256x32`` and, for a stream buffer, one ``RM_IHPSG13_2P_256x16``), upper half unused.
@@ -339,6 +342,30 @@ Budgets
      - 15.6 ns per cycle
      - ``make synth``: met by the synthesis tool's estimate of the layout, missed by 1.5 ns (MS) and 1.4 ns
        (S4) in timing of the netlist with an ideal clock, see the README
+
+Pipeline stages added for the clock
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Stages added to meet the clock are listed here with the cycles that they add. Throughput stays at one beat per
+cycle in each direction.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - stage
+     - cycles added
+     - effect
+   * - unpacker decode stage
+     - 1
+     - a received beat reaches the receive-buffer write port three cycles after ``rr_up_payload`` instead of
+       two, and ``up_reg_corrected`` and ``up_fsm_loss`` follow the parse one cycle later. The credit round
+       trip grows by the same cycle.
+   * - link state machine, mismatch of a core
+     - 1
+     - a transient in one core is reported in ``fsm_reg_tmr_mismatch`` two cycles after it, once the register
+       of that copy has loaded it. Upsets of a register are reported one cycle after them, as before. No
+       output of the machine changes its timing.
 
 Unit reference
 --------------

@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
 # synth.sh TOP FILE_LIST OUT_DIR: full-size synthesis of one build for IHP SG13G2 and its summary
+# SYNTH_THREADS sets the thread count (2), since the machine is shared
 set -u
 top=$1
 file_list=$2
@@ -13,7 +14,7 @@ rm -rf "$out"
 mkdir -p "$out"
 start=$(date +%s)
 if ! gatesyn --run-record "$out/run.json" tools/synth.tcl "$top" "$file_list" syn/ptd.sdc "$out" \
-    "$(nproc)" >"$out/synth.log" 2>&1; then
+    "${SYNTH_THREADS:-2}" >"$out/synth.log" 2>&1; then
   tail -n 30 "$out/synth.log"
   echo "FAIL synthesis of $top, log in $out/synth.log"
   exit 1
@@ -22,6 +23,12 @@ fi
 # a constraint that matched nothing, or a port left without delays, only warns
 if grep -E "\[SDC-00(2|6)\]" "$out/synth.log"; then
   echo "FAIL syn/ptd.sdc is not applied as written"
+  exit 1
+fi
+
+# wires must come from the technology LEF, never from the library's wire load model
+if grep -E "\[SDC-007\] wires go by the wire load model" "$out/synth.log"; then
+  echo "FAIL wires were taken from the wire load model, not from the technology LEF"
   exit 1
 fi
 

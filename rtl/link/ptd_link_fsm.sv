@@ -62,11 +62,8 @@ module ptd_link_fsm
   link_fsm_state_t copy0_next;
   link_fsm_state_t copy1_next;
   link_fsm_state_t copy2_next;
-  link_fsm_state_t voted_next;
   logic [LINK_FSM_STATE_W-1:0] voted_q_bits;
-  logic [LINK_FSM_STATE_W-1:0] voted_next_bits;
   logic [2:0] state_mismatch;
-  logic [2:0] next_mismatch;
 
   // vote of the registers
   ptd_tmr_voter #(
@@ -140,25 +137,12 @@ module ptd_link_fsm
       .next_state        (copy2_next)
   );
 
-  // vote of the next states, so a transient in one core is masked too
-  ptd_tmr_voter #(
-      .WIDTH(LINK_FSM_STATE_W)
-  ) u_next_voter (
-      .copy0   (copy0_next),
-      .copy1   (copy1_next),
-      .copy2   (copy2_next),
-      .voted   (voted_next_bits),
-      .mismatch(next_mismatch)
-  );
-
-  assign voted_next = link_fsm_state_t'(voted_next_bits);
-
-  // every copy loads the vote, each cleared by its own reset tree
+  // each copy loads its own core, so a transient in one core shows as a copy mismatch and is outvoted
   always_ff @(posedge clk or negedge rst_n.copy_n[0]) begin
     if (!rst_n.copy_n[0]) begin
       copy0_q <= '0;
     end else begin
-      copy0_q <= voted_next;
+      copy0_q <= copy0_next;
     end
   end
 
@@ -166,7 +150,7 @@ module ptd_link_fsm
     if (!rst_n.copy_n[1]) begin
       copy1_q <= '0;
     end else begin
-      copy1_q <= voted_next;
+      copy1_q <= copy1_next;
     end
   end
 
@@ -174,7 +158,7 @@ module ptd_link_fsm
     if (!rst_n.copy_n[2]) begin
       copy2_q <= '0;
     end else begin
-      copy2_q <= voted_next;
+      copy2_q <= copy2_next;
     end
   end
 
@@ -183,7 +167,7 @@ module ptd_link_fsm
     if (!rst_n.voted_n) begin
       fsm_reg_tmr_mismatch <= '0;
     end else begin
-      fsm_reg_tmr_mismatch <= state_mismatch | next_mismatch;
+      fsm_reg_tmr_mismatch <= state_mismatch;
     end
   end
 
