@@ -236,6 +236,8 @@
     `TB_UPSET_SITE(UnitArbiter, 2, u_link_core.u_tx_arbiter.u_reported)
     `TB_UPSET_SITE(UnitArbiter, 3, u_link_core.u_tx_arbiter.u_queue_count)
     `TB_UPSET_SITE(UnitArbiter, 4, u_link_core.u_tx_arbiter.u_queue)
+    `TB_UPSET_SITE(UnitArbiter, 5, u_link_core.u_tx_arbiter.u_deficit)
+    `TB_UPSET_SITE(UnitArbiter, 6, u_link_core.u_tx_arbiter.u_live)
 
     `TB_UPSET_SITE(UnitPacker, 0, u_link_core.u_flit_packer.u_state)
 

@@ -22,6 +22,8 @@ module ptd_tx_arbiter
 );
 
   localparam int unsigned QUEUE_DEPTH = 2;
+  localparam int unsigned DEFICIT_W = SEG_LEN_W + 1;
+  localparam logic signed [DEFICIT_W-1:0] DEFICIT_FLOOR = DEFICIT_W'(1 - int'(MAX_SEG_BEATS));
 
   logic      [     NUM_VC-1:0][ CREDIT_W-1:0] consumed_q;
   logic      [     NUM_VC-1:0][ CREDIT_W-1:0] consumed_d;
@@ -35,6 +37,16 @@ module ptd_tx_arbiter
   logic      [     NUM_VC-1:0]                seg_ready;
   seg_desc_t [     NUM_VC-1:0]                seg_desc;
   logic      [       VC_W-1:0]                last_vc_q;
+  logic      [     NUM_VC-1:0][DEFICIT_W-1:0] deficit_q;
+  logic      [     NUM_VC-1:0][DEFICIT_W-1:0] deficit_d;
+  logic      [     NUM_VC-1:0][DEFICIT_W-1:0] budget;
+  logic      [     NUM_VC-1:0][DEFICIT_W-1:0] remainder;
+  logic      [     NUM_VC-1:0]                limit_keep;
+  logic      [     NUM_VC-1:0]                held_keep;
+  logic      [     NUM_VC-1:0]                keep;
+  logic                                       keep_turn;
+  logic                                       live_q;
+  logic                                       live_d;
   logic      [     NUM_VC-1:0][     VC_W-1:0] rotation;
   logic      [     NUM_VC-1:0][   NUM_VC-1:0] ahead;
   logic      [     NUM_VC-1:0]                grant_pick;
@@ -49,6 +61,8 @@ module ptd_tx_arbiter
   logic                                       queue_pop;
   logic                                       queue_push;
   logic      [            2:0]                last_vc_mismatch;
+  logic      [            2:0]                deficit_mismatch;
+  logic      [            2:0]                live_mismatch;
   logic      [            2:0]                consumed_mismatch;
   logic      [            2:0]                reported_mismatch;
   logic      [            2:0]                queue_count_mismatch;
@@ -103,14 +117,14 @@ module ptd_tx_arbiter
     end
   end
 
-  // round robin after the last grant
-  // The order is decoded from the pointer flop alone, and every channel checks the ready channels
-  // ahead of it in parallel, so the pick is one-hot without a priority chain.
+  // deficit round robin by beats
+  // The channel granted last keeps the head of the order while its turn is live, otherwise the order
+  // starts after it. Both come from flops, so the pick stays one-hot without a priority chain.
   assign grant_en = (queue_count_q < 2'(QUEUE_DEPTH)) && !fsm_cut;
 
   always_comb begin
     for (int vc = 0; vc < NUM_VC; vc++) begin
-      rotation[vc] = VC_W'(vc) - last_vc_q - VC_W'(1);
+      rotation[vc] = VC_W'(vc) - last_vc_q - VC_W'(!live_q);
     end
     for (int vc = 0; vc < NUM_VC; vc++) begin
       for (int other = 0; other < NUM_VC; other++) begin
@@ -141,6 +155,70 @@ module ptd_tx_arbiter
       .d       (grant_vc),
       .q       (last_vc_q),
       .mismatch(last_vc_mismatch)
+  );
+
+  // beats left in the turn
+  // The budget and its compare against the credit limit come from flops. Only the compare of the held
+  // count meets the late offer, and it steers the turn flops, never the grant.
+  always_comb begin
+    for (int vc = 0; vc < NUM_VC; vc++) begin
+      budget[vc] = deficit_q[vc];
+      if (!(live_q && last_vc_q == VC_W'(vc))) begin
+        budget[vc] = deficit_q[vc] + DEFICIT_W'(max_seg);
+      end
+      limit_keep[vc] = $signed({1'b0, seg_limit[vc]}) < $signed(budget[vc]);
+      held_keep[vc] = $signed({1'b0, br_ta_offer[vc].held}) < $signed(budget[vc]);
+      keep[vc] = seg_full[vc] ? limit_keep[vc] : held_keep[vc];
+      remainder[vc] = budget[vc] - DEFICIT_W'(seg_len[vc]);
+    end
+  end
+
+  assign keep_turn = |(grant_pick & keep);
+
+  // A remainder below the floor is only reached after MAX_SEGMENT was lowered in mid-turn.
+  always_comb begin
+    deficit_d = deficit_q;
+    live_d = live_q;
+    if (grant_any) begin
+      live_d = keep_turn;
+      if (live_q) begin
+        deficit_d[last_vc_q] = '0;
+      end
+      for (int vc = 0; vc < NUM_VC; vc++) begin
+        if (grant_pick[vc]) begin
+          deficit_d[vc] = remainder[vc];
+          if ($signed(remainder[vc]) < DEFICIT_FLOOR) begin
+            deficit_d[vc] = DEFICIT_FLOOR;
+          end
+        end
+      end
+    end
+    if (fsm_cut) begin
+      deficit_d = '0;
+      live_d = 1'b0;
+    end
+  end
+
+  ptd_tmr_reg #(
+      .WIDTH(NUM_VC * DEFICIT_W)
+  ) u_deficit (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (grant_any || fsm_cut),
+      .d       (deficit_d),
+      .q       (deficit_q),
+      .mismatch(deficit_mismatch)
+  );
+
+  ptd_tmr_reg #(
+      .WIDTH(1)
+  ) u_live (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (grant_any || fsm_cut),
+      .d       (live_d),
+      .q       (live_q),
+      .mismatch(live_mismatch)
   );
 
   // cumulative credit counters
@@ -233,7 +311,7 @@ module ptd_tx_arbiter
   );
 
   assign ta_reg_mismatch = |{
-    last_vc_mismatch, consumed_mismatch, reported_mismatch, queue_count_mismatch, queue_mismatch
+    last_vc_mismatch, deficit_mismatch, live_mismatch, consumed_mismatch, reported_mismatch, queue_count_mismatch, queue_mismatch
   };
 
 endmodule

@@ -15,6 +15,8 @@ module ptd_tx_arbiter_chk
     input logic       [   NUM_VC-1:0]                seg_ready,
     input logic       [          1:0]                queue_count_q,
     input logic       [     VC_W-1:0]                last_vc_q,
+    input logic       [   NUM_VC-1:0][  SEG_LEN_W:0] deficit_q,
+    input logic                                      live_q,
     input logic       [     VC_W-1:0]                grant_vc,
     input seg_desc_t                                 grant_desc
 );
@@ -27,6 +29,9 @@ module ptd_tx_arbiter_chk
   logic [   NUM_VC-1:0]                rule_ready;
   logic                                rule_any;
   logic [     VC_W-1:0]                rule_vc;
+  logic [     VC_W-1:0]                rule_first;
+  logic [SEG_LEN_W+1:0]                turn_beats;
+  logic [SEG_LEN_W+1:0]                turn_beats_d;
 
   assign granted_len      = ta_br_grant_len[grant_vc];
   assign granted_held     = br_ta_offer[grant_vc].held;
@@ -48,13 +53,15 @@ module ptd_tx_arbiter_chk
     end
   end
 
-  // first ready channel after the last grant
+  // first ready channel from the head of the turn order
+  assign rule_first = live_q ? last_vc_q : last_vc_q + VC_W'(1);
+
   always_comb begin
     logic [VC_W-1:0] candidate;
     rule_any = 1'b0;
     rule_vc  = '0;
-    for (int step = 1; step <= NUM_VC; step++) begin
-      candidate = last_vc_q + VC_W'(step);
+    for (int step = 0; step < NUM_VC; step++) begin
+      candidate = rule_first + VC_W'(step);
       if (!rule_any && seg_ready[candidate]) begin
         rule_any = 1'b1;
         rule_vc  = candidate;
@@ -89,7 +96,45 @@ module ptd_tx_arbiter_chk
   grant_round_robin :
   assert property (@(posedge clk) disable iff (!rst_n)
     |ta_br_grant |-> rule_any && grant_vc == rule_vc)
-  else $error("arbiter: grant to vc %0d out of round-robin order", grant_vc);
+  else $error("arbiter: grant to vc %0d out of deficit round-robin order", grant_vc);
+
+  // beats granted in the current turn
+  always_comb begin
+    turn_beats_d = turn_beats;
+    if (|ta_br_grant) begin
+      turn_beats_d = (live_q && grant_vc == last_vc_q ? turn_beats : '0) + (SEG_LEN_W + 2)'(granted_len);
+    end
+    if (fsm_cut) begin
+      turn_beats_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      turn_beats <= '0;
+    end else begin
+      turn_beats <= turn_beats_d;
+    end
+  end
+
+  turn_length :
+  assert property (@(posedge clk) disable iff (!rst_n) turn_beats <= (SEG_LEN_W + 2)'(2 * MAX_SEG_BEATS - 1))
+  else $error("arbiter: a turn of %0d beats, more than two maximum segments less one", turn_beats);
+
+  live_turn :
+  assert property (@(posedge clk) disable iff (!rst_n) live_q |-> $signed(deficit_q[last_vc_q]) > 0)
+  else $error("arbiter: live turn of vc %0d without a positive deficit", last_vc_q);
+
+  live_after_grant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    |ta_br_grant && !fsm_cut |=> live_q == ($signed(
+      deficit_q[last_vc_q]
+  ) > 0))
+  else $error("arbiter: turn kept or passed against the deficit of vc %0d", last_vc_q);
+
+  cut_clears :
+  assert property (@(posedge clk) disable iff (!rst_n) fsm_cut |=> !live_q && deficit_q == '0)
+  else $error("arbiter: deficits not cleared at the cut");
 
   grant_descriptor :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -106,6 +151,25 @@ module ptd_tx_arbiter_chk
     ready_rule :
     assert property (@(posedge clk) disable iff (!rst_n) seg_ready[vc] == rule_ready[vc])
     else $error("arbiter: readiness of vc %0d differs from the segment rule", vc);
+
+    deficit_range :
+    assert property (@(posedge clk) disable iff (!rst_n) $signed(
+        deficit_q[vc]
+    ) >= $signed(
+        (SEG_LEN_W + 1)'(1 - int'(MAX_SEG_BEATS))
+    ) && $signed(
+        deficit_q[vc]
+    ) <= $signed(
+        (SEG_LEN_W + 1)'(MAX_SEG_BEATS)
+    ))
+    else $error("arbiter: deficit of vc %0d outside -7..8", vc);
+
+    deficit_idle :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !(live_q && last_vc_q == VC_W'(vc)) |-> $signed(
+        deficit_q[vc]
+    ) <= 0)
+    else $error("arbiter: positive deficit on vc %0d outside its turn", vc);
 
     credit_positive :
     assert property (@(posedge clk) disable iff (!rst_n) available[vc] <= CREDIT_W'(RX_DEPTH))
@@ -150,6 +214,8 @@ bind ptd_tx_arbiter ptd_tx_arbiter_chk u_chk (
     .seg_ready      (seg_ready),
     .queue_count_q  (queue_count_q),
     .last_vc_q      (last_vc_q),
+    .deficit_q      (deficit_q),
+    .live_q         (live_q),
     .grant_vc       (grant_vc),
     .grant_desc     (grant_desc)
 );

@@ -252,7 +252,7 @@ module tb_flit;
   int unsigned errors = 0;
 
   // upsets in one copy of a voted register
-  localparam int unsigned UPSET_REGISTERS = 31;
+  localparam int unsigned UPSET_REGISTERS = 33;
   localparam int unsigned UNITS = 3 + NUM_VC;
 
   logic        [`TB_UPSET_MAX_W-1:0] tb_upset_word;
@@ -265,10 +265,10 @@ module tb_flit;
 
   // units: arbiter, packer, unpacker with its credit report, then the buffers
   function automatic int unsigned unit_of(int unsigned register);
-    if (register < 5) return 0;
-    if (register < 6) return 1;
-    if (register < 11) return 2;
-    return 3 + (register - 11) / 5;
+    if (register < 7) return 0;
+    if (register < 8) return 1;
+    if (register < 13) return 2;
+    return 3 + (register - 13) / 5;
   endfunction
 
   task automatic upset(int unsigned register, int unsigned copy, int unsigned position);
@@ -278,31 +278,33 @@ module tb_flit;
       2: `TB_UPSET(u_tx_arbiter.u_reported, copy, position)
       3: `TB_UPSET(u_tx_arbiter.u_queue_count, copy, position)
       4: `TB_UPSET(u_tx_arbiter.u_queue, copy, position)
-      5: `TB_UPSET(u_flit_packer.u_state, copy, position)
-      6: `TB_UPSET(u_flit_unpacker.u_in_state, copy, position)
-      7: `TB_UPSET(u_flit_unpacker.u_parse, copy, position)
-      8: `TB_UPSET(u_flit_unpacker.u_write, copy, position)
-      9: `TB_UPSET(u_flit_unpacker.u_tag, copy, position)
-      10: `TB_UPSET(u_flit_unpacker.u_credit_report.u_state, copy, position)
-      11: `TB_UPSET(g_buffer[0].u_rx_vc_buffer.u_wr_ptr, copy, position)
-      12: `TB_UPSET(g_buffer[0].u_rx_vc_buffer.u_rd_ptr, copy, position)
-      13: `TB_UPSET(g_buffer[0].u_rx_vc_buffer.u_freed, copy, position)
-      14: `TB_UPSET(g_buffer[0].u_rx_vc_buffer.u_control, copy, position)
-      15: `TB_UPSET(g_buffer[0].u_rx_vc_buffer.u_bad, copy, position)
-      16: `TB_UPSET(g_buffer[1].u_rx_vc_buffer.u_wr_ptr, copy, position)
-      17: `TB_UPSET(g_buffer[1].u_rx_vc_buffer.u_rd_ptr, copy, position)
-      18: `TB_UPSET(g_buffer[1].u_rx_vc_buffer.u_freed, copy, position)
-      19: `TB_UPSET(g_buffer[1].u_rx_vc_buffer.u_control, copy, position)
-      20: `TB_UPSET(g_buffer[1].u_rx_vc_buffer.u_bad, copy, position)
-      21: `TB_UPSET(g_buffer[2].u_rx_vc_buffer.u_wr_ptr, copy, position)
-      22: `TB_UPSET(g_buffer[2].u_rx_vc_buffer.u_rd_ptr, copy, position)
-      23: `TB_UPSET(g_buffer[2].u_rx_vc_buffer.u_freed, copy, position)
-      24: `TB_UPSET(g_buffer[2].u_rx_vc_buffer.u_control, copy, position)
-      25: `TB_UPSET(g_buffer[2].u_rx_vc_buffer.u_bad, copy, position)
-      26: `TB_UPSET(g_buffer[3].u_rx_vc_buffer.u_wr_ptr, copy, position)
-      27: `TB_UPSET(g_buffer[3].u_rx_vc_buffer.u_rd_ptr, copy, position)
-      28: `TB_UPSET(g_buffer[3].u_rx_vc_buffer.u_freed, copy, position)
-      29: `TB_UPSET(g_buffer[3].u_rx_vc_buffer.u_control, copy, position)
+      5: `TB_UPSET(u_tx_arbiter.u_deficit, copy, position)
+      6: `TB_UPSET(u_tx_arbiter.u_live, copy, position)
+      7: `TB_UPSET(u_flit_packer.u_state, copy, position)
+      8: `TB_UPSET(u_flit_unpacker.u_in_state, copy, position)
+      9: `TB_UPSET(u_flit_unpacker.u_parse, copy, position)
+      10: `TB_UPSET(u_flit_unpacker.u_write, copy, position)
+      11: `TB_UPSET(u_flit_unpacker.u_tag, copy, position)
+      12: `TB_UPSET(u_flit_unpacker.u_credit_report.u_state, copy, position)
+      13: `TB_UPSET(g_buffer[0].u_rx_vc_buffer.u_wr_ptr, copy, position)
+      14: `TB_UPSET(g_buffer[0].u_rx_vc_buffer.u_rd_ptr, copy, position)
+      15: `TB_UPSET(g_buffer[0].u_rx_vc_buffer.u_freed, copy, position)
+      16: `TB_UPSET(g_buffer[0].u_rx_vc_buffer.u_control, copy, position)
+      17: `TB_UPSET(g_buffer[0].u_rx_vc_buffer.u_bad, copy, position)
+      18: `TB_UPSET(g_buffer[1].u_rx_vc_buffer.u_wr_ptr, copy, position)
+      19: `TB_UPSET(g_buffer[1].u_rx_vc_buffer.u_rd_ptr, copy, position)
+      20: `TB_UPSET(g_buffer[1].u_rx_vc_buffer.u_freed, copy, position)
+      21: `TB_UPSET(g_buffer[1].u_rx_vc_buffer.u_control, copy, position)
+      22: `TB_UPSET(g_buffer[1].u_rx_vc_buffer.u_bad, copy, position)
+      23: `TB_UPSET(g_buffer[2].u_rx_vc_buffer.u_wr_ptr, copy, position)
+      24: `TB_UPSET(g_buffer[2].u_rx_vc_buffer.u_rd_ptr, copy, position)
+      25: `TB_UPSET(g_buffer[2].u_rx_vc_buffer.u_freed, copy, position)
+      26: `TB_UPSET(g_buffer[2].u_rx_vc_buffer.u_control, copy, position)
+      27: `TB_UPSET(g_buffer[2].u_rx_vc_buffer.u_bad, copy, position)
+      28: `TB_UPSET(g_buffer[3].u_rx_vc_buffer.u_wr_ptr, copy, position)
+      29: `TB_UPSET(g_buffer[3].u_rx_vc_buffer.u_rd_ptr, copy, position)
+      30: `TB_UPSET(g_buffer[3].u_rx_vc_buffer.u_freed, copy, position)
+      31: `TB_UPSET(g_buffer[3].u_rx_vc_buffer.u_control, copy, position)
       default: `TB_UPSET(g_buffer[3].u_rx_vc_buffer.u_bad, copy, position)
     endcase
   endtask
