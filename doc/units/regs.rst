@@ -204,8 +204,10 @@ one cycle later.
 Counters
 --------
 
-Each counter is 32 bits wide, counts one ``ev_reg_count`` pulse per cycle, and stops at 0xFFFFFFFF. A write
-to the counter clears it. An event in the cycle of the clearing write is counted, so the counter then reads 1.
+Each counter is 32 bits wide and stops at 0xFFFFFFFF. Counters 7 and 20 add the number of decoder events of a
+cycle (``ev_reg_uncorrected`` and ``ev_reg_corrections``, 0 to 15), which ``ptd_link_core`` sums into a register
+one cycle before the add. Every other counter adds one ``ev_reg_count`` pulse per cycle. A write to the counter
+clears it. Events in the cycle of the clearing write are counted, so the counter then reads their number.
 
 .. list-table::
    :header-rows: 1
@@ -237,7 +239,7 @@ to the counter clears it. An event in the cycle of the clearing write is counted
      - replay-buffer words corrected by the scrubber
    * - 7
      - ``CNT_UNCORRECTABLE``
-     - uncorrectable memory words
+     - uncorrectable words, one per decoder and cycle, summed over the decoders
    * - 8 to 10
      - ``CNT_TMR_MISMATCH0`` to ``2``
      - cycles in which TMR copy 0, 1 or 2 differed from the vote
@@ -261,7 +263,8 @@ to the counter clears it. An event in the cycle of the clearing write is counted
      - flits received with a good CRC
    * - 20
      - ``CNT_BUFFER_CORRECT``
-     - cycles in which a buffer, the unpacker or a bridge corrected a payload word
+     - payload words corrected by a buffer, the unpacker or a bridge, one per decoder and cycle, summed over the
+       decoders
    * - 21
      - ``CNT_UPSET``
      - cycles in which a copy of a voted register outside the link state machine differed from the vote
@@ -377,7 +380,9 @@ line of ``ptd_regs`` in the line coverage of Verilator. The test ``regs_header``
    * - interrupt
      - ``irq`` after random enables, events and clears
    * - counters
-     - 200 cycles of random events, clear by write, saturation at 0xFFFFFFFF, clear and event in one cycle
+     - 200 cycles of random events, two decoder events in one cycle counted as two, 100 cycles of random sums of
+       0 to 14, clear by write, saturation at 0xFFFFFFFF by single events and by sums, clear and event in one
+       cycle
    * - upsets
      - about 2,000 upsets, one copy of one voted register at a time in about one cycle of three, under 2,000
        random APB accesses and random events, every register and every copy hit, ``CNT_UPSET`` equal to the

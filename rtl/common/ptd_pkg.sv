@@ -326,6 +326,7 @@ package ptd_pkg;
   } count_e;
 
   localparam int unsigned NUM_COUNTERS = 22;
+  localparam int unsigned COUNT_STEP_W = 4;
 
   // sticky error bits, W1C, also the interrupt sources
   localparam int unsigned ERR_LOSS = 0;

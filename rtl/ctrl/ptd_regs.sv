@@ -33,6 +33,8 @@ module ptd_regs
     input  logic        [   ATTEMPT_W-1:0] fsm_reg_attempt,
     // events
     input  logic        [NUM_COUNTERS-1:0] ev_reg_count,
+    input  logic        [COUNT_STEP_W-1:0] ev_reg_corrections,
+    input  logic        [COUNT_STEP_W-1:0] ev_reg_uncorrected,
     input  logic        [     NUM_ERR-1:0] ev_reg_err,
     output logic                           irq
 );
@@ -90,6 +92,8 @@ module ptd_regs
 
   // events with the own upsets merged
   logic  [NUM_COUNTERS-1:0] count_event;
+  logic  [COUNT_STEP_W-1:0] count_step              [NUM_COUNTERS];
+  logic  [       COUNT_W:0] count_sum               [NUM_COUNTERS];
   logic  [     NUM_ERR-1:0] err_event;
 
   // voter mismatches
@@ -282,6 +286,18 @@ module ptd_regs
       .mismatch(err_status_mismatch)
   );
 
+  // the decoder counters add the registered number of events of a cycle
+  always_comb begin
+    for (int i = 0; i < NUM_COUNTERS; i++) begin
+      count_step[i] = COUNT_STEP_W'(count_event[i]);
+    end
+    count_step[CNT_BUFFER_CORRECT] = ev_reg_corrections;
+    count_step[CNT_UNCORRECTABLE]  = ev_reg_uncorrected;
+    for (int i = 0; i < NUM_COUNTERS; i++) begin
+      count_sum[i] = {1'b0, count_q[i]} + (COUNT_W + 1)'(count_step[i]);
+    end
+  end
+
   // counters, a write of any value clears and an event in that cycle counts
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -291,9 +307,9 @@ module ptd_regs
     end else begin
       for (int i = 0; i < NUM_COUNTERS; i++) begin
         if (write_en && hit_count && count_index == COUNT_IDX_W'(i)) begin
-          count_q[i] <= COUNT_W'(count_event[i]);
-        end else if (count_event[i] && count_q[i] != COUNT_MAX) begin
-          count_q[i] <= count_q[i] + 1'b1;
+          count_q[i] <= COUNT_W'(count_step[i]);
+        end else if (count_step[i] != '0) begin
+          count_q[i] <= count_sum[i][COUNT_W] ? COUNT_MAX : count_sum[i][COUNT_W-1:0];
         end
       end
     end

@@ -40,8 +40,8 @@ module ptd_link_core
     output logic                                         fsm_link_up,
     output logic                                         fsm_failed,
     input  logic                                         br_reg_keep_error,
-    input  logic                                         br_reg_corrected,
-    input  logic                                         br_reg_uncorrectable,
+    input  logic       [    2*NUM_VC-1:0]                br_reg_corrected,
+    input  logic       [    2*NUM_VC-1:0]                br_reg_uncorrectable,
     input  logic                                         br_reg_mismatch,
     input  logic       [      NUM_VC-1:0]                br_reg_loss,
     input  logic                                         br_fsm_loss
@@ -136,6 +136,8 @@ module ptd_link_core
   logic          [     NUM_ERR-1:0]               ev_reg_err;
   logic          [      NUM_VC-1:0]               loss_vc;
   logic                                           any_corrected;
+  logic          [COUNT_STEP_W-1:0]               corrected_count_q;
+  logic          [COUNT_STEP_W-1:0]               uncorrectable_count_q;
   logic                                           any_uncorrectable;
   logic                                           lt_reg_mismatch;
   logic                                           lr_reg_mismatch;
@@ -401,9 +403,24 @@ module ptd_link_core
 
   // events
   assign any_corrected = rt_reg_scrub_correct || rt_reg_replay_correct || (|vb_reg_corrected)
-      || up_reg_corrected || br_reg_corrected;
+      || up_reg_corrected || (|br_reg_corrected);
   assign any_uncorrectable = rt_reg_uncorrectable || (|vb_reg_uncorrectable) || up_fsm_loss
-      || br_reg_uncorrectable;
+      || (|br_reg_uncorrectable);
+
+  // decoder events of a cycle, summed a cycle before the counters add them
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      corrected_count_q     <= '0;
+      uncorrectable_count_q <= '0;
+    end else begin
+      corrected_count_q <= COUNT_STEP_W'($countones(
+          {vb_reg_corrected, up_reg_corrected, br_reg_corrected}
+      ));
+      uncorrectable_count_q <= COUNT_STEP_W'($countones(
+          {rt_reg_uncorrectable, vb_reg_uncorrectable, up_fsm_loss, br_reg_uncorrectable}
+      ));
+    end
+  end
 
   // an uncorrectable word outside the stream receive buffers cuts the session like a bad replay
   assign any_fsm_loss = rt_fsm_loss || (|vb_fsm_loss) || up_fsm_loss || br_fsm_loss;
@@ -422,7 +439,6 @@ module ptd_link_core
     ev_reg_count[CNT_RETRAIN]        = fsm_reg_retrain;
     ev_reg_count[CNT_LANE_REPAIR]    = fsm_reg_lane_repair;
     ev_reg_count[CNT_SCRUB_CORRECT]  = rt_reg_scrub_correct;
-    ev_reg_count[CNT_UNCORRECTABLE]  = any_uncorrectable;
     ev_reg_count[CNT_TMR_MISMATCH0]  = fsm_reg_tmr_mismatch[0];
     ev_reg_count[CNT_TMR_MISMATCH1]  = fsm_reg_tmr_mismatch[1];
     ev_reg_count[CNT_TMR_MISMATCH2]  = fsm_reg_tmr_mismatch[2];
@@ -435,7 +451,6 @@ module ptd_link_core
     ev_reg_count[CNT_TRAIN_ATTEMPT]  = fsm_reg_train_attempt;
     ev_reg_count[CNT_FLIT_SENT]      = rt_reg_flit_sent;
     ev_reg_count[CNT_FLIT_RECEIVED]  = rr_reg_flit_received;
-    ev_reg_count[CNT_BUFFER_CORRECT] = (|vb_reg_corrected) || up_reg_corrected || br_reg_corrected;
     ev_reg_count[CNT_UPSET]          = any_mismatch;
   end
 
@@ -481,6 +496,8 @@ module ptd_link_core
       .fsm_reg_rx_mask   (fsm_reg_rx_mask),
       .fsm_reg_attempt   (fsm_reg_attempt),
       .ev_reg_count      (ev_reg_count),
+      .ev_reg_corrections(corrected_count_q),
+      .ev_reg_uncorrected(uncorrectable_count_q),
       .ev_reg_err        (ev_reg_err),
       .irq               (irq)
   );

@@ -191,8 +191,8 @@ module ptd_top_ms (
       .fsm_link_up         (fsm_link_up),
       .fsm_failed          (fsm_failed),
       .br_reg_keep_error   (|keep_error),
-      .br_reg_corrected    (|bridge_corrected),
-      .br_reg_uncorrectable(|bridge_uncorrectable),
+      .br_reg_corrected    ((2 * ptd_pkg::NUM_VC)'(bridge_corrected)),
+      .br_reg_uncorrectable((2 * ptd_pkg::NUM_VC)'(bridge_uncorrectable)),
       .br_reg_mismatch     (reset_mismatch || (|bridge_mismatch)),
       .br_reg_loss         (stream_loss),
       .br_fsm_loss         (|bridge_loss)

@@ -52,6 +52,8 @@ module tb_regs;
   logic        [   PHY_LANES-1:0] fsm_rx_mask = '0;
   logic        [   ATTEMPT_W-1:0] fsm_attempt = '0;
   logic        [NUM_COUNTERS-1:0] ev_count = '0;
+  logic        [COUNT_STEP_W-1:0] ev_corrections = '0;
+  logic        [COUNT_STEP_W-1:0] ev_uncorrected = '0;
   logic        [     NUM_ERR-1:0] ev_err = '0;
   logic                           irq_ms;
   logic                           irq_s4;
@@ -99,6 +101,8 @@ module tb_regs;
       .fsm_reg_rx_mask   (fsm_rx_mask),
       .fsm_reg_attempt   (fsm_attempt),
       .ev_reg_count      (ev_count),
+      .ev_reg_corrections(ev_corrections),
+      .ev_reg_uncorrected(ev_uncorrected),
       .ev_reg_err        (ev_err),
       .irq               (irq_ms)
   );
@@ -131,6 +135,8 @@ module tb_regs;
       .fsm_reg_rx_mask   (fsm_rx_mask),
       .fsm_reg_attempt   (fsm_attempt),
       .ev_reg_count      ('0),
+      .ev_reg_corrections('0),
+      .ev_reg_uncorrected('0),
       .ev_reg_err        ('0),
       .irq               (irq_s4)
   );
@@ -166,6 +172,8 @@ module tb_regs;
       .fsm_reg_rx_mask   (fsm_rx_mask),
       .fsm_reg_attempt   (fsm_attempt),
       .ev_reg_count      (ev_count_ref),
+      .ev_reg_corrections(ev_corrections),
+      .ev_reg_uncorrected(ev_uncorrected),
       .ev_reg_err        (ev_err_ref),
       .irq               (irq_ref)
   );
@@ -357,9 +365,28 @@ module tb_regs;
     ev_count = '0;
     ev_err   = '0;
     for (int i = 0; i < NUM_COUNTERS; i++) begin
+      if (i == CNT_BUFFER_CORRECT || i == CNT_UNCORRECTABLE) continue;
       if (counts[i] && model_count[i] != COUNT_MAX) model_count[i]++;
     end
     model_err |= 32'(errs);
+  endtask
+
+  function automatic logic [31:0] saturated_add(logic [31:0] count, int step);
+    return 33'(count) + 33'(step) > 33'(COUNT_MAX) ? COUNT_MAX : count + 32'(step);
+  endfunction
+
+  // the decoder counters add the number of events of a cycle
+  task automatic pulse_steps(int corrections, int uncorrected);
+    @(posedge clk);
+    #1;
+    ev_corrections = COUNT_STEP_W'(corrections);
+    ev_uncorrected = COUNT_STEP_W'(uncorrected);
+    @(posedge clk);
+    #1;
+    ev_corrections = '0;
+    ev_uncorrected = '0;
+    model_count[CNT_BUFFER_CORRECT] = saturated_add(model_count[CNT_BUFFER_CORRECT], corrections);
+    model_count[CNT_UNCORRECTABLE] = saturated_add(model_count[CNT_UNCORRECTABLE], uncorrected);
   endtask
 
   task automatic check_irq(string phase);
@@ -598,6 +625,12 @@ module tb_regs;
       pulse(NUM_COUNTERS'($urandom), '0);
     end
     read_all("counters");
+    pulse_steps(2, 2);
+    read_all("two events in one cycle");
+    for (int round = 0; round < 100; round++) begin
+      pulse_steps($urandom_range(0, 13), $urandom_range(0, 14));
+    end
+    read_all("events summed per cycle");
     for (int i = 0; i < NUM_COUNTERS; i += 3) begin
       write_reg(spec[12+i], $urandom, 4'($urandom));
     end
@@ -610,6 +643,14 @@ module tb_regs;
       model_count[i]   = COUNT_MAX - 32'(i % 4);
     end
     for (int round = 0; round < 6; round++) pulse('1, '0);
+    for (int i = 0; i < NUM_COUNTERS; i++) begin
+      u_ms.count_q[i]  = COUNT_MAX - 32'(i % 4);
+      u_ref.count_q[i] = COUNT_MAX - 32'(i % 4);
+      model_count[i]   = COUNT_MAX - 32'(i % 4);
+    end
+    for (int round = 0; round < 3; round++) pulse('1, '0);
+    pulse_steps(2, 1);
+    pulse_steps(13, 14);
     read_all("saturation");
     foreach (spec[i]) if (spec[i].access == ACCESS_COUNT) write_reg(spec[i], '0, 4'h0);
     read_all("clear after saturation");
