@@ -61,8 +61,8 @@ module ptd_axi_mgr
     input logic fsm_link_up,  // requests arrive only while the link is up
     input logic fsm_failed,
     // verilator lint_on UNUSEDSIGNAL
-    output logic br_reg_corrected,
-    output logic br_reg_uncorrectable,
+    output logic [1:0] br_reg_corrected,
+    output logic [1:0] br_reg_uncorrectable,
     output logic br_fsm_loss,
     output logic br_reg_mismatch
 );
@@ -581,8 +581,9 @@ module ptd_axi_mgr
       .mismatch(ecc_mismatch)
   );
 
-  assign br_reg_corrected = ecc_q.corrected || rsp_corrected;
-  assign br_reg_uncorrectable = ecc_q.uncorrectable || rsp_uncorrectable;
+  // request and response sides are separate decoders, and the counters add them
+  assign br_reg_corrected = {rsp_corrected, ecc_q.corrected};
+  assign br_reg_uncorrectable = {rsp_uncorrectable, ecc_q.uncorrectable};
   assign br_fsm_loss = ecc_q.loss || rsp_loss;
 
   assign br_reg_mismatch = |{ar_valid_mismatch, aw_valid_mismatch, w_port_mismatch,

@@ -145,8 +145,8 @@ module ptd_top_ms (
   logic                                                              fsm_link_up;
   logic                                                              fsm_failed;
   logic                [        STREAMS-1:0]                         keep_error;
-  logic                [        BRIDGES-1:0]                         bridge_corrected;
-  logic                [        BRIDGES-1:0]                         bridge_uncorrectable;
+  logic                [          BRIDGES:0]                         bridge_corrected;
+  logic                [          BRIDGES:0]                         bridge_uncorrectable;
   logic                [        BRIDGES-1:0]                         bridge_loss;
 
   ptd_reset_sync u_reset_sync (
@@ -322,8 +322,8 @@ module ptd_top_ms (
       .fsm_link_up         (fsm_link_up),
       .fsm_failed          (fsm_failed),
       .br_reg_mismatch     (bridge_mismatch[1]),
-      .br_reg_corrected    (bridge_corrected[1]),
-      .br_reg_uncorrectable(bridge_uncorrectable[1]),
+      .br_reg_corrected    ({bridge_corrected[BRIDGES], bridge_corrected[1]}),
+      .br_reg_uncorrectable({bridge_uncorrectable[BRIDGES], bridge_uncorrectable[1]}),
       .br_fsm_loss         (bridge_loss[1])
   );
 

@@ -77,7 +77,8 @@ module ptd_axi_tb;
   int unsigned grant_rate = 70;
   int unsigned pop_rate = 80;
   bit req_grant_stop = 1'b0;
-  logic mgr_corrected, mgr_uncorrectable, mgr_loss;
+  logic [1:0] mgr_corrected, mgr_uncorrectable;
+  logic mgr_loss;
   logic sub_corrected, sub_uncorrectable, sub_loss;
 
   ptd_axi_sub u_sub (

@@ -15,7 +15,8 @@
   txc_offer_t shadow_offer;
   txc_beat_t shadow_beat;
   logic shadow_entry_ready, shadow_mismatch, mgr_mismatch;
-  logic shadow_corrected, shadow_uncorrectable, shadow_loss;
+  logic [1:0] shadow_corrected, shadow_uncorrectable;
+  logic shadow_loss;
 
   ptd_axi_mgr u_mgr_shadow (
       .clk            (clk),
