@@ -52,6 +52,9 @@
   int unsigned flip_bit[2];
   int taken[2] = '{0, 0};
 
+  // cycles in which the outputs of streams 0 and 1 both corrected a word
+  int paired_corrections[2] = '{0, 0};
+
   function automatic string site_name(input int site);
     if (site >= SiteStream && site < SiteEntryFlag)
       case ((site - SiteStream) % 4)
@@ -135,6 +138,13 @@
   `define TB_PAYLOAD_FORCE(PATH, WORD) \
   force g_die[d].u_dut.PATH = WORD; \
   #1 release g_die[d].u_dut.PATH;
+
+  for (genvar d = 0; d < 2; d++) begin : g_pair
+    always @(posedge g_die[d].u_dut.clk)
+      if (g_die[d].u_dut.u_axis_rx0.br_reg_corrected === 1'b1 &&
+          g_die[d].u_dut.u_axis_rx1.br_reg_corrected === 1'b1)
+        paired_corrections[d]++;
+  end
 
   for (genvar d = 0; d < 2; d++) begin : g_payload
     qword_code_t [ResidueQwords-1:0] residue_word;

@@ -2034,6 +2034,7 @@ module tb_test #(
       "stuck_traffic": test_stuck_traffic();
       "ecc": test_ecc();
       "payload": test_payload();
+      "payload_pair": test_payload_pair();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

@@ -162,3 +162,80 @@ task automatic test_payload();
       fail($sformatf("direction %0d: the session was cut", dir));
   end
 endtask
+
+// Two stream outputs hold a word each with one flipped bit while their sinks are held off. Both sinks
+// take them in the same cycle, so two bridges correct in one cycle and the counter must add two.
+task automatic test_payload_pair();
+  int rounds, done, receiver;
+  int site[2];
+  logic [31:0] count_before, count_after;
+  logic [31:0] uncorrectable;
+  rounds = 8;
+  void'($value$plusargs("pairs=%d", rounds));
+  rng_payload = new(11, 3);
+  planned = 4 * rounds + 1;
+  site[0] = u_payload.SiteStream + u_payload.StreamRxOut;
+  site[1] = u_payload.SiteStream + 4 + u_payload.StreamRxOut;
+  release_resets();
+  check_identity();
+  wait_both_active(40000);
+  set_sinks(100);
+  start_streams(3, 1000000, 64, 4096, 100);
+  tick(0, 2000);
+
+  done = 0;
+  for (int round = 0; round < rounds; round++) begin
+    int prior, waited;
+    receiver = round % 2;
+    read_count(receiver, CountBufferCorrect, count_before);
+    read_count(receiver, CountUncorrectable, uncorrectable);
+    prior = u_payload.paired_corrections[receiver];
+    sink_cfg[receiver][0].ready_percent = 7'd0;
+    sink_cfg[receiver][1].ready_percent = 7'd0;
+    waited = 0;
+    do begin
+      falling_edge(receiver);
+      waited++;
+    end while (waited < 4000 && (u_payload.live[receiver][site[0]] !== 1'b1 ||
+                                 u_payload.live[receiver][site[1]] !== 1'b1));
+    checks++;
+    if (waited >= 4000) begin
+      fail($sformatf("die %0d: the outputs of streams 0 and 1 never held a beat together", receiver
+           ));
+      set_sinks(100);
+      continue;
+    end
+    tick(receiver, 4);
+    falling_edge(receiver);
+    u_payload.flip(receiver, site[0], rng_payload.draw(), rng_payload.draw());
+    u_payload.flip(receiver, site[1], rng_payload.draw(), rng_payload.draw());
+    sink_cfg[receiver][0].ready_percent = 7'd100;
+    sink_cfg[receiver][1].ready_percent = 7'd100;
+    tick(receiver, 40);
+    read_count(receiver, CountBufferCorrect, count_after);
+    checks++;
+    if (u_payload.paired_corrections[receiver] != prior + 1)
+      fail($sformatf(
+           "die %0d: %0d cycles with both outputs correcting, one wanted",
+           receiver,
+           u_payload.paired_corrections[receiver] - prior
+           ));
+    checks++;
+    if (count_after != count_before + 2)
+      fail($sformatf(
+           "die %0d: CNT_BUFFER_CORRECT went from %0d to %0d for two words corrected in one cycle",
+           receiver,
+           count_before,
+           count_after
+           ));
+    expect_reg(receiver, count_addr(CountUncorrectable), '1, uncorrectable, "CNT_UNCORRECTABLE");
+    if (u_payload.paired_corrections[receiver] == prior + 1 && count_after == count_before + 2)
+      done++;
+    tick(receiver, 200);
+  end
+  $display("%0d of %0d pairs corrected in one cycle and counted as two", done, rounds);
+  checks++;
+  if (done != rounds) fail($sformatf("%0d of %0d pairs counted as two", done, rounds));
+  drain_background(200000);
+  expect_no_loss();
+endtask
