@@ -23,18 +23,18 @@ module tb_tx_arbiter;
   always #5 clk = ~clk;
 
   // design under test
-  txc_offer_t [NUM_VC-1:0]                br_ta_offer;
-  logic       [NUM_VC-1:0]                ta_br_grant;
-  logic       [NUM_VC-1:0][SEG_LEN_W-1:0] ta_br_grant_len;
-  logic                                   rr_ta_credit_valid;
-  logic       [  VC_W-1:0]                rr_ta_credit_vc;
-  logic       [CREDIT_W-1:0]              rr_ta_credit_count;
-  seg_desc_t                              ta_pk_desc;
-  logic                                   ta_pk_valid;
-  logic                                   pk_ta_ready;
-  logic                                   fsm_cut;
-  logic       [SEG_LEN_W-1:0]             reg_ta_max_seg;
-  logic                                   ta_reg_mismatch;
+  txc_offer_t [   NUM_VC-1:0]                br_ta_offer;
+  logic       [   NUM_VC-1:0]                ta_br_grant;
+  logic       [   NUM_VC-1:0][SEG_LEN_W-1:0] ta_br_grant_len;
+  logic                                      rr_ta_credit_valid;
+  logic       [     VC_W-1:0]                rr_ta_credit_vc;
+  logic       [ CREDIT_W-1:0]                rr_ta_credit_count;
+  seg_desc_t                                 ta_pk_desc;
+  logic                                      ta_pk_valid;
+  logic                                      pk_ta_ready;
+  logic                                      fsm_cut;
+  logic       [SEG_LEN_W-1:0]                reg_ta_max_seg;
+  logic                                      ta_reg_mismatch;
 
   ptd_tx_arbiter u_tx_arbiter (
       .clk               (clk),
@@ -54,42 +54,42 @@ module tb_tx_arbiter;
   );
 
   // channel sources
-  source_e              source     [NUM_VC];
-  credit_e              credit     [NUM_VC];
-  int                   packet_len [NUM_VC];
-  int                   fill       [NUM_VC];
-  int                   position   [NUM_VC];
-  int                   slow_period;
+  source_e                source        [NUM_VC];
+  credit_e                credit        [NUM_VC];
+  int                     packet_len    [NUM_VC];
+  int                     fill          [NUM_VC];
+  int                     position      [NUM_VC];
+  int                     slow_period;
 
   // credits as the peer would report them
-  logic    [CREDIT_W-1:0] consumed  [NUM_VC];
-  logic    [CREDIT_W-1:0] freed     [NUM_VC];
-  logic    [CREDIT_W-1:0] reported  [NUM_VC];
-  logic    [CREDIT_W-1:0] announced [NUM_VC];
-  logic    [  VC_W-1:0]   report_vc;
+  logic    [CREDIT_W-1:0] consumed      [NUM_VC];
+  logic    [CREDIT_W-1:0] freed         [NUM_VC];
+  logic    [CREDIT_W-1:0] reported      [NUM_VC];
+  logic    [CREDIT_W-1:0] announced     [NUM_VC];
+  logic    [    VC_W-1:0] report_vc;
 
   // packer model, one beat per cycle
-  int                   packer_busy;
-  int                   queued;
+  int                     packer_busy;
+  int                     queued;
 
   // reference arbiter
-  int                   quantum;
-  int                   deficit    [NUM_VC];
-  int                   turn_vc;
-  bit                   turn_live;
-  bit                   ready_ref  [NUM_VC];
-  int                   length_ref [NUM_VC];
+  int                     quantum;
+  int                     deficit       [NUM_VC];
+  int                     turn_vc;
+  bit                     turn_live;
+  bit                     ready_ref     [NUM_VC];
+  int                     length_ref    [NUM_VC];
 
   // results
-  longint               beats      [NUM_VC];
-  longint               grants     [NUM_VC];
-  longint               unready    [NUM_VC];
-  longint               busy_cycles;
-  longint               window_cycles;
-  bit                   measuring;
-  int                   errors;
-  int                   checks;
-  longint               cycle;
+  longint                 beats         [NUM_VC];
+  longint                 grants        [NUM_VC];
+  longint                 unready       [NUM_VC];
+  longint                 busy_cycles;
+  longint                 window_cycles;
+  bit                     measuring;
+  int                     errors;
+  int                     checks;
+  longint                 cycle;
 
   task automatic fail(string message);
     $error("%0d: %s", cycle, message);
@@ -182,7 +182,8 @@ module tb_tx_arbiter;
       for (int vc = 0; vc < NUM_VC; vc++) if (ta_br_grant[vc]) granted = vc;
       checks++;
       if (granted != expected)
-        fail($sformatf("grant to channel %0d where the rule grants channel %0d", granted, expected));
+        fail($sformatf("grant to channel %0d where the rule grants channel %0d", granted, expected
+             ));
       if (measuring) begin
         window_cycles++;
         if (packer_busy != 0 || ta_pk_valid) busy_cycles++;
@@ -195,8 +196,12 @@ module tb_tx_arbiter;
       if (granted >= 0) begin
         length = int'(ta_br_grant_len[granted]);
         if (length != length_ref[granted])
-          fail($sformatf("channel %0d granted %0d beats, the rule gives %0d", granted, length,
-                         length_ref[granted]));
+          fail($sformatf(
+               "channel %0d granted %0d beats, the rule gives %0d",
+               granted,
+               length,
+               length_ref[granted]
+               ));
         reference_grant(granted, length);
         consumed[granted] = consumed[granted] + CREDIT_W'(length);
         next_fill[granted] -= length;
@@ -298,13 +303,21 @@ module tb_tx_arbiter;
         fail($sformatf("%s: channel %0d was not ready in %0d cycles", phase, vc, unready[vc]));
       checks++;
       if (beats[vc] * n > total + 3 * quantum * n || beats[vc] * n < total - 3 * quantum * n)
-        fail($sformatf("%s: channel %0d has %0d of %0d beats, 1/%0d share %0d", phase, vc,
-                       beats[vc], total, n, total / n));
+        fail($sformatf(
+             "%s: channel %0d has %0d of %0d beats, 1/%0d share %0d",
+             phase,
+             vc,
+             beats[vc],
+             total,
+             n,
+             total / n
+             ));
     end
     checks++;
     if (busy_cycles != window_cycles)
-      fail($sformatf("%s: packer idle in %0d cycles with segments ready", phase,
-                     window_cycles - busy_cycles));
+      fail($sformatf(
+           "%s: packer idle in %0d cycles with segments ready", phase, window_cycles - busy_cycles
+           ));
   endtask
 
   function automatic longint all_beats();
@@ -353,8 +366,9 @@ module tb_tx_arbiter;
            ));
     checks++;
     if (beats[0] + beats[1] != window_cycles)
-      fail($sformatf("%0d beats in %0d cycles with channel 0 always ready", beats[0] + beats[1],
-                     window_cycles));
+      fail($sformatf(
+           "%0d beats in %0d cycles with channel 0 always ready", beats[0] + beats[1], window_cycles
+           ));
   endtask
 
   initial begin
