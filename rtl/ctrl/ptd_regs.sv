@@ -287,9 +287,11 @@ module ptd_regs
   );
 
   // the decoder counters add the registered number of events of a cycle
+  // Only these two take a sum, and it comes from a register. The other counters keep their late event
+  // on the enable, so it never enters an adder.
   always_comb begin
     for (int i = 0; i < NUM_COUNTERS; i++) begin
-      count_step[i] = COUNT_STEP_W'(count_event[i]);
+      count_step[i] = '0;
     end
     count_step[CNT_BUFFER_CORRECT] = ev_reg_corrections;
     count_step[CNT_UNCORRECTABLE]  = ev_reg_uncorrected;
@@ -306,10 +308,16 @@ module ptd_regs
       end
     end else begin
       for (int i = 0; i < NUM_COUNTERS; i++) begin
-        if (write_en && hit_count && count_index == COUNT_IDX_W'(i)) begin
-          count_q[i] <= COUNT_W'(count_step[i]);
-        end else if (count_step[i] != '0) begin
-          count_q[i] <= count_sum[i][COUNT_W] ? COUNT_MAX : count_sum[i][COUNT_W-1:0];
+        if (i == int'(CNT_BUFFER_CORRECT) || i == int'(CNT_UNCORRECTABLE)) begin
+          if (write_en && hit_count && count_index == COUNT_IDX_W'(i)) begin
+            count_q[i] <= COUNT_W'(count_step[i]);
+          end else if (count_step[i] != '0) begin
+            count_q[i] <= count_sum[i][COUNT_W] ? COUNT_MAX : count_sum[i][COUNT_W-1:0];
+          end
+        end else if (write_en && hit_count && count_index == COUNT_IDX_W'(i)) begin
+          count_q[i] <= COUNT_W'(count_event[i]);
+        end else if (count_event[i] && count_q[i] != COUNT_MAX) begin
+          count_q[i] <= count_q[i] + 1'b1;
         end
       end
     end
