@@ -346,3 +346,26 @@ on a reused slot, and the counting of one upset by several decoders, and found t
      - minor
      - Documents updated (Loss and sessions, the sideband cause field, Upset protection).
      - documents
+
+The deficit round robin arbiter and the counting rule were reviewed with the reset trees of the voted
+registers. The reviewer found no fault in the arbiter. Its quantum of one maximum segment is never smaller than
+a segment, so no ready channel starves, a turn lasts at most 15 beats, and segments are not split, so the
+goodput budget holds. Its counting finding follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - V3
+     - One counter ORed the events of several decoders while another was to add them, and adding every
+       mismatch event would count one transient on a reset tree hundreds of times.
+     - minor
+     - Every counter has one event (Registers, Counters). The correction and uncorrectable counters add the
+       decoders' events of a cycle from a registered sum, and the mismatch counters count cycles with a
+       differing copy.
+     - ``regs``, ``top_payload_pair_ms``, ``top_payload_pair_s4``

@@ -392,6 +392,23 @@ A segment is at most 8 beats (``MAX_SEGMENT`` register). A transmitter starts a 
 are held and credited. The segment is as long as the smallest of the beats held of the packet, the credits and
 the maximum, so a slow or paused source never holds up the link.
 
+The link is shared by beats in a deficit round robin among the channels that are ready, where a channel is ready
+when its next segment is whole and credited. The quantum is the maximum segment ``Q`` (``MAX_SEGMENT``, 8 by
+default). Ready channels take turns in channel order. At the start of its turn a channel's deficit grows by
+``Q``, every segment that it sends subtracts its length, and it keeps the turn while its deficit is positive and
+it stays ready. Segments are never split, so a turn ends with a deficit between ``1 - Q`` and 0, which is carried
+into the channel's next turn, and a turn is at most ``2Q - 1`` beats (15). A channel that is not ready when its
+turn would come is passed over and keeps its deficit. A channel whose turn ends because it is no longer ready
+loses the positive rest of its deficit. Every deficit is zero at the start of a session.
+
+In every ``k`` consecutive turns in which a channel stays ready, it sends between ``kQ - (Q - 1)`` and
+``kQ + (Q - 1)`` beats. With ``N`` channels that stay ready, each therefore gets 1/``N`` of the payload beats,
+and two of them differ by at most ``2(Q - 1)`` beats (14) over the same rounds, whatever their segment lengths.
+Header beats count as payload beats, segment headers and flag qwords do not, so a channel of one-beat segments
+uses more link time for its share than one of full segments. A channel with credits but no data, or with data
+but no credits, gets no beats and builds up no deficit, and the ready channels share the link among them. A
+channel that its credits hold below its share gets what the credits allow.
+
 Retry
 -----
 
@@ -756,7 +773,7 @@ Link states: 0 disabled, 1 HELLO, 2 LANE_TEST, 3 LANE_REPORT, 4 DESKEW, 5 LINK_U
    * - 6
      - replay-buffer words corrected by the scrubber
    * - 7
-     - uncorrectable memory words
+     - uncorrectable words, summed over the decoders that found one in the cycle
    * - 8 to 10
      - cycles in which TMR copy 0, 1 or 2 of the link state machine differed from the vote
    * - 11
@@ -773,9 +790,15 @@ Link states: 0 disabled, 1 HELLO, 2 LANE_TEST, 3 LANE_REPORT, 4 DESKEW, 5 LINK_U
    * - 19
      - flits received with a good CRC
    * - 20
-     - cycles in which a buffer, the unpacker or a bridge corrected a payload word
+     - payload words corrected by a receive buffer, the unpacker or a bridge, summed over the decoders that
+       corrected one in the cycle
    * - 21
      - cycles in which a copy of a voted register outside the link state machine differed from the vote
 
-A counter counts at most one event per cycle. ``irq`` is high while any ``ERR_STATUS`` bit is set whose
+Each counter has one event. The decoder counters 7 and 20 add the events of every decoder in a cycle, so two
+words corrected in one cycle by different decoders count two. A decoder is one receive buffer, the unpacker,
+the retry transmitter (counter 7 only), one side of the AXI4 manager bridge or one other bridge, and gives at
+most one event per cycle. The AXI4 subordinate bridge reports its request and response sides as one decoder. The mismatch counters 8 to 10 and 21 count cycles in
+which a copy differed from the vote, so a transient on one reset tree counts once. Every other counter counts
+at most one event per cycle. ``irq`` is high while any ``ERR_STATUS`` bit is set whose
 ``INT_ENABLE`` bit is set.

@@ -95,6 +95,10 @@ Features and tests
      - ``retry_cut``
    * - segments, flag qwords, padding and all channels against a model
      - ``flit``, ``flit_seed11``
+   * - the deficit round robin against a reference of the rule: one-beat, three-beat and eight-beat segments,
+       credits running out, a channel with credits and no data, a channel with data and no credits, the share
+       of every ready channel
+     - ``flit_arbiter``
    * - receive buffer SECDED, pointer upsets, full buffers
      - ``flit_buffer``
    * - cut with an open packet, abort marker, credit rebase, two cuts with a stalled sink
@@ -111,8 +115,10 @@ Features and tests
      - ``top_goodput_*``
    * - error-free goodput of at least 85% on one stream channel alone
      - ``top_goodput_one_*``
-   * - long INCR bursts with 32 outstanding, alone and beside a full-rate stream, and their throughput
-     - ``top_axi_rate_ms``, ``top_axi_rate_256_ms``
+   * - long INCR bursts with 32 outstanding, alone and beside a full-rate stream, and their throughput, with
+       interleaved R beats and W beats taking half of the beats beside the stream, and whole-burst reads
+       taking half (a known failure)
+     - ``top_axi_rate_ms``, ``top_axi_rate_256_ms``, ``top_axi_rate_whole_ms``
    * - goodput at one flit in 100 corrupted of at least 70% of error free
      - ``top_bit_errors_*``
    * - two channels freeing credits in the same cycles (R1)
@@ -147,6 +153,8 @@ Features and tests
    * - single-bit errors in the payload code registers between the fabric pins of the two dies under full
        traffic, each counted once by the decoder that the specification names
      - ``top_payload_upset_ms``, ``top_payload_upset_s4``
+   * - two bridges correcting a word in the same cycle, counted as two
+     - ``top_payload_pair_ms``, ``top_payload_pair_s4``, ``regs``
 
 Upset injection
 ---------------
@@ -239,9 +247,9 @@ each path. The registers of receive buffer ``v`` and of stream channel ``c`` tak
      - ``u_link_core.u_retry_rx.`` ``u_state``, ``u_assembly``, ``u_check``, ``u_nak``, ``u_delivery``,
        ``u_header``
    * - arbiter
-     - 5, 5
+     - 7, 7
      - ``u_link_core.u_tx_arbiter.`` ``u_last_vc``, ``u_consumed``, ``u_reported``, ``u_queue_count``,
-       ``u_queue``
+       ``u_queue``, ``u_deficit``, ``u_live``
    * - packer
      - 1, 1
      - ``u_link_core.u_flit_packer.u_state``
@@ -292,7 +300,7 @@ each path. The registers of receive buffer ``v`` and of stream channel ``c`` tak
      -
      - ``u_link_core.u_retry_tx.u_buffer.g_bank[0..3].u_ram.g_model.memory_q[row]``
 
-A die of MS holds 298 ``ptd_tmr_reg`` instances and a die of S4 255, as both simulators elaborate them. Every
+A die of MS holds 300 ``ptd_tmr_reg`` instances and a die of S4 257, as both simulators elaborate them. Every
 upset test, and the short tests ``top_upset_sites_ms`` and ``top_upset_sites_s4``, which only train the link,
 fail when a ``ptd_tmr_reg`` of the design has no path in this table or more than one (see the upset injector
 section of the top-level verification document).

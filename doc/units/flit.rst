@@ -42,8 +42,8 @@ and the channel is ready when ``L`` is at least 1 and one of these holds:
 * ``L`` equals the available credits.
 
 A segment is therefore never granted while further held beats could still
-make it longer. Among the ready channels the grant goes round robin,
-starting with the channel after the one granted last. A grant pulses
+make it longer. Among the ready channels the grant follows the deficit
+round robin of the specification (see Turns below). A grant pulses
 ``ta_br_grant`` for that channel. Each channel has its own
 ``ta_br_grant_len``, which carries its ``L`` in every cycle and counts only
 with the grant. The bridge commits the granted beats in the same cycle and
@@ -66,14 +66,36 @@ and readiness:
 
 These are the three conditions above, so every grant, its length and its
 ``eop`` are those of the rule, and a channel is never granted more beats than
-it holds or more than its credits allow. The round-robin order is decoded
-from the register of the channel granted last, and each channel compares the
-ready channels ahead of it in parallel, so the grant is one-hot without a
-priority chain. The descriptor is selected with that one-hot vector, and the
+it holds or more than its credits allow. The turn order is decoded from
+registers alone, and each channel compares the ready channels ahead of it in
+parallel, so the grant is one-hot without a priority chain. The descriptor is selected with that one-hot vector, and the
 consumed count of each channel adds its own ``L``. A bridge sees its own
 ``L`` rather than the granted one, so the path from its offer back into it
 passes only the comparison and the length multiplexer of its own channel,
 and the round robin reaches it through the one-bit grant alone.
+
+Turns
+~~~~~
+
+Each channel has a signed 5-bit deficit, and ``live`` marks that the
+channel granted last (``last_vc``) still holds its turn. The turn order
+starts at ``last_vc`` while ``live`` is set and at the next channel
+otherwise, so the head of the order comes from three register bits, as the
+plain round robin's did from two. A grant to the live channel spends from
+its deficit, and a grant to any other channel starts a turn, which adds the
+clamped maximum segment ``Q`` first. In both cases the budget ``B`` (the
+deficit, plus ``Q`` for a new turn) is formed from registers, and the grant
+leaves ``B - L``. ``live`` is loaded with ``L < B``, which the channel's
+held compare already selects between ``limit < B`` (registers only) and
+``held < B``. A grant to another channel while ``live`` is set clears the
+positive rest of the old channel's deficit. These compares load the turn
+registers and never reach the grant, so back-to-back grants and the path from
+the offer to ``ta_br_grant`` are those of the plain round robin.
+
+A deficit stays between -7 and 8. A remainder below -7 can only follow a
+lower ``MAX_SEGMENT`` written in the middle of a turn, and is raised to -7.
+``fsm_cut`` clears every deficit and ``live``, and the turn order then
+starts after ``last_vc``, which keeps its value.
 
 The offer is not registered in the arbiter. A registered offer would show
 the packet behind a granted one a cycle late, so a channel of one-beat
@@ -398,8 +420,9 @@ Session cut
    * - Block
      - Action
    * - arbiter
-     - No grant in the cut cycle. The descriptor queue is emptied and the
-       consumed and reported counters of every channel return to zero.
+     - No grant in the cut cycle. The descriptor queue is emptied, and the
+       consumed and reported counters and the deficit of every channel
+       return to zero.
    * - packer
      - The residue, the current segment and the padding state are dropped.
        Committed beats that were not popped stay with the bridges, which
@@ -516,7 +539,13 @@ which pulses for one cycle for every upset copy.
      - reported credit count of each channel
    * - ``u_tx_arbiter.u_last_vc``
      - 2
-     - round-robin pointer (channel granted last)
+     - channel granted last
+   * - ``u_tx_arbiter.u_live``
+     - 1
+     - the channel granted last holds its turn
+   * - ``u_tx_arbiter.u_deficit``
+     - 20
+     - deficit of each channel
    * - ``u_tx_arbiter.u_queue_count``
      - 2
      - descriptor queue occupancy
@@ -670,8 +699,11 @@ Each block has a bound checker (``ptd_<module>_chk``).
        cut cycle. A ready channel with room in the queue is always granted.
        Readiness, grant length and ``eop`` are recomputed in the plain form
        of the segment rule and must match, and the grant goes to the first
-       ready channel after the one granted last. A waiting descriptor holds
-       steady until taken and has a length of 1..8.
+       ready channel of the turn order. A turn is at most 15 beats, every
+       deficit stays within -7..8 and is positive only for the live channel,
+       ``live`` follows the sign of the granted channel's remainder, and the
+       cut clears the deficits. A waiting descriptor holds steady until taken
+       and has a length of 1..8.
    * - packer
      - One pop at most per cycle. A DATA flit starts only with
        ``pk_rt_avail``. Beats are taken in order 0 to 3. The residue stays
@@ -696,7 +728,7 @@ Each block has a bound checker (``ptd_<module>_chk``).
 Verification
 ------------
 
-Five tests drive the unit, and all pass on both simulators. The benches
+Six tests drive the unit, and all pass on both simulators. The benches
 encode and decode with the C reference code of the ``secded`` test
 (``dv/unit/common/secded_dpi.c``) over DPI and never with the design's
 functions.
@@ -722,6 +754,23 @@ the clamped values 1 and 8, a throughput window with every channel busy, two
 stream channels freeing entries in the same cycles (R1), a cut in the middle
 of traffic and a cut with a full stream buffer. In every header the test
 requires each dirty channel to be reported within five headers.
+
+``flit_arbiter`` drives the arbiter alone. Four channel models refill their
+ingress at one beat per cycle, and a packer model takes a descriptor when the
+previous segment has had one cycle per beat. A reference of the deficit round
+robin, written from the rule of the specification with its own readiness,
+deficits and turn, predicts every grant and its length from the offers and
+the credits that the bench has reported, and each grant of the design must
+match it. Each phase starts with a cut and measures 20,000 cycles after 400
+cycles of warm-up. With one-beat segments beside eight-beat segments, and with
+one-beat, eight-beat, three-beat packets and long packets together at
+``MAX_SEGMENT`` 8 and 5, every channel must stay ready, get its 1/``N`` share
+of the beats within three maximum segments, and the packer must never wait.
+A last phase gives channel 1 one credit every ten cycles, channel 2 data and
+no credits, and channel 3 credits and no data. Channel 1 must send what its
+credits allow, channels 2 and 3 nothing, and channel 0 the rest of the
+beats. The plain round robin by segments, which this arbiter replaced, gave
+the one-beat channel 11 % of the beats in the first phase and fails the test.
 
 ``flit_buffer`` drives a stream and an MS buffer directly with random traffic,
 fills both to their advertised depth and reads them back one entry per cycle,
@@ -795,8 +844,8 @@ RAM words are written directly, as the other RAM fault tests do.
 
    * - Path
      - Block
-   * - ``u_tx_arbiter.u_last_vc``, ``u_consumed``, ``u_reported``,
-       ``u_queue_count``, ``u_queue``
+   * - ``u_tx_arbiter.u_last_vc``, ``u_live``, ``u_deficit``,
+       ``u_consumed``, ``u_reported``, ``u_queue_count``, ``u_queue``
      - arbiter
    * - ``u_flit_packer.u_state``
      - packer

@@ -2,6 +2,12 @@
   localparam int MmReadBeats = 10;
   localparam int MmFarWriteBeats = 11;
   localparam int MmWriteResponses = 12;
+  localparam int StreamReceivedBeats = 5;
+  localparam int SegmentBeats = 8;
+  localparam int ReceiveEntries = 128;
+
+  // only whole-burst reads, whose share beside the stream is then checked as well
+  bit whole_share = 1'b0;
 
   // one stream channel alone
   task automatic test_goodput_one();
@@ -80,9 +86,27 @@
     end
   endtask
 
+  // Both channels stay backlogged beside each other, so each must carry half of the payload beats.
+  // The slack covers the arbiter's bound of two maximum segments less two beats and the entries that
+  // the two receive buffers can gain or lose across the window.
+  task automatic check_beat_share(input int die, input string kind, input longint burst,
+                                  input longint stream);
+    longint slack;
+    real share;
+    slack = 2 * (SegmentBeats - 1) + 2 * ReceiveEntries;
+    share = burst + stream > 0 ? 100.0 * real'(burst) / real'(burst + stream) : 0.0;
+    $display("die %0d: %s take %0.2f%% of the beats beside the stream (%0d and %0d beats)", die,
+             kind, share, burst, stream);
+    checks++;
+    if (2 * burst < burst + stream - 2 * slack || 2 * stream < burst + stream - 2 * slack)
+      fail($sformatf("die %0d: %s take %0d of %0d beats beside the stream, half less %0d wanted",
+                     die, kind, burst, burst + stream, slack));
+  endtask
+
   task automatic burst_phase(input bit is_write, input int beats, input int size, input int window,
                              input bit whole);
     real alone[2], beside[2], stream[2];
+    longint stream_start[2], stream_beats[2], beside_start[2], beside_beats[2];
     longint issued[2], beats_start[2], writes_start[2], errors_start[2];
     string kind;
     kind = is_write ? "writes" : whole ? "whole-burst reads" : "interleaved reads";
@@ -99,10 +123,16 @@
     measure_bursts(window, is_write, alone);
     start_streams(1, 1000000, 64, 4096, 100);
     tick(0, 2000);
+    for (int d = 0; d < 2; d++) stream_start[d] = tbm_stream_count(d, 0, StreamReceivedBeats);
+    for (int d = 0; d < 2; d++) beside_start[d] = burst_beats(d, is_write);
     fork
       measure_bursts(window, is_write, beside);
       measure(window, 1, stream);
     join
+    for (int d = 0; d < 2; d++) begin
+      stream_beats[d] = tbm_stream_count(d, 0, StreamReceivedBeats) - stream_start[d];
+      beside_beats[d] = burst_beats(d, is_write) - beside_start[d];
+    end
     stop_streams();
     stop_axi();
     wait_drained(100000);
@@ -119,6 +149,7 @@
                moved);
       $display("die %0d: %s at %0.2f%% of the raw rate alone, %0.2f%% beside a stream at %0.2f%%",
                d, kind, alone[d], beside[d], stream[sender]);
+      if (!whole || whole_share) check_beat_share(d, kind, beside_beats[d], stream_beats[sender]);
       checks++;
       if (bursts == 0) fail($sformatf("die %0d: no %s issued", d, kind));
       checks++;
@@ -145,6 +176,7 @@
     void'($value$plusargs("beats=%d", beats));
     void'($value$plusargs("size=%d", size));
     void'($value$plusargs("window=%d", window));
+    whole_share = $test$plusargs("whole_share");
     if (!HasAxi || beats < 1 || beats > 256 || size > 5 || beats << size > 4096) begin
       fail($sformatf("no legal burst of %0d beats of %0d bytes in this build", beats, 1 << size));
       return;
@@ -153,8 +185,10 @@
     check_identity();
     wait_both_active(40000);
     set_sinks(100);
-    burst_phase(1'b1, beats, size, window, 1'b0);
-    burst_phase(1'b0, beats, size, window, 1'b0);
+    if (!whole_share) begin
+      burst_phase(1'b1, beats, size, window, 1'b0);
+      burst_phase(1'b0, beats, size, window, 1'b0);
+    end
     burst_phase(1'b0, beats, size, window, 1'b1);
     for (int d = 0; d < 2; d++)
       $display(
