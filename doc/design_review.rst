@@ -347,11 +347,14 @@ on a reused slot, and the counting of one upset by several decoders, and found t
      - Documents updated (Loss and sessions, the sideband cause field, Upset protection).
      - documents
 
-Reset trees
------------
+Reset trees, arbitration and counting
+-------------------------------------
 
-The reset trees (one net per copy, a voted net for plain counters, no reset on payload registers) were reviewed
-before they were built, with the following findings.
+The reset trees (one net per copy, a voted net for plain counters, no reset on payload registers), the deficit
+round robin arbiter and the counting rule were reviewed before they were built. The reviewer found no fault in
+the arbiter. Its quantum of one maximum segment is never smaller than a segment, so no ready channel starves, a
+turn lasts at most 15 beats, and segments are not split, so the goodput budget holds. The other findings
+follow.
 
 .. list-table::
    :header-rows: 1
@@ -378,6 +381,14 @@ before they were built, with the following findings.
      - Statistics counters, event pulses that feed them and the mismatch flops of the link state machine are
        cleared by the voted net.
      - synthesis summary (flops on ``voted_n``), ``tmr_reg``
+   * - V3
+     - One counter ORed the events of several decoders while another was to add them, and adding every
+       mismatch event would count one transient on a reset tree hundreds of times.
+     - minor
+     - Every counter has one event (Registers, Counters). The correction and uncorrectable counters add the
+       decoders' events of a cycle from a registered sum, and the mismatch counters count cycles with a
+       differing copy.
+     - ``regs``, ``top_payload_pair_ms``, ``top_payload_pair_s4``
    * - V4
      - Nothing times the release of three separately buffered nets, so a late net keeps its copies in reset a
        cycle longer, and two late nets at one register keep its vote in reset, which loses an access in the
