@@ -408,8 +408,8 @@ module ptd_link_core
       || (|br_reg_uncorrectable);
 
   // decoder events of a cycle, summed a cycle before the counters add them
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_n.voted_n) begin
+    if (!rst_n.voted_n) begin
       corrected_count_q     <= '0;
       uncorrectable_count_q <= '0;
     end else begin
