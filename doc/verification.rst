@@ -556,7 +556,7 @@ and buffer, must take at least 20 flips on each die (``+least_flips``).
      - cycles
      - checks
    * - ``top_payload_upset_s4``
-     - Poppy
+     - simulator of record
      - 540 and 540
      - 180 and 360, 180 and 360
      - 30,733
@@ -568,7 +568,7 @@ and buffer, must take at least 20 flips on each die (``+least_flips``).
      - 30,737
      - 1,187
    * - ``top_payload_upset_ms``
-     - Poppy
+     - simulator of record
      - 524 and 523
      - 142 and 382, 143 and 380
      - 75,186

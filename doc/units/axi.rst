@@ -480,7 +480,7 @@ The upset paths, relative to the subordinate bridge, are:
      - Mismatch cycles
      - Lockstep checks
      - Result
-   * - Poppy
+   * - simulator of record
      - 2,250
      - 2,250
      - 28,026
@@ -536,7 +536,7 @@ RAM words are changed by assignment and registers with ``force`` and
      - Corrections
      - Flipped request words
      - Result
-   * - Poppy
+   * - simulator of record
      - 94
      - 94
      - 62
