@@ -44,4 +44,27 @@ module tb_reset_check #(
     was_reset <= rst_n !== 1'b1;
   end
 
+  // cover points
+  // A die reset under traffic is one that starts while the fabric offers a transfer, after the die has run.
+  logic ran = 1'b0;
+  logic offered = 1'b0;
+  logic reset_access;
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1) begin
+      ran <= started;
+      offered <= offers != '0;
+    end
+  end
+
+  assign reset_access = was_reset && rst_n === 1'b1 && ran && offered && offers != '0;
+
+  if (Die == 0) begin : g_die0_cover
+    c_reset_traffic_access_die0 :
+    cover property (@(posedge clk) reset_access);
+  end else begin : g_die1_cover
+    c_reset_traffic_access_die1 :
+    cover property (@(posedge clk) reset_access);
+  end
+
 endmodule

@@ -50,7 +50,8 @@ module ptd_axi_mgr_chk
     input logic                                       ar_uncorrectable,
     input logic                                       aw_uncorrectable,
     input logic                                       w_uncorrectable,
-    input logic                                       fsm_cut
+    input logic                                       fsm_cut,
+    input logic                                       br_fsm_loss
 );
 
   localparam int unsigned IDS = 1 << AXI_ID_W;
@@ -183,6 +184,25 @@ module ptd_axi_mgr_chk
             r_open_q[br_ta_offer.id]
         ) ? "open" : "closed"
     );
+
+  // cover points
+  c_loss_manager_word :
+  cover property (@(posedge clk) disable iff (!rst_n) br_fsm_loss);
+
+  c_mgr_aw_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid && !m_axi_awready);
+
+  c_mgr_w_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid && !m_axi_wready);
+
+  c_mgr_ar_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid && !m_axi_arready);
+
+  c_mgr_b_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid && !m_axi_bready);
+
+  c_mgr_r_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid && !m_axi_rready);
 
 endmodule
 

@@ -57,7 +57,13 @@ module ptd_axi_sub_chk
     input logic                                       write_doomed,
     input logic                                       r_held,
     input logic                                       resp_last,
-    input logic                                       tracker_last
+    input logic                                       tracker_last,
+    input logic       [                          1:0] s_axi_awburst,
+    input logic       [                          2:0] s_axi_awsize,
+    input logic       [                          1:0] s_axi_arburst,
+    input logic       [                          2:0] s_axi_arsize,
+    input logic                                       br_fsm_loss,
+    input logic                                       fsm_cut
 );
 
   // registered readies
@@ -175,6 +181,123 @@ module ptd_axi_sub_chk
   assert property (@(posedge clk) disable iff (!rst_n) read_head_match)
   else $error("ptd_axi_sub: read head differs from the AR entry at the commit pointer");
 
+  // cover points
+  localparam logic [2:0] FULL_SIZE = 3'($clog2(AXI_STRB_W));
+
+  logic                aw_take;
+  logic                ar_take;
+  logic [         4:0] aw_burst_len;
+  logic [         4:0] ar_burst_len;
+  logic [AXI_ID_W-1:0] last_awid_q;
+  logic [AXI_ID_W-1:0] last_arid_q;
+
+  function automatic logic [4:0] burst_len(input logic [1:0] burst, input logic [7:0] len);
+    logic [2:0] length_class;
+    unique case (len)
+      8'd0:    length_class = 3'd0;
+      8'd1:    length_class = 3'd1;
+      8'd15:   length_class = 3'd2;
+      8'd255:  length_class = 3'd3;
+      default: length_class = 3'd4;
+    endcase
+    return {burst, length_class};
+  endfunction
+
+  assign aw_take = s_axi_awvalid && s_axi_awready;
+  assign ar_take = s_axi_arvalid && s_axi_arready;
+  assign aw_burst_len = burst_len(s_axi_awburst, s_axi_awlen);
+  assign ar_burst_len = burst_len(s_axi_arburst, s_axi_arlen);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_awid_q <= '0;
+    end else if (aw_take) begin
+      last_awid_q <= s_axi_awid;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_arid_q <= '0;
+    end else if (ar_take) begin
+      last_arid_q <= s_axi_arid;
+    end
+  end
+
+  // burst type in the upper two bits: 0 FIXED, 1 INCR, 2 WRAP; lengths 1, 2, 16 and 256 below
+  covergroup cg_axi_sub_burst @(posedge clk);
+    cp_write: coverpoint aw_burst_len iff (rst_n && aw_take) {
+      bins fixed_1 = {5'b00_000};
+      bins fixed_2 = {5'b00_001};
+      bins fixed_16 = {5'b00_010};
+      bins incr_1 = {5'b01_000};
+      bins incr_2 = {5'b01_001};
+      bins incr_16 = {5'b01_010};
+      bins incr_256 = {5'b01_011};
+      bins wrap_2 = {5'b10_001};
+      bins wrap_16 = {5'b10_010};
+    }
+    cp_read: coverpoint ar_burst_len iff (rst_n && ar_take) {
+      bins fixed_1 = {5'b00_000};
+      bins fixed_2 = {5'b00_001};
+      bins fixed_16 = {5'b00_010};
+      bins incr_1 = {5'b01_000};
+      bins incr_2 = {5'b01_001};
+      bins incr_16 = {5'b01_010};
+      bins incr_256 = {5'b01_011};
+      bins wrap_2 = {5'b10_001};
+      bins wrap_16 = {5'b10_010};
+    }
+  endgroup
+
+  cg_axi_sub_burst u_cg_axi_sub_burst = new;
+
+  c_sub_narrow_write :
+  cover property (@(posedge clk) disable iff (!rst_n) aw_take && s_axi_awsize < FULL_SIZE);
+
+  c_sub_narrow_read :
+  cover property (@(posedge clk) disable iff (!rst_n) ar_take && s_axi_arsize < FULL_SIZE);
+
+  c_sub_partial_strobe :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s_axi_wvalid && s_axi_wready && s_axi_wstrb != '1 && s_axi_wstrb != '0);
+
+  c_sub_reads_32 :
+  cover property (@(posedge clk) disable iff (!rst_n) read_total == AXI_OUTSTANDING);
+
+  c_sub_writes_32 :
+  cover property (@(posedge clk) disable iff (!rst_n) write_total == AXI_OUTSTANDING);
+
+  // a request behind an outstanding one of the same ID, whose order must hold
+  c_sub_read_same_id :
+  cover property (@(posedge clk) disable iff (!rst_n) ar_take && read_total != '0 && s_axi_arid == last_arid_q);
+
+  c_sub_write_same_id :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      aw_take && write_total != '0 && s_axi_awid == last_awid_q);
+
+  c_sub_cut_outstanding :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fsm_cut && read_total != '0 && write_total != '0 && w_used != '0);
+
+  c_loss_sub_word :
+  cover property (@(posedge clk) disable iff (!rst_n) br_fsm_loss);
+
+  c_sub_aw_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) s_axi_awvalid && !s_axi_awready);
+
+  c_sub_w_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) s_axi_wvalid && !s_axi_wready);
+
+  c_sub_ar_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) s_axi_arvalid && !s_axi_arready);
+
+  c_sub_b_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) s_axi_bvalid && !s_axi_bready);
+
+  c_sub_r_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) s_axi_rvalid && !s_axi_rready);
+
 endmodule
 
 bind ptd_axi_sub ptd_axi_sub_chk u_ptd_axi_sub_chk (
@@ -207,5 +330,11 @@ bind ptd_axi_sub ptd_axi_sub_chk u_ptd_axi_sub_chk (
     .write_doomed(u_rsp.write_doomed),
     .r_held(u_rsp.r_held_q),
     .resp_last(u_rsp.in_flag.last),
-    .tracker_last(u_rsp.read_update_pop)
+    .tracker_last(u_rsp.read_update_pop),
+    .s_axi_awburst(s_axi_awburst),
+    .s_axi_awsize(s_axi_awsize),
+    .s_axi_arburst(s_axi_arburst),
+    .s_axi_arsize(s_axi_arsize),
+    .br_fsm_loss(br_fsm_loss),
+    .fsm_cut(fsm_cut)
 );

@@ -64,6 +64,10 @@ module ptd_axis_rx_chk
 
   // verilator lint_on SYNCASYNCNET
 
+  // cover points
+  c_stream_out_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid && !m_axis_tready);
+
 endmodule
 
 bind ptd_axis_rx ptd_axis_rx_chk u_chk (

@@ -128,6 +128,39 @@ module ptd_axis_tx_chk
 
   // verilator lint_on SYNCASYNCNET
 
+  // cover points
+  logic        s_take;
+  logic [15:0] packet_bytes;
+  logic [15:0] packet_bytes_q;
+
+  assign s_take = s_axis_tvalid && s_axis_tready;
+  assign packet_bytes = packet_bytes_q + 16'($countones(s_axis_tkeep));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      packet_bytes_q <= '0;
+    end else if (s_take) begin
+      packet_bytes_q <= s_axis_tlast ? '0 : packet_bytes;
+    end
+  end
+
+  covergroup cg_stream_packet @(posedge clk);
+    cp_packet_bytes: coverpoint packet_bytes iff (rst_n && s_take && s_axis_tlast) {
+      bins below_64 = {[1 : 63]};
+      bins bytes_64 = {64};
+      bins between = {[65 : 4095]};
+      bins bytes_4096 = {4096};
+    }
+  endgroup
+
+  cg_stream_packet u_cg_stream_packet = new;
+
+  c_stream_in_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) s_axis_tvalid && !s_axis_tready);
+
+  c_loss_ingress_word :
+  cover property (@(posedge clk) disable iff (!rst_n) br_fsm_loss);
+
 endmodule
 
 bind ptd_axis_tx ptd_axis_tx_chk #(

@@ -53,6 +53,11 @@ module ptd_flit_unpacker_chk
   assert property (@(posedge clk) disable iff (!rst_n) rr_up_valid && !fsm_cut |-> rr_up_beat_idx == next_idx_q)
   else $error("unpacker: payload beats out of order");
 
+
+  // cover points
+  c_loss_header :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(up_fsm_loss));
+
 endmodule
 
 bind ptd_flit_unpacker ptd_flit_unpacker_chk u_chk (

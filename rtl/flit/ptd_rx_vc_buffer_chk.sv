@@ -102,6 +102,19 @@ module ptd_rx_vc_buffer_chk
   assert property (@(posedge clk) disable iff (!rst_n) STREAM |-> !vb_fsm_loss)
   else $error("rx buffer: loss request from a stream buffer");
 
+
+  // cover points
+  if (STREAM) begin : g_stream_cover
+    c_stream_full_at_cut :
+    cover property (@(posedge clk) disable iff (!rst_n) fsm_cut && held == (RX_PTR_W + 2)'(RX_DEPTH - 1));
+
+    c_stream_cut_empty :
+    cover property (@(posedge clk) disable iff (!rst_n) fsm_cut && held == '0);
+  end else begin : g_memory_cover
+    c_loss_receive_word :
+    cover property (@(posedge clk) disable iff (!rst_n) $rose(vb_fsm_loss));
+  end
+
 endmodule
 
 bind ptd_rx_vc_buffer ptd_rx_vc_buffer_chk #(

@@ -133,6 +133,35 @@ module ptd_tx_arbiter_chk
     ta_pk_valid |-> ta_pk_desc.len != '0 && ta_pk_desc.len <= SEG_LEN_W'(MAX_SEG_BEATS))
   else $error("arbiter: descriptor length outside 1..8");
 
+  // cover points
+  covergroup cg_arbiter_segment @(posedge clk);
+    cp_segment_beats: coverpoint ta_pk_desc.len iff (rst_n && ta_pk_valid && pk_ta_ready) {
+      bins beats_1 = {1};
+      bins beats_2 = {2};
+      bins beats_3 = {3};
+      bins beats_4 = {4};
+      bins beats_5 = {5};
+      bins beats_6 = {6};
+      bins beats_7 = {7};
+      bins beats_8 = {8};
+    }
+  endgroup
+
+  cg_arbiter_segment u_cg_arbiter_segment = new;
+
+  // a channel with data waiting and no credit left
+  c_credits_exhausted_vc0 :
+  cover property (@(posedge clk) disable iff (!rst_n) br_ta_offer[0].held != '0 && available[0] == '0);
+
+  c_credits_exhausted_vc1 :
+  cover property (@(posedge clk) disable iff (!rst_n) br_ta_offer[1].held != '0 && available[1] == '0);
+
+  c_credits_exhausted_vc2 :
+  cover property (@(posedge clk) disable iff (!rst_n) br_ta_offer[2].held != '0 && available[2] == '0);
+
+  c_credits_exhausted_vc3 :
+  cover property (@(posedge clk) disable iff (!rst_n) br_ta_offer[3].held != '0 && available[3] == '0);
+
 endmodule
 
 bind ptd_tx_arbiter ptd_tx_arbiter_chk u_chk (

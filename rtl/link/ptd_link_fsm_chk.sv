@@ -29,7 +29,9 @@ module ptd_link_fsm_chk
     input logic                  fsm_reg_session,
     input logic                  fsm_reg_link_up,
     input logic                  fsm_reg_train_attempt,
-    input logic                  fsm_reg_link_failed
+    input logic                  fsm_reg_link_failed,
+    input logic                  reg_enable,
+    input logic                  rt_fsm_loss
 );
 
   function automatic logic tx_step_legal(input lane_tx_mode_e from, input lane_tx_mode_e to);
@@ -211,6 +213,162 @@ module ptd_link_fsm_chk
       voted_q.state == LINK_DISABLED |-> !lf_sb_req_valid && !lf_sb_ans_valid)
   else $error("ptd_link_fsm: sideband used while disabled");
 
+  // cover points
+  logic        [           3:0] state_value;
+  logic        [           3:0] state_prev_q;
+  logic                         step_failed;
+  logic        [LANE_COUNT_W-1:0] usable_lanes;
+  logic        [LANE_COUNT_W-1:0] repair_lanes_q;
+  logic                         cut_disable_q;
+  logic                         cut_peer_reset_q;
+  logic                         cut_peer_loss_q;
+  logic                         cut_local_q;
+
+  assign state_value = 4'(voted_q.state);
+  assign step_failed = state_prev_q inside {4'(LINK_HELLO), 4'(LINK_LANE_TEST), 4'(LINK_LANE_REPORT),
+                                            4'(LINK_DESKEW), 4'(LINK_LINK_UP)} &&
+      voted_q.state inside {LINK_BACKOFF, LINK_FAILED};
+  assign usable_lanes = lane_count(voted_q.rx_mask) < lane_count(voted_q.tx_mask) ?
+      lane_count(voted_q.rx_mask) : lane_count(voted_q.tx_mask);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_prev_q <= 4'(LINK_DISABLED);
+      cut_disable_q <= 1'b0;
+      cut_peer_reset_q <= 1'b0;
+      cut_peer_loss_q <= 1'b0;
+      cut_local_q <= 1'b0;
+    end else begin
+      state_prev_q <= state_value;
+      cut_disable_q <= !reg_enable;
+      cut_peer_reset_q <= sb_lf_rx_valid && sb_lf_rx_msg.mtype == SB_HELLO && !sb_lf_rx_msg.session;
+      cut_peer_loss_q <= sb_lf_rx_valid && !sb_lf_rx_msg.answer && sb_lf_rx_msg.mtype == SB_LOSS;
+      cut_local_q <= rt_fsm_loss;
+    end
+  end
+
+  // lanes in use at the last entry to DESKEW
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      repair_lanes_q <= LANE_COUNT_W'(PHY_LANES);
+    end else if (state_prev_q == 4'(LINK_LANE_REPORT) && voted_q.state == LINK_DESKEW) begin
+      repair_lanes_q <= usable_lanes;
+    end
+  end
+
+  // Transition bins take plain numbers, because Verilator stops on enum items there.
+  covergroup cg_link_state @(posedge clk);
+    cp_state: coverpoint state_value iff (rst_n) {
+      bins disabled = {0};
+      bins hello = {1};
+      bins lane_test = {2};
+      bins lane_report = {3};
+      bins deskew = {4};
+      bins link_up = {5};
+      bins active = {6};
+      bins backoff = {7};
+      bins failed = {8};
+    }
+    cp_transition: coverpoint state_value iff (rst_n) {
+      bins disabled_hello = (0 => 1);
+      bins hello_lane_test = (1 => 2);
+      bins lane_test_lane_report = (2 => 3);
+      bins lane_report_deskew = (3 => 4);
+      bins deskew_link_up = (4 => 5);
+      bins link_up_active = (5 => 6);
+      bins backoff_hello = (7 => 1);
+      bins hello_backoff = (1 => 7);
+      bins lane_test_backoff = (2 => 7);
+      bins lane_report_backoff = (3 => 7);
+      bins deskew_backoff = (4 => 7);
+      bins link_up_backoff = (5 => 7);
+      bins hello_failed = (1 => 8);
+      bins lane_test_failed = (2 => 8);
+      bins lane_report_failed = (3 => 8);
+      bins deskew_failed = (4 => 8);
+      bins link_up_failed = (5 => 8);
+      bins lane_test_hello = (2 => 1);
+      bins lane_report_hello = (3 => 1);
+      bins deskew_hello = (4 => 1);
+      bins link_up_hello = (5 => 1);
+      bins active_hello = (6 => 1);
+      bins failed_hello = (8 => 1);
+      bins hello_disabled = (1 => 0);
+      bins lane_test_disabled = (2 => 0);
+      bins lane_report_disabled = (3 => 0);
+      bins deskew_disabled = (4 => 0);
+      bins link_up_disabled = (5 => 0);
+      bins active_disabled = (6 => 0);
+      bins backoff_disabled = (7 => 0);
+      bins failed_disabled = (8 => 0);
+    }
+  endgroup
+
+  covergroup cg_link_training @(posedge clk);
+    cp_fail_attempt: coverpoint voted_q.attempt iff (rst_n && step_failed) {
+      bins attempt_1 = {1};
+      bins attempt_2 = {2};
+      bins attempt_3 = {3};
+      bins attempt_4 = {4};
+      bins attempt_5 = {5};
+      bins attempt_6 = {6};
+      bins attempt_7 = {7};
+      bins attempt_8 = {8};
+    }
+    cp_retrain_fail: coverpoint state_prev_q iff (rst_n && step_failed && voted_q.session) {
+      bins hello = {1};
+      bins lane_test = {2};
+      bins lane_report = {3};
+      bins deskew = {4};
+      bins link_up = {5};
+    }
+    cp_restart_cause: coverpoint voted_q.cause iff (rst_n && fsm_reg_train_attempt &&
+                                                     state_prev_q != 4'(LINK_BACKOFF)) {
+      bins watchdog_ack = {1};
+      bins watchdog_rx = {2};
+      bins control = {3};
+      bins replay = {4};
+    }
+  endgroup
+
+  cg_link_state u_cg_link_state = new;
+  cg_link_training u_cg_link_training = new;
+
+  c_cut_disable :
+  cover property (@(posedge clk) disable iff (!rst_n) fsm_cut && cut_disable_q);
+
+  c_cut_peer_reset :
+  cover property (@(posedge clk) disable iff (!rst_n) fsm_cut && cut_peer_reset_q);
+
+  c_cut_peer_loss :
+  cover property (@(posedge clk) disable iff (!rst_n) fsm_cut && cut_peer_loss_q);
+
+  c_cut_local_loss :
+  cover property (@(posedge clk) disable iff (!rst_n) fsm_cut && cut_local_q);
+
+  c_cut_failed :
+  cover property (@(posedge clk) disable iff (!rst_n) fsm_cut && voted_q.state == LINK_FAILED);
+
+  c_retrain_watchdog_counting :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == 4'(LINK_ACTIVE) && $past(voted_q.ack_timer) != '0 &&
+      voted_q.state == LINK_HELLO && voted_q.cause == CAUSE_CONTROL);
+
+  c_repair_one_lane :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == 4'(LINK_LANE_REPORT) && voted_q.state == LINK_DESKEW &&
+      usable_lanes == LANE_COUNT_W'(PHY_LANES - 1));
+
+  c_repair_second_lane :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == 4'(LINK_LANE_REPORT) && voted_q.state == LINK_DESKEW &&
+      usable_lanes == LANE_COUNT_W'(DATA_LANES) && repair_lanes_q == LANE_COUNT_W'(PHY_LANES - 1));
+
+  c_repair_third_lane_failed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      $rose(fsm_failed) && usable_lanes < LANE_COUNT_W'(DATA_LANES) &&
+      repair_lanes_q == LANE_COUNT_W'(DATA_LANES));
+
 endmodule
 
 bind ptd_link_fsm ptd_link_fsm_chk u_link_fsm_chk (
@@ -235,5 +393,7 @@ bind ptd_link_fsm ptd_link_fsm_chk u_link_fsm_chk (
     .fsm_reg_session      (fsm_reg_session),
     .fsm_reg_link_up      (fsm_reg_link_up),
     .fsm_reg_train_attempt(fsm_reg_train_attempt),
-    .fsm_reg_link_failed  (fsm_reg_link_failed)
+    .fsm_reg_link_failed  (fsm_reg_link_failed),
+    .reg_enable           (reg_enable),
+    .rt_fsm_loss          (rt_fsm_loss)
 );

@@ -43,7 +43,11 @@ module ptd_retry_tx_chk
     input logic       [         SLOT_W-1:0] rd_slot,
     input logic       [    FLIT_BEAT_W-1:0] rd_beat,
     input logic                             rd_valid,
-    input logic                             fill_done
+    input logic                             fill_done,
+    input logic                             nak_now,
+    input logic       [          SEQ_W-1:0] rr_rt_ack,
+    input logic                             timeout,
+    input logic                             beat_single
 );
 
   localparam logic [1:0] KIND_IDLE = 2'd0;
@@ -227,6 +231,48 @@ module ptd_retry_tx_chk
   assert property (@(posedge clk) disable iff (!rst_n) !(wr_en && rd_en))
   else $error("ptd_retry_tx: new-flit write and replay read together");
 
+  // cover points
+  logic [SLOT_W-1:0] nak_slot;
+
+  assign nak_slot = rr_rt_ack[SLOT_W-1:0];
+
+  covergroup cg_retry_nak @(posedge clk);
+    cp_nak_slot: coverpoint nak_slot iff (rst_n && nak_now);
+    cp_nak_replay_beat: coverpoint rd_beat iff (rst_n && nak_now && kind_q == KIND_REPLAY) {
+      bins beat_0 = {0};
+      bins beat_1 = {1};
+      bins beat_2 = {2};
+      bins beat_3 = {3};
+    }
+  endgroup
+
+  cg_retry_nak u_cg_retry_nak = new;
+
+  // the replay of a NAK of flit 255 starts at sequence 0
+  c_nak_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n) nak_now && rr_rt_ack == '1);
+
+  c_nak_across_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n) nak_now && next_seq <= rr_rt_ack);
+
+  c_nak_during_replay :
+  cover property (@(posedge clk) disable iff (!rst_n) nak_now && (replay_on || kind_q == KIND_REPLAY));
+
+  c_window_full :
+  cover property (@(posedge clk) disable iff (!rst_n) window_full);
+
+  c_replay_timeout_full :
+  cover property (@(posedge clk) disable iff (!rst_n) timeout && window_full);
+
+  c_replay_single :
+  cover property (@(posedge clk) disable iff (!rst_n) load_replay && beat_single);
+
+  c_replay_double :
+  cover property (@(posedge clk) disable iff (!rst_n) load_replay && beat_double);
+
+  c_loss_replay :
+  cover property (@(posedge clk) disable iff (!rst_n) rt_fsm_loss);
+
 endmodule
 
 bind ptd_retry_tx ptd_retry_tx_chk u_ptd_retry_tx_chk (
@@ -271,5 +317,9 @@ bind ptd_retry_tx ptd_retry_tx_chk u_ptd_retry_tx_chk (
     .rd_slot       (rd_slot),
     .rd_beat       (rd_beat),
     .rd_valid      (rd_valid),
-    .fill_done     (fill_done)
+    .fill_done     (fill_done),
+    .nak_now       (nak_now),
+    .rr_rt_ack     (rr_rt_ack),
+    .timeout       (timeout),
+    .beat_single   (beat_single)
 );

@@ -12,7 +12,10 @@ module ptd_scrubber_chk
     input logic [REPLAY_BANKS-1:0] scrub_we,
     input logic [REPLAY_BANKS-1:0] bank_free,
     input logic                    fill_done,
-    input logic                    idle_request
+    input logic                    idle_request,
+    input logic [REPLAY_BANKS-1:0] bank_correct,
+    input logic [REPLAY_BANKS-1:0] bank_uncorrectable,
+    input logic [REPLAY_BANKS-1:0] writeback_dropped
 );
 
   // a pass ends within its budget, so every word is read within the limit
@@ -32,6 +35,34 @@ module ptd_scrubber_chk
   assert property (@(posedge clk) disable iff (!rst_n) idle_request |-> $past(walk_on))
   else $error("ptd_scrubber: idle request while the walk is off");
 
+  // cover points
+  c_scrub_single_bank0 :
+  cover property (@(posedge clk) disable iff (!rst_n) bank_correct[0]);
+
+  c_scrub_single_bank1 :
+  cover property (@(posedge clk) disable iff (!rst_n) bank_correct[1]);
+
+  c_scrub_single_bank2 :
+  cover property (@(posedge clk) disable iff (!rst_n) bank_correct[2]);
+
+  c_scrub_single_bank3 :
+  cover property (@(posedge clk) disable iff (!rst_n) bank_correct[3]);
+
+  c_scrub_double_bank0 :
+  cover property (@(posedge clk) disable iff (!rst_n) bank_uncorrectable[0]);
+
+  c_scrub_double_bank1 :
+  cover property (@(posedge clk) disable iff (!rst_n) bank_uncorrectable[1]);
+
+  c_scrub_double_bank2 :
+  cover property (@(posedge clk) disable iff (!rst_n) bank_uncorrectable[2]);
+
+  c_scrub_double_bank3 :
+  cover property (@(posedge clk) disable iff (!rst_n) bank_uncorrectable[3]);
+
+  c_writeback_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n) writeback_dropped != '0);
+
 endmodule
 
 bind ptd_scrubber ptd_scrubber_chk #(
@@ -46,5 +77,14 @@ bind ptd_scrubber ptd_scrubber_chk #(
     .scrub_we    (scrub_we),
     .bank_free   (bank_free),
     .fill_done   (fill_done),
-    .idle_request(idle_request)
+    .idle_request(idle_request),
+    .bank_correct(bank_correct),
+    .bank_uncorrectable(bank_uncorrectable),
+    // a pending write-back cleared by a newer write of its row
+    .writeback_dropped({
+      g_bank[3].walk_q.pending && bank_write[3] && (write_row == g_bank[3].walk_q.pending_row),
+      g_bank[2].walk_q.pending && bank_write[2] && (write_row == g_bank[2].walk_q.pending_row),
+      g_bank[1].walk_q.pending && bank_write[1] && (write_row == g_bank[1].walk_q.pending_row),
+      g_bank[0].walk_q.pending && bank_write[0] && (write_row == g_bank[0].walk_q.pending_row)
+    })
 );
