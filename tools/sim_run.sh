@@ -51,8 +51,10 @@ poppy)
   ;;
 verilator)
   # tests that share a testbench share one build, keyed by everything that goes into it
+  # line, branch and cover point counts are collected in every run
+  coverage="--coverage-line --coverage-user"
   key=$( {
-    printf '%s\n' "$top" "$files" "$csrc" "$libs" "$defines"
+    printf '%s\n' "$top" "$files" "$csrc" "$libs" "$defines" "$coverage"
     find rtl dv -type f \( -name '*.sv' -o -name '*.svh' -o -name '*.c' -o -name '*.h' -o -name '*.f' \) -print0 |
       sort -z | xargs -0 cat
   } | md5sum | cut -c1-12)
@@ -71,14 +73,15 @@ verilator)
         objs="$objs $obj"
       done
       # small output files compiled at -O1 keep the top-level builds to a few minutes
-      timeout 1800 verilator --binary --timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style \
+      timeout 1800 verilator --binary --timing --assert -O2 $coverage -Wno-fatal -Wno-lint -Wno-style \
           --x-assign unique --x-initial unique -j "$(nproc)" --output-split 3000 --output-split-cfuncs 3000 \
           -MAKEFLAGS "OPT_SLOW=-O1 OPT_FAST=-O1 OPT_GLOBAL=-O1" --top-module "$top" --Mdir "$bin/obj_dir" \
           -f "$files" $def_args $objs ${link:+-LDFLAGS "$link"} -o sim_bin >"$bin/build.log" 2>&1 ||
         { tail -n 30 "$bin/build.log"; rm -rf "$bin/obj_dir"; echo "FAIL $name $sim (build)"; exit 1; }
     fi
   ) 9>"$bin.lock" || exit 1
-  timeout 1200 "$bin/obj_dir/sim_bin" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed=$seed $args >"$log" 2>&1
+  timeout 1200 "$bin/obj_dir/sim_bin" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+    +verilator+coverage+file+"$out/coverage.dat" +seed=$seed $args >"$log" 2>&1
   rc=$?
   ;;
 *)
