@@ -4,7 +4,7 @@ TESTS ?=
 
 include tools/tools.mk
 
-.PHONY: check lint test elab synth model mutants mutants-equiv clean $(addprefix lint-,$(BUILDS)) \
+.PHONY: check lint test coverage coverage-report elab synth model mutants mutants-equiv clean $(addprefix lint-,$(BUILDS)) \
   $(addprefix elab-,$(BUILDS)) $(addprefix synth-,$(BUILDS))
 
 check:
@@ -18,6 +18,14 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 
 test:
 	bash dv/run_suite.sh $(BUILD)/test "$(SIMULATORS)" $(TESTS)
+
+# every test on Verilator, then the merged report; the report runs also after a failed test
+coverage:
+	@status=0; bash dv/run_suite.sh $(BUILD)/test verilator $(TESTS) || status=1; \
+	  python3 scripts/coverage.py $(BUILD)/test $(TESTS) || status=1; exit $$status
+
+coverage-report:
+	python3 scripts/coverage.py $(BUILD)/test $(TESTS)
 
 elab: $(addprefix elab-,$(BUILDS))
 

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# lint, elab, the mutant run and the test suite; ends with "N passed, N failed" over every check
+# lint, elab, the mutant run, the test suite and its coverage; ends with "N passed, N failed" over every check
 set -u
 cd "$(dirname "$0")/.." || exit 2
 build=${BUILD:-build}
@@ -36,6 +36,10 @@ else
   echo "FAIL test (no summary line)"
   failed=$((failed + 1))
 fi
+
+# line, branch and cover point report over the Verilator runs of the suite
+step coverage python3 scripts/coverage.py "$build/test"
+[ -f "$build/test/coverage/report.txt" ] && sed -n '/^unit/,/^$/p' "$build/test/coverage/report.txt"
 
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
