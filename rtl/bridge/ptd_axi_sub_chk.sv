@@ -224,33 +224,60 @@ module ptd_axi_sub_chk
     end
   end
 
-  // burst type in the upper two bits: 0 FIXED, 1 INCR, 2 WRAP; lengths 1, 2, 16 and 256 below
-  covergroup cg_axi_sub_burst @(posedge clk);
-    cp_write: coverpoint aw_burst_len iff (rst_n && aw_take) {
-      bins fixed_1 = {5'b00_000};
-      bins fixed_2 = {5'b00_001};
-      bins fixed_16 = {5'b00_010};
-      bins incr_1 = {5'b01_000};
-      bins incr_2 = {5'b01_001};
-      bins incr_16 = {5'b01_010};
-      bins incr_256 = {5'b01_011};
-      bins wrap_2 = {5'b10_001};
-      bins wrap_16 = {5'b10_010};
-    }
-    cp_read: coverpoint ar_burst_len iff (rst_n && ar_take) {
-      bins fixed_1 = {5'b00_000};
-      bins fixed_2 = {5'b00_001};
-      bins fixed_16 = {5'b00_010};
-      bins incr_1 = {5'b01_000};
-      bins incr_2 = {5'b01_001};
-      bins incr_16 = {5'b01_010};
-      bins incr_256 = {5'b01_011};
-      bins wrap_2 = {5'b10_001};
-      bins wrap_16 = {5'b10_010};
-    }
-  endgroup
+  // burst type above the length class of 1, 2, 16, 256 or other beats
+  c_sub_write_fixed_1 :
+  cover property (@(posedge clk) disable iff (!rst_n) aw_take && aw_burst_len == {2'd0, 3'd0});
 
-  cg_axi_sub_burst u_cg_axi_sub_burst = new;
+  c_sub_write_fixed_2 :
+  cover property (@(posedge clk) disable iff (!rst_n) aw_take && aw_burst_len == {2'd0, 3'd1});
+
+  c_sub_write_fixed_16 :
+  cover property (@(posedge clk) disable iff (!rst_n) aw_take && aw_burst_len == {2'd0, 3'd2});
+
+  c_sub_write_incr_1 :
+  cover property (@(posedge clk) disable iff (!rst_n) aw_take && aw_burst_len == {2'd1, 3'd0});
+
+  c_sub_write_incr_2 :
+  cover property (@(posedge clk) disable iff (!rst_n) aw_take && aw_burst_len == {2'd1, 3'd1});
+
+  c_sub_write_incr_16 :
+  cover property (@(posedge clk) disable iff (!rst_n) aw_take && aw_burst_len == {2'd1, 3'd2});
+
+  c_sub_write_incr_256 :
+  cover property (@(posedge clk) disable iff (!rst_n) aw_take && aw_burst_len == {2'd1, 3'd3});
+
+  c_sub_write_wrap_2 :
+  cover property (@(posedge clk) disable iff (!rst_n) aw_take && aw_burst_len == {2'd2, 3'd1});
+
+  c_sub_write_wrap_16 :
+  cover property (@(posedge clk) disable iff (!rst_n) aw_take && aw_burst_len == {2'd2, 3'd2});
+
+  c_sub_read_fixed_1 :
+  cover property (@(posedge clk) disable iff (!rst_n) ar_take && ar_burst_len == {2'd0, 3'd0});
+
+  c_sub_read_fixed_2 :
+  cover property (@(posedge clk) disable iff (!rst_n) ar_take && ar_burst_len == {2'd0, 3'd1});
+
+  c_sub_read_fixed_16 :
+  cover property (@(posedge clk) disable iff (!rst_n) ar_take && ar_burst_len == {2'd0, 3'd2});
+
+  c_sub_read_incr_1 :
+  cover property (@(posedge clk) disable iff (!rst_n) ar_take && ar_burst_len == {2'd1, 3'd0});
+
+  c_sub_read_incr_2 :
+  cover property (@(posedge clk) disable iff (!rst_n) ar_take && ar_burst_len == {2'd1, 3'd1});
+
+  c_sub_read_incr_16 :
+  cover property (@(posedge clk) disable iff (!rst_n) ar_take && ar_burst_len == {2'd1, 3'd2});
+
+  c_sub_read_incr_256 :
+  cover property (@(posedge clk) disable iff (!rst_n) ar_take && ar_burst_len == {2'd1, 3'd3});
+
+  c_sub_read_wrap_2 :
+  cover property (@(posedge clk) disable iff (!rst_n) ar_take && ar_burst_len == {2'd2, 3'd1});
+
+  c_sub_read_wrap_16 :
+  cover property (@(posedge clk) disable iff (!rst_n) ar_take && ar_burst_len == {2'd2, 3'd2});
 
   c_sub_narrow_write :
   cover property (@(posedge clk) disable iff (!rst_n) aw_take && s_axi_awsize < FULL_SIZE);

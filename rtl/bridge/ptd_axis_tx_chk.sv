@@ -144,16 +144,18 @@ module ptd_axis_tx_chk
     end
   end
 
-  covergroup cg_stream_packet @(posedge clk);
-    cp_packet_bytes: coverpoint packet_bytes iff (rst_n && s_take && s_axis_tlast) {
-      bins below_64 = {[1 : 63]};
-      bins bytes_64 = {64};
-      bins between = {[65 : 4095]};
-      bins bytes_4096 = {4096};
-    }
-  endgroup
+  c_packet_below_64 :
+  cover property (@(posedge clk) disable iff (!rst_n) s_take && s_axis_tlast && packet_bytes < 16'd64);
 
-  cg_stream_packet u_cg_stream_packet = new;
+  c_packet_64 :
+  cover property (@(posedge clk) disable iff (!rst_n) s_take && s_axis_tlast && packet_bytes == 16'd64);
+
+  c_packet_between :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s_take && s_axis_tlast && packet_bytes > 16'd64 && packet_bytes < 16'd4096);
+
+  c_packet_4096 :
+  cover property (@(posedge clk) disable iff (!rst_n) s_take && s_axis_tlast && packet_bytes == 16'd4096);
 
   c_stream_in_backpressure :
   cover property (@(posedge clk) disable iff (!rst_n) s_axis_tvalid && !s_axis_tready);

@@ -134,20 +134,37 @@ module ptd_tx_arbiter_chk
   else $error("arbiter: descriptor length outside 1..8");
 
   // cover points
-  covergroup cg_arbiter_segment @(posedge clk);
-    cp_segment_beats: coverpoint ta_pk_desc.len iff (rst_n && ta_pk_valid && pk_ta_ready) {
-      bins beats_1 = {1};
-      bins beats_2 = {2};
-      bins beats_3 = {3};
-      bins beats_4 = {4};
-      bins beats_5 = {5};
-      bins beats_6 = {6};
-      bins beats_7 = {7};
-      bins beats_8 = {8};
-    }
-  endgroup
+  c_segment_beats_1 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ta_pk_valid && pk_ta_ready && ta_pk_desc.len == SEG_LEN_W'(1));
 
-  cg_arbiter_segment u_cg_arbiter_segment = new;
+  c_segment_beats_2 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ta_pk_valid && pk_ta_ready && ta_pk_desc.len == SEG_LEN_W'(2));
+
+  c_segment_beats_3 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ta_pk_valid && pk_ta_ready && ta_pk_desc.len == SEG_LEN_W'(3));
+
+  c_segment_beats_4 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ta_pk_valid && pk_ta_ready && ta_pk_desc.len == SEG_LEN_W'(4));
+
+  c_segment_beats_5 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ta_pk_valid && pk_ta_ready && ta_pk_desc.len == SEG_LEN_W'(5));
+
+  c_segment_beats_6 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ta_pk_valid && pk_ta_ready && ta_pk_desc.len == SEG_LEN_W'(6));
+
+  c_segment_beats_7 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ta_pk_valid && pk_ta_ready && ta_pk_desc.len == SEG_LEN_W'(7));
+
+  c_segment_beats_8 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ta_pk_valid && pk_ta_ready && ta_pk_desc.len == SEG_LEN_W'(8));
 
   // a channel with data waiting and no credit left
   c_credits_exhausted_vc0 :

@@ -256,83 +256,219 @@ module ptd_link_fsm_chk
     end
   end
 
-  // Transition bins take plain numbers, because Verilator stops on enum items there.
-  covergroup cg_link_state @(posedge clk);
-    cp_state: coverpoint state_value iff (rst_n) {
-      bins disabled = {0};
-      bins hello = {1};
-      bins lane_test = {2};
-      bins lane_report = {3};
-      bins deskew = {4};
-      bins link_up = {5};
-      bins active = {6};
-      bins backoff = {7};
-      bins failed = {8};
-    }
-    cp_transition: coverpoint state_value iff (rst_n) {
-      bins disabled_hello = (0 => 1);
-      bins hello_lane_test = (1 => 2);
-      bins lane_test_lane_report = (2 => 3);
-      bins lane_report_deskew = (3 => 4);
-      bins deskew_link_up = (4 => 5);
-      bins link_up_active = (5 => 6);
-      bins backoff_hello = (7 => 1);
-      bins hello_backoff = (1 => 7);
-      bins lane_test_backoff = (2 => 7);
-      bins lane_report_backoff = (3 => 7);
-      bins deskew_backoff = (4 => 7);
-      bins link_up_backoff = (5 => 7);
-      bins hello_failed = (1 => 8);
-      bins lane_test_failed = (2 => 8);
-      bins lane_report_failed = (3 => 8);
-      bins deskew_failed = (4 => 8);
-      bins link_up_failed = (5 => 8);
-      bins lane_test_hello = (2 => 1);
-      bins lane_report_hello = (3 => 1);
-      bins deskew_hello = (4 => 1);
-      bins link_up_hello = (5 => 1);
-      bins active_hello = (6 => 1);
-      bins failed_hello = (8 => 1);
-      bins hello_disabled = (1 => 0);
-      bins lane_test_disabled = (2 => 0);
-      bins lane_report_disabled = (3 => 0);
-      bins deskew_disabled = (4 => 0);
-      bins link_up_disabled = (5 => 0);
-      bins active_disabled = (6 => 0);
-      bins backoff_disabled = (7 => 0);
-      bins failed_disabled = (8 => 0);
-    }
-  endgroup
+  // Each point is a cover property of its own, because Verilator samples the signals of the first
+  // checker instance in the covergroups of every instance.
+  c_state_disabled :
+  cover property (@(posedge clk) disable iff (!rst_n) voted_q.state == LINK_DISABLED);
 
-  covergroup cg_link_training @(posedge clk);
-    cp_fail_attempt: coverpoint voted_q.attempt iff (rst_n && step_failed) {
-      bins attempt_1 = {1};
-      bins attempt_2 = {2};
-      bins attempt_3 = {3};
-      bins attempt_4 = {4};
-      bins attempt_5 = {5};
-      bins attempt_6 = {6};
-      bins attempt_7 = {7};
-      bins attempt_8 = {8};
-    }
-    cp_retrain_fail: coverpoint state_prev_q iff (rst_n && step_failed && voted_q.session) {
-      bins hello = {1};
-      bins lane_test = {2};
-      bins lane_report = {3};
-      bins deskew = {4};
-      bins link_up = {5};
-    }
-    cp_restart_cause: coverpoint voted_q.cause iff (rst_n && fsm_reg_train_attempt &&
-                                                     state_prev_q != 4'(LINK_BACKOFF)) {
-      bins watchdog_ack = {1};
-      bins watchdog_rx = {2};
-      bins control = {3};
-      bins replay = {4};
-    }
-  endgroup
+  c_state_hello :
+  cover property (@(posedge clk) disable iff (!rst_n) voted_q.state == LINK_HELLO);
 
-  cg_link_state u_cg_link_state = new;
-  cg_link_training u_cg_link_training = new;
+  c_state_lane_test :
+  cover property (@(posedge clk) disable iff (!rst_n) voted_q.state == LINK_LANE_TEST);
+
+  c_state_lane_report :
+  cover property (@(posedge clk) disable iff (!rst_n) voted_q.state == LINK_LANE_REPORT);
+
+  c_state_deskew :
+  cover property (@(posedge clk) disable iff (!rst_n) voted_q.state == LINK_DESKEW);
+
+  c_state_link_up :
+  cover property (@(posedge clk) disable iff (!rst_n) voted_q.state == LINK_LINK_UP);
+
+  c_state_active :
+  cover property (@(posedge clk) disable iff (!rst_n) voted_q.state == LINK_ACTIVE);
+
+  c_state_backoff :
+  cover property (@(posedge clk) disable iff (!rst_n) voted_q.state == LINK_BACKOFF);
+
+  c_state_failed :
+  cover property (@(posedge clk) disable iff (!rst_n) voted_q.state == LINK_FAILED);
+
+  c_disabled_to_hello :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == 4'(LINK_DISABLED) && voted_q.state == LINK_HELLO);
+
+  c_hello_to_lane_test :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == 4'(LINK_HELLO) && voted_q.state == LINK_LANE_TEST);
+
+  c_lane_test_to_lane_report :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == 4'(LINK_LANE_TEST) && voted_q.state == LINK_LANE_REPORT);
+
+  c_lane_report_to_deskew :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == 4'(LINK_LANE_REPORT) && voted_q.state == LINK_DESKEW);
+
+  c_deskew_to_link_up :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == 4'(LINK_DESKEW) && voted_q.state == LINK_LINK_UP);
+
+  c_link_up_to_active :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == 4'(LINK_LINK_UP) && voted_q.state == LINK_ACTIVE);
+
+  c_backoff_to_hello :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == 4'(LINK_BACKOFF) && voted_q.state == LINK_HELLO);
+
+  c_hello_to_backoff :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == 4'(LINK_HELLO) && voted_q.state == LINK_BACKOFF);
+
+  c_lane_test_to_backoff :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == 4'(LINK_LANE_TEST) && voted_q.state == LINK_BACKOFF);
+
+  c_lane_report_to_backoff :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == 4'(LINK_LANE_REPORT) && voted_q.state == LINK_BACKOFF);
+
+  c_deskew_to_backoff :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == 4'(LINK_DESKEW) && voted_q.state == LINK_BACKOFF);
+
+  c_link_up_to_backoff :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == 4'(LINK_LINK_UP) && voted_q.state == LINK_BACKOFF);
+
+  c_hello_to_failed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == 4'(LINK_HELLO) && voted_q.state == LINK_FAILED);
+
+  c_lane_test_to_failed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == 4'(LINK_LANE_TEST) && voted_q.state == LINK_FAILED);
+
+  c_lane_report_to_failed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == 4'(LINK_LANE_REPORT) && voted_q.state == LINK_FAILED);
+
+  c_deskew_to_failed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == 4'(LINK_DESKEW) && voted_q.state == LINK_FAILED);
+
+  c_link_up_to_failed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == 4'(LINK_LINK_UP) && voted_q.state == LINK_FAILED);
+
+  c_lane_test_to_hello :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == 4'(LINK_LANE_TEST) && voted_q.state == LINK_HELLO);
+
+  c_lane_report_to_hello :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == 4'(LINK_LANE_REPORT) && voted_q.state == LINK_HELLO);
+
+  c_deskew_to_hello :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == 4'(LINK_DESKEW) && voted_q.state == LINK_HELLO);
+
+  c_link_up_to_hello :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == 4'(LINK_LINK_UP) && voted_q.state == LINK_HELLO);
+
+  c_active_to_hello :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == 4'(LINK_ACTIVE) && voted_q.state == LINK_HELLO);
+
+  c_failed_to_hello :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == 4'(LINK_FAILED) && voted_q.state == LINK_HELLO);
+
+  c_hello_to_disabled :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == 4'(LINK_HELLO) && voted_q.state == LINK_DISABLED);
+
+  c_lane_test_to_disabled :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == 4'(LINK_LANE_TEST) && voted_q.state == LINK_DISABLED);
+
+  c_lane_report_to_disabled :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == 4'(LINK_LANE_REPORT) && voted_q.state == LINK_DISABLED);
+
+  c_deskew_to_disabled :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == 4'(LINK_DESKEW) && voted_q.state == LINK_DISABLED);
+
+  c_link_up_to_disabled :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == 4'(LINK_LINK_UP) && voted_q.state == LINK_DISABLED);
+
+  c_active_to_disabled :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == 4'(LINK_ACTIVE) && voted_q.state == LINK_DISABLED);
+
+  c_backoff_to_disabled :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == 4'(LINK_BACKOFF) && voted_q.state == LINK_DISABLED);
+
+  c_failed_to_disabled :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == 4'(LINK_FAILED) && voted_q.state == LINK_DISABLED);
+
+  c_fail_attempt_1 :
+  cover property (@(posedge clk) disable iff (!rst_n) step_failed && voted_q.attempt == ATTEMPT_W'(1));
+
+  c_fail_attempt_2 :
+  cover property (@(posedge clk) disable iff (!rst_n) step_failed && voted_q.attempt == ATTEMPT_W'(2));
+
+  c_fail_attempt_3 :
+  cover property (@(posedge clk) disable iff (!rst_n) step_failed && voted_q.attempt == ATTEMPT_W'(3));
+
+  c_fail_attempt_4 :
+  cover property (@(posedge clk) disable iff (!rst_n) step_failed && voted_q.attempt == ATTEMPT_W'(4));
+
+  c_fail_attempt_5 :
+  cover property (@(posedge clk) disable iff (!rst_n) step_failed && voted_q.attempt == ATTEMPT_W'(5));
+
+  c_fail_attempt_6 :
+  cover property (@(posedge clk) disable iff (!rst_n) step_failed && voted_q.attempt == ATTEMPT_W'(6));
+
+  c_fail_attempt_7 :
+  cover property (@(posedge clk) disable iff (!rst_n) step_failed && voted_q.attempt == ATTEMPT_W'(7));
+
+  c_fail_attempt_8 :
+  cover property (@(posedge clk) disable iff (!rst_n) step_failed && voted_q.attempt == ATTEMPT_W'(8));
+
+  c_retrain_fail_hello :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      step_failed && voted_q.session && state_prev_q == 4'(LINK_HELLO));
+
+  c_retrain_fail_lane_test :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      step_failed && voted_q.session && state_prev_q == 4'(LINK_LANE_TEST));
+
+  c_retrain_fail_lane_report :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      step_failed && voted_q.session && state_prev_q == 4'(LINK_LANE_REPORT));
+
+  c_retrain_fail_deskew :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      step_failed && voted_q.session && state_prev_q == 4'(LINK_DESKEW));
+
+  c_retrain_fail_link_up :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      step_failed && voted_q.session && state_prev_q == 4'(LINK_LINK_UP));
+
+  c_restart_watchdog_ack :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fsm_reg_train_attempt && state_prev_q != 4'(LINK_BACKOFF) && voted_q.cause == CAUSE_WATCHDOG_ACK);
+
+  c_restart_watchdog_rx :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fsm_reg_train_attempt && state_prev_q != 4'(LINK_BACKOFF) && voted_q.cause == CAUSE_WATCHDOG_RX);
+
+  c_restart_control :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fsm_reg_train_attempt && state_prev_q != 4'(LINK_BACKOFF) && voted_q.cause == CAUSE_CONTROL);
+
+  c_restart_replay :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fsm_reg_train_attempt && state_prev_q != 4'(LINK_BACKOFF) && voted_q.cause == CAUSE_REPLAY);
+
 
   c_cut_disable :
   cover property (@(posedge clk) disable iff (!rst_n) fsm_cut && cut_disable_q);

@@ -236,17 +236,117 @@ module ptd_retry_tx_chk
 
   assign nak_slot = rr_rt_ack[SLOT_W-1:0];
 
-  covergroup cg_retry_nak @(posedge clk);
-    cp_nak_slot: coverpoint nak_slot iff (rst_n && nak_now);
-    cp_nak_replay_beat: coverpoint rd_beat iff (rst_n && nak_now && kind_q == KIND_REPLAY) {
-      bins beat_0 = {0};
-      bins beat_1 = {1};
-      bins beat_2 = {2};
-      bins beat_3 = {3};
-    }
-  endgroup
+  c_nak_slot_0 :
+  cover property (@(posedge clk) disable iff (!rst_n) nak_now && nak_slot == SLOT_W'(0));
 
-  cg_retry_nak u_cg_retry_nak = new;
+  c_nak_slot_1 :
+  cover property (@(posedge clk) disable iff (!rst_n) nak_now && nak_slot == SLOT_W'(1));
+
+  c_nak_slot_2 :
+  cover property (@(posedge clk) disable iff (!rst_n) nak_now && nak_slot == SLOT_W'(2));
+
+  c_nak_slot_3 :
+  cover property (@(posedge clk) disable iff (!rst_n) nak_now && nak_slot == SLOT_W'(3));
+
+  c_nak_slot_4 :
+  cover property (@(posedge clk) disable iff (!rst_n) nak_now && nak_slot == SLOT_W'(4));
+
+  c_nak_slot_5 :
+  cover property (@(posedge clk) disable iff (!rst_n) nak_now && nak_slot == SLOT_W'(5));
+
+  c_nak_slot_6 :
+  cover property (@(posedge clk) disable iff (!rst_n) nak_now && nak_slot == SLOT_W'(6));
+
+  c_nak_slot_7 :
+  cover property (@(posedge clk) disable iff (!rst_n) nak_now && nak_slot == SLOT_W'(7));
+
+  c_nak_slot_8 :
+  cover property (@(posedge clk) disable iff (!rst_n) nak_now && nak_slot == SLOT_W'(8));
+
+  c_nak_slot_9 :
+  cover property (@(posedge clk) disable iff (!rst_n) nak_now && nak_slot == SLOT_W'(9));
+
+  c_nak_slot_10 :
+  cover property (@(posedge clk) disable iff (!rst_n) nak_now && nak_slot == SLOT_W'(10));
+
+  c_nak_slot_11 :
+  cover property (@(posedge clk) disable iff (!rst_n) nak_now && nak_slot == SLOT_W'(11));
+
+  c_nak_slot_12 :
+  cover property (@(posedge clk) disable iff (!rst_n) nak_now && nak_slot == SLOT_W'(12));
+
+  c_nak_slot_13 :
+  cover property (@(posedge clk) disable iff (!rst_n) nak_now && nak_slot == SLOT_W'(13));
+
+  c_nak_slot_14 :
+  cover property (@(posedge clk) disable iff (!rst_n) nak_now && nak_slot == SLOT_W'(14));
+
+  c_nak_slot_15 :
+  cover property (@(posedge clk) disable iff (!rst_n) nak_now && nak_slot == SLOT_W'(15));
+
+  c_nak_slot_16 :
+  cover property (@(posedge clk) disable iff (!rst_n) nak_now && nak_slot == SLOT_W'(16));
+
+  c_nak_slot_17 :
+  cover property (@(posedge clk) disable iff (!rst_n) nak_now && nak_slot == SLOT_W'(17));
+
+  c_nak_slot_18 :
+  cover property (@(posedge clk) disable iff (!rst_n) nak_now && nak_slot == SLOT_W'(18));
+
+  c_nak_slot_19 :
+  cover property (@(posedge clk) disable iff (!rst_n) nak_now && nak_slot == SLOT_W'(19));
+
+  c_nak_slot_20 :
+  cover property (@(posedge clk) disable iff (!rst_n) nak_now && nak_slot == SLOT_W'(20));
+
+  c_nak_slot_21 :
+  cover property (@(posedge clk) disable iff (!rst_n) nak_now && nak_slot == SLOT_W'(21));
+
+  c_nak_slot_22 :
+  cover property (@(posedge clk) disable iff (!rst_n) nak_now && nak_slot == SLOT_W'(22));
+
+  c_nak_slot_23 :
+  cover property (@(posedge clk) disable iff (!rst_n) nak_now && nak_slot == SLOT_W'(23));
+
+  c_nak_slot_24 :
+  cover property (@(posedge clk) disable iff (!rst_n) nak_now && nak_slot == SLOT_W'(24));
+
+  c_nak_slot_25 :
+  cover property (@(posedge clk) disable iff (!rst_n) nak_now && nak_slot == SLOT_W'(25));
+
+  c_nak_slot_26 :
+  cover property (@(posedge clk) disable iff (!rst_n) nak_now && nak_slot == SLOT_W'(26));
+
+  c_nak_slot_27 :
+  cover property (@(posedge clk) disable iff (!rst_n) nak_now && nak_slot == SLOT_W'(27));
+
+  c_nak_slot_28 :
+  cover property (@(posedge clk) disable iff (!rst_n) nak_now && nak_slot == SLOT_W'(28));
+
+  c_nak_slot_29 :
+  cover property (@(posedge clk) disable iff (!rst_n) nak_now && nak_slot == SLOT_W'(29));
+
+  c_nak_slot_30 :
+  cover property (@(posedge clk) disable iff (!rst_n) nak_now && nak_slot == SLOT_W'(30));
+
+  c_nak_slot_31 :
+  cover property (@(posedge clk) disable iff (!rst_n) nak_now && nak_slot == SLOT_W'(31));
+
+  c_nak_replay_beat_0 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      nak_now && kind_q == KIND_REPLAY && rd_beat == FLIT_BEAT_W'(0));
+
+  c_nak_replay_beat_1 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      nak_now && kind_q == KIND_REPLAY && rd_beat == FLIT_BEAT_W'(1));
+
+  c_nak_replay_beat_2 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      nak_now && kind_q == KIND_REPLAY && rd_beat == FLIT_BEAT_W'(2));
+
+  c_nak_replay_beat_3 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      nak_now && kind_q == KIND_REPLAY && rd_beat == FLIT_BEAT_W'(3));
 
   // the replay of a NAK of flit 255 starts at sequence 0
   c_nak_wrap :

@@ -1004,6 +1004,67 @@ module tb_link;
     check(n_sb_mismatch_a == injected, "one mismatch pulse per upset");
   endtask
 
+  // clear the enable bit of die a once it is in a state, and set it again
+  task automatic disable_in(input link_state_e state);
+    int unsigned cycles;
+    cycles = 0;
+    while (a_state != state && cycles < 60000) begin
+      @(posedge clk_a);
+      cycles++;
+    end
+    check(a_state == state, {"die a reaches ", state.name()});
+    @(negedge clk_a) enable_a = 1'b0;
+    wait_a(3);
+    $display("disable: enable bit cleared in %s after %0d cycles", state.name(), cycles);
+    check(a_state == LINK_DISABLED, {"clearing the enable bit in ", state.name(), " disables die a"});
+    check(!a_session && !a_link_up && !a_failed, {"no session, ACTIVE or FAILED after ", state.name()});
+    check(!a_req_valid && !a_ans_valid, {"sideband silent after ", state.name()});
+    wait_a(20);
+    @(negedge clk_a) enable_a = 1'b1;
+  endtask
+
+  task automatic run_disable();
+    int unsigned cycles;
+    train_from_reset("disable");
+    wait_a(500);
+    clear_counts();
+    disable_in(LINK_ACTIVE);
+    check(n_cut_a == 1, "clearing the enable bit in ACTIVE cuts the session");
+
+    // each training step in turn, as die a trains again after each
+    disable_in(LINK_HELLO);
+    disable_in(LINK_LANE_TEST);
+    disable_in(LINK_LANE_REPORT);
+    disable_in(LINK_DESKEW);
+    disable_in(LINK_LINK_UP);
+    wait_both_active(4 * TRAIN_BUDGET, cycles);
+    check(a_link_up && b_link_up, "ACTIVE after the steps were disabled");
+
+    // BACKOFF and FAILED with three lanes of die b bad
+    mask_b = ALL_LANES & ~18'h00111;
+    pulse_retrain_a();
+    disable_in(LINK_BACKOFF);
+    disable_in(LINK_FAILED);
+    mask_b = ALL_LANES;
+    wait_both_active(4 * TRAIN_BUDGET, cycles);
+    check(a_link_up && b_link_up, "ACTIVE after FAILED was disabled");
+
+    // HELLO unanswered while die b is held in reset, until die a fails
+    clear_counts();
+    @(negedge clk_b) rst_b_n = 1'b0;
+    cycles = 0;
+    while (!a_failed && cycles < 60000) begin
+      @(posedge clk_a);
+      cycles++;
+    end
+    $display("disable: die a FAILED %0d cycles after die b was held in reset", cycles);
+    check(a_failed, "die a fails with its HELLO unanswered");
+    check(n_attempt_a == MAX_ATTEMPTS, "MAX_ATTEMPTS attempts of HELLO");
+    @(negedge clk_b) rst_b_n = 1'b1;
+    wait_both_active(4 * TRAIN_BUDGET, cycles);
+    check(a_link_up && b_link_up, "FAILED left on the HELLO of die b");
+  endtask
+
   initial begin
     string scenario;
     int unsigned seed;
@@ -1018,6 +1079,7 @@ module tb_link;
       "sberr": run_sberr();
       "tmr": run_tmr();
       "sb_upset": run_sb_upset();
+      "disable": run_disable();
       default: check(0, "unknown scenario");
     endcase
     wait_a(10);
