@@ -53,10 +53,9 @@ def unit_of(path):
 def point_name(fields):
     if fields["t"] == "covergroup":
         return fields["h"]
-    # cover properties, kept apart per stream channel
-    module = fields["page"].split("/", 1)[1]
-    channel = re.search(r"\.(u_axis_[rt]x\d+)\.", fields["h"])
-    return "%s.%s" % (module, fields["o"]) + ("[%s]" % channel.group(1) if channel else "")
+    # cover properties, added over the instances of their checker
+    module = re.sub(r"__Sz\d+$", "", fields["page"].split("/", 1)[1])
+    return "%s.%s" % (module, fields["o"])
 
 
 # points of the merged data, summed over instances
