@@ -576,27 +576,190 @@ Both tests pass on both simulators. The cycles are those until the traffic has d
 once, where the table says. The MS figures differ between the simulators because each starts the design from
 its own random state.
 
+Coverage
+--------
+
+``make coverage`` runs every test of ``tests/cases`` on Verilator and reports line and branch coverage of the
+design and the hit count of every cover point. The Verilator build of the test runner is compiled with
+``--coverage-line`` and ``--coverage-user`` in every run, so ``make test`` and CI collect the same data, and
+each test writes ``coverage.dat`` into its own result folder. The report merges these files with
+``verilator_coverage`` into ``build/test/coverage`` and fails when a test of the list has no coverage file.
+
+A unit is a folder of ``rtl/``. The bound checkers (``*_chk.sv``) and the testbench are left out. A line counts
+as covered when a coverage point on it was hit, as the lcov data that ``verilator_coverage --write-info`` writes
+gives it. That lcov data does hold branch records in Verilator 5.052, but only where two arms share a line, and
+it also lists the statement blocks of a line as branches, so branches are taken from the coverage points
+instead. A branch is a point of type branch (both arms of an ``if`` without ``else`` and of ``?:``) or a line
+point that opens an ``if``, ``else if``, ``else`` or ``case`` arm. Points of every instance of a module are added
+together. Each unit must reach 90% of its lines and 90% of its branches.
+
+The figures below were measured by ``make coverage`` over 35 of the 128 tests of the list, the unit tests of
+the AXI4 bridges (without ``axi_bridges``), CRC, FIFO, RAM, the flit path (without ``flit``), the lane receiver
+and the link state machine (without ``link_disable``), and ``regs_header``. The other tests had not finished on
+Verilator when this was written, so the units ``retry``, ``ctrl`` and ``top`` and the stream bridges are not yet
+measured, and the figures of ``common`` will rise with the tests that use its other modules. The twelve bridge,
+CRC, FIFO and flit tests among them ran with an earlier form of the checkers, in which the burst, segment
+length, packet size and NAK points were covergroups, so those points have no counts from them.
+
+.. list-table:: Line and branch coverage per unit (``make coverage``, 35 tests)
+   :header-rows: 1
+
+   * - unit
+     - lines covered
+     - branches covered
+   * - ``bridge``
+     - 521 of 521 (100.0%)
+     - 232 of 232 (100.0%)
+   * - ``common``
+     - 52 of 68 (76.5%)
+     - 31 of 33 (93.9%)
+   * - ``flit``
+     - 408 of 409 (99.8%)
+     - 139 of 140 (99.3%)
+   * - ``lane``
+     - 174 of 174 (100.0%)
+     - 95 of 97 (97.9%)
+   * - ``link``
+     - 299 of 301 (99.3%)
+     - 120 of 123 (97.6%)
+   * - ``sideband``
+     - 77 of 77 (100.0%)
+     - 36 of 36 (100.0%)
+
+The reasons below were judged from the code and are not yet confirmed by a test.
+
+.. list-table:: Lines and branches not covered
+   :header-rows: 1
+   :widths: 40 60
+
+   * - file, line and point
+     - reason
+   * - ``rtl/common/ptd_crc32.sv`` lines 18 to 36, both arms of line 34
+     - the matrix function is a constant function, evaluated once at elaboration and never in simulation
+   * - ``rtl/flit/ptd_flit_unpacker.sv:243 line``
+     - default arm of the parse phase, reached only from an encoding that no phase uses
+   * - ``rtl/flit/ptd_flit_unpacker.sv:243:11 branch case``
+     - default arm of the parse phase, reached only from an encoding that no phase uses
+   * - ``rtl/lane/ptd_lane_deskew.sv:59:7 branch if``
+     - deskew overflow, which needs more lane skew than the three words the tests apply
+   * - ``rtl/lane/ptd_prbs_check.sv:64:8 branch else``
+     - error count of a lane saturated, which needs more errors on one lane than a test makes
+   * - ``rtl/link/ptd_link_fsm_core.sv:125 line``
+     - a sideband request of a type the state machine does not know, which no test sends
+   * - ``rtl/link/ptd_link_fsm_core.sv:181 line``
+     - the retrain bit in FAILED. Test ``link_fail`` leaves FAILED by that bit, yet the point is not counted,
+       which is not resolved
+   * - ``rtl/link/ptd_link_fsm_core.sv:66:28 branch cond_then``
+     - a state timer reaching 65,535 cycles, beyond every step and watchdog limit
+   * - ``rtl/link/ptd_link_fsm_core.sv:125:9 branch case``
+     - a sideband request of a type the state machine does not know, which no test sends
+   * - ``rtl/link/ptd_link_fsm_core.sv:180:14 branch if``
+     - the retrain bit in FAILED. Test ``link_fail`` leaves FAILED by that bit, yet the point is not counted,
+       which is not resolved
+
 Cover points
 ------------
 
-The following cover points are part of the plan. They are not yet collected as covergroups, so whether the
-tests reach each of them is not measured yet.
+The cover points are cover properties and covergroups in the bound checkers, and two cover properties in the
+testbench's reset checker. A covergroup bin is counted over every instance of its checker, so over both dies and
+every testbench. A cover property is named by its checker and label and is also added over instances, except
+that those of the stream bridges are kept per channel. ``make coverage`` lists each point with its hit count and
+the tests that hit it (``build/test/coverage/points.txt``), and fails on a point without a hit that the known
+issues of the README do not name.
 
-- every training step timing out, and each attempt count up to the failed state
-- a NAK for every sequence number modulo 32, and at the wrap from 255 to 0
-- a NAK arriving in each beat of a replay, and a replay timeout with a full window
-- a single and a double error in each of the four banks during replay and scrubbing
-- every channel with its credits at zero, and a segment of every length from 1 to 8
-- a segment header in each of the 15 payload positions of a flit, and padding in each position
-- a flag qword after every beat position, for W and R
-- a stream buffer full at a cut, and a cut with no open packet
-- every AXI4 burst type with lengths 1, 2, 16 and 256, and 32 outstanding reads and writes
-- a cut with reads, writes and write data outstanding on the subordinate port
+.. list-table:: Cover points
+   :header-rows: 1
+   :widths: 44 22 34
+
+   * - cover point
+     - checker, labels
+     - tests that hit it
+   * - every state of the link state machine
+     - ``ptd_link_fsm_chk``, ``c_state_*``
+     - not reached by the tests measured
+   * - every transition: each training step to the next, BACKOFF to HELLO, each step to BACKOFF and to FAILED
+       (every training step's failure), a restart from every state past HELLO, and the enable bit cleared in
+       every state
+     - ``ptd_link_fsm_chk``, ``c_<from>_to_<to>``
+     - not reached by the tests measured
+   * - a step failure at each attempt number from 1 to 8
+     - ``ptd_link_fsm_chk``, ``c_fail_attempt_*``
+     - not reached by the tests measured
+   * - the watchdog firing during a retrain: a step timing out while the session is held, for every step
+     - ``ptd_link_fsm_chk``, ``c_retrain_fail_*``
+     - not reached by the tests measured
+   * - a retrain by each cause (acknowledge watchdog, receive watchdog, control bit, replay loss), and a retrain
+       requested while the acknowledge watchdog counts
+     - ``ptd_link_fsm_chk``, ``c_restart_*``, ``c_retrain_watchdog_counting``
+     - none of the tests measured; no hit yet: ``c_retrain_watchdog_counting``
+   * - each loss cause: the enable bit, a peer HELLO without a session (peer reset), a peer LOSS, a local loss and
+       FAILED, and each local source (uncorrectable replay, memory-mapped receive word, segment header, stream
+       ingress word, subordinate and manager bridge words)
+     - ``ptd_link_fsm_chk``, ``c_cut_*``; ``c_loss_*`` in ``ptd_retry_tx_chk``, ``ptd_rx_vc_buffer_chk``,
+       ``ptd_flit_unpacker_chk``, ``ptd_axis_tx_chk``, ``ptd_axi_sub_chk``, ``ptd_axi_mgr_chk``
+     - ``axi_mgr_ecc``, ``axi_sub_payload``, ``flit_buffer``, ``flit_payload_upset``, ``link_fail``, ``link_reset``, ``link_watchdog``
+   * - one lane repaired, a second lane failing while one is repaired, and a third leaving the link failed
+     - ``ptd_link_fsm_chk``, ``c_repair_one_lane``, ``c_repair_second_lane``, ``c_repair_third_lane_failed``
+     - ``link_train``; no hit yet: ``c_repair_second_lane``, ``c_repair_third_lane_failed``
+   * - a NAK for every sequence number modulo 32
+     - ``ptd_retry_tx_chk``, ``c_nak_slot_*``
+     - not reached by the tests measured
+   * - a NAK at the sequence wrap (NAK of flit 255, so the replay starts at 0) and a NAK with the window across
+       the wrap
+     - ``ptd_retry_tx_chk``, ``c_nak_wrap``, ``c_nak_across_wrap``
+     - not reached by the tests measured
+   * - a NAK during a replay, and in each replay beat read
+     - ``ptd_retry_tx_chk``, ``c_nak_during_replay``, ``c_nak_replay_beat_*``
+     - not reached by the tests measured
+   * - a full replay window, and a replay timeout with a full window
+     - ``ptd_retry_tx_chk``, ``c_window_full``, ``c_replay_timeout_full``
+     - not reached by the tests measured
+   * - a single and a double upset in the very word being replayed
+     - ``ptd_retry_tx_chk``, ``c_replay_single``, ``c_replay_double``
+     - not reached by the tests measured
+   * - a single and a double error found by the scrubber in each bank, and a scrubber write-back dropped for a
+       newer write of its row
+     - ``ptd_scrubber_chk``, ``c_scrub_single_bank*``, ``c_scrub_double_bank*``, ``c_writeback_dropped``
+     - not reached by the tests measured
+   * - credits exhausted on every channel while data waits, and a segment of every length from 1 to 8 beats
+     - ``ptd_tx_arbiter_chk``, ``c_credits_exhausted_vc*``, ``c_segment_beats_*``
+     - ``flit_payload_upset``, ``flit_seed11``, ``flit_upset``
+   * - every AXI4 burst type with lengths 1, 2, 16 and 256 (FIXED up to 16, WRAP 2 and 16), for writes and reads,
+       narrow transfers and partial strobes
+     - ``ptd_axi_sub_chk``, ``c_sub_write_*``, ``c_sub_read_*``, ``c_sub_narrow_*``, ``c_sub_partial_strobe``
+     - ``axi_bridges_slow``, ``axi_mgr_ecc``, ``axi_mgr_runs``, ``axi_mgr_upset``, ``axi_sub_payload``, ``axi_sub_upset``
+   * - 32 outstanding reads and 32 outstanding writes, a request behind an outstanding one of the same ID, and a
+       cut with reads, writes and write data outstanding
+     - ``ptd_axi_sub_chk``, ``c_sub_reads_32``, ``c_sub_writes_32``, ``c_sub_*_same_id``,
+       ``c_sub_cut_outstanding``
+     - ``axi_bridges_slow``, ``axi_mgr_ecc``, ``axi_mgr_runs``, ``axi_mgr_upset``, ``axi_sub_payload``, ``axi_sub_upset``
+   * - stream packets below 64 bytes, at 64, between and at 4,096 bytes
+     - ``ptd_axis_tx_chk``, ``c_packet_*``
+     - not reached by the tests measured
+   * - backpressure on every fabric port: stream input and output, the five channels of the subordinate and of
+       the manager port
+     - ``ptd_axis_tx_chk``, ``ptd_axis_rx_chk``, ``ptd_axi_sub_chk``, ``ptd_axi_mgr_chk``, ``c_*_backpressure``
+     - ``axi_bridges_slow``, ``axi_mgr_ecc``, ``axi_mgr_runs``, ``axi_mgr_upset``, ``axi_sub_payload``, ``axi_sub_upset``
+   * - a stream receive buffer full at a cut, and a cut with the stream receive buffer empty
+     - ``ptd_rx_vc_buffer_chk``, ``c_stream_full_at_cut``, ``c_stream_cut_empty``
+     - ``flit_buffer``, ``flit_payload_upset``, ``flit_seed11``, ``flit_upset``
+   * - a reset of die 0 and of die 1 under traffic, with a transfer offered at the first clock edge after it
+     - ``tb_reset_check`` (testbench), ``c_reset_traffic_access_die0``, ``c_reset_traffic_access_die1``
+     - not reached by the tests measured
+
+The following points of the plan are not collected: a segment header in each of the 15 payload positions of a
+flit and padding in each position, a flag qword after every beat position for W and R, and the bank of a single
+or double error found during a replay (the banks are told apart for the scrubber only). A cut with no open packet
+is counted as a cut with the stream receive buffer empty. Dies and stream channels are not told apart, except by
+the reset checker, because Verilator reports the instances of a checker under one name. Covergroups are not used,
+because Verilator 5.052 samples the signals of the first instance of a module in the covergroups of all its
+instances.
+
 
 Not yet covered
 ---------------
 
-- Line and branch coverage and formal proofs are not yet part of CI.
+- Formal proofs are not yet part of CI.
 - Upsets at the top level are single upsets of voted registers and single-bit errors in stored words and in
   payload code registers. Double errors and transients in the next-state cores of the link state machine are
   injected only in the unit tests, and other plain flops are not upset at the top level.
