@@ -697,7 +697,8 @@ issues of the README do not name.
        ingress word, subordinate and manager bridge words)
      - ``ptd_link_fsm_chk``, ``c_cut_*``; ``c_loss_*`` in ``ptd_retry_tx_chk``, ``ptd_rx_vc_buffer_chk``,
        ``ptd_flit_unpacker_chk``, ``ptd_axis_tx_chk``, ``ptd_axi_sub_chk``, ``ptd_axi_mgr_chk``
-     - ``axi_mgr_ecc``, ``axi_sub_payload``, ``flit_buffer``, ``flit_payload_upset``, ``link_fail``, ``link_reset``, ``link_watchdog``
+     - ``axi_mgr_ecc``, ``axi_sub_payload``, ``flit_buffer``, ``flit_payload_upset``, ``link_fail``,
+       ``link_reset``, ``link_watchdog``
    * - one lane repaired, a second lane failing while one is repaired, and a third leaving the link failed
      - ``ptd_link_fsm_chk``, ``c_repair_one_lane``, ``c_repair_second_lane``, ``c_repair_third_lane_failed``
      - ``link_train``; no hit yet: ``c_repair_second_lane``, ``c_repair_third_lane_failed``
@@ -727,19 +728,22 @@ issues of the README do not name.
    * - every AXI4 burst type with lengths 1, 2, 16 and 256 (FIXED up to 16, WRAP 2 and 16), for writes and reads,
        narrow transfers and partial strobes
      - ``ptd_axi_sub_chk``, ``c_sub_write_*``, ``c_sub_read_*``, ``c_sub_narrow_*``, ``c_sub_partial_strobe``
-     - ``axi_bridges_slow``, ``axi_mgr_ecc``, ``axi_mgr_runs``, ``axi_mgr_upset``, ``axi_sub_payload``, ``axi_sub_upset``
+     - ``axi_bridges_slow``, ``axi_mgr_ecc``, ``axi_mgr_runs``, ``axi_mgr_upset``, ``axi_sub_payload``,
+       ``axi_sub_upset``
    * - 32 outstanding reads and 32 outstanding writes, a request behind an outstanding one of the same ID, and a
        cut with reads, writes and write data outstanding
      - ``ptd_axi_sub_chk``, ``c_sub_reads_32``, ``c_sub_writes_32``, ``c_sub_*_same_id``,
        ``c_sub_cut_outstanding``
-     - ``axi_bridges_slow``, ``axi_mgr_ecc``, ``axi_mgr_runs``, ``axi_mgr_upset``, ``axi_sub_payload``, ``axi_sub_upset``
+     - ``axi_bridges_slow``, ``axi_mgr_ecc``, ``axi_mgr_runs``, ``axi_mgr_upset``, ``axi_sub_payload``,
+       ``axi_sub_upset``
    * - stream packets below 64 bytes, at 64, between and at 4,096 bytes
      - ``ptd_axis_tx_chk``, ``c_packet_*``
      - not reached by the tests measured
    * - backpressure on every fabric port: stream input and output, the five channels of the subordinate and of
        the manager port
      - ``ptd_axis_tx_chk``, ``ptd_axis_rx_chk``, ``ptd_axi_sub_chk``, ``ptd_axi_mgr_chk``, ``c_*_backpressure``
-     - ``axi_bridges_slow``, ``axi_mgr_ecc``, ``axi_mgr_runs``, ``axi_mgr_upset``, ``axi_sub_payload``, ``axi_sub_upset``
+     - ``axi_bridges_slow``, ``axi_mgr_ecc``, ``axi_mgr_runs``, ``axi_mgr_upset``, ``axi_sub_payload``,
+       ``axi_sub_upset``
    * - a stream receive buffer full at a cut, and a cut with the stream receive buffer empty
      - ``ptd_rx_vc_buffer_chk``, ``c_stream_full_at_cut``, ``c_stream_cut_empty``
      - ``flit_buffer``, ``flit_payload_upset``, ``flit_seed11``, ``flit_upset``
