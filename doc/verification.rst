@@ -597,9 +597,9 @@ The figures below were measured by ``make coverage`` over 35 of the 128 tests of
 the AXI4 bridges (without ``axi_bridges``), CRC, FIFO, RAM, the flit path (without ``flit``), the lane receiver
 and the link state machine (without ``link_disable``), and ``regs_header``. The other tests had not finished on
 Verilator when this was written, so the units ``retry``, ``ctrl`` and ``top`` and the stream bridges are not yet
-measured, and the figures of ``common`` will rise with the tests that use its other modules. The twelve bridge,
-CRC, FIFO and flit tests among them ran with an earlier form of the checkers, in which the burst, segment
-length, packet size and NAK points were covergroups, so those points have no counts from them.
+measured, and the figures of ``common`` will rise with the tests that use its other modules. These tests ran
+with an earlier form of the checkers, in which the link state, transition, attempt, retrain, restart cause,
+burst, segment length, packet size and NAK points were covergroups, so those points have no counts yet.
 
 .. list-table:: Line and branch coverage per unit (``make coverage``, 35 tests)
    :header-rows: 1
