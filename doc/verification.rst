@@ -676,22 +676,22 @@ issues of the README do not name.
      - tests that hit it
    * - every state of the link state machine
      - ``ptd_link_fsm_chk``, ``c_state_*``
-     - not reached by the tests measured
+     - not yet measured
    * - every transition: each training step to the next, BACKOFF to HELLO, each step to BACKOFF and to FAILED
        (every training step's failure), a restart from every state past HELLO, and the enable bit cleared in
        every state
      - ``ptd_link_fsm_chk``, ``c_<from>_to_<to>``
-     - not reached by the tests measured
+     - not yet measured
    * - a step failure at each attempt number from 1 to 8
      - ``ptd_link_fsm_chk``, ``c_fail_attempt_*``
-     - not reached by the tests measured
+     - not yet measured
    * - the watchdog firing during a retrain: a step timing out while the session is held, for every step
      - ``ptd_link_fsm_chk``, ``c_retrain_fail_*``
-     - not reached by the tests measured
+     - not yet measured
    * - a retrain by each cause (acknowledge watchdog, receive watchdog, control bit, replay loss), and a retrain
        requested while the acknowledge watchdog counts
      - ``ptd_link_fsm_chk``, ``c_restart_*``, ``c_retrain_watchdog_counting``
-     - none of the tests measured; no hit yet: ``c_retrain_watchdog_counting``
+     - no hit yet: ``c_retrain_watchdog_counting``
    * - each loss cause: the enable bit, a peer HELLO without a session (peer reset), a peer LOSS, a local loss and
        FAILED, and each local source (uncorrectable replay, memory-mapped receive word, segment header, stream
        ingress word, subordinate and manager bridge words)
@@ -704,24 +704,24 @@ issues of the README do not name.
      - ``link_train``; no hit yet: ``c_repair_second_lane``, ``c_repair_third_lane_failed``
    * - a NAK for every sequence number modulo 32
      - ``ptd_retry_tx_chk``, ``c_nak_slot_*``
-     - not reached by the tests measured
+     - not yet measured
    * - a NAK at the sequence wrap (NAK of flit 255, so the replay starts at 0) and a NAK with the window across
        the wrap
      - ``ptd_retry_tx_chk``, ``c_nak_wrap``, ``c_nak_across_wrap``
-     - not reached by the tests measured
+     - not yet measured
    * - a NAK during a replay, and in each replay beat read
      - ``ptd_retry_tx_chk``, ``c_nak_during_replay``, ``c_nak_replay_beat_*``
-     - not reached by the tests measured
+     - not yet measured
    * - a full replay window, and a replay timeout with a full window
      - ``ptd_retry_tx_chk``, ``c_window_full``, ``c_replay_timeout_full``
-     - not reached by the tests measured
+     - not yet measured
    * - a single and a double upset in the very word being replayed
      - ``ptd_retry_tx_chk``, ``c_replay_single``, ``c_replay_double``
-     - not reached by the tests measured
+     - not yet measured
    * - a single and a double error found by the scrubber in each bank, and a scrubber write-back dropped for a
        newer write of its row
      - ``ptd_scrubber_chk``, ``c_scrub_single_bank*``, ``c_scrub_double_bank*``, ``c_writeback_dropped``
-     - not reached by the tests measured
+     - not yet measured
    * - credits exhausted on every channel while data waits, and a segment of every length from 1 to 8 beats
      - ``ptd_tx_arbiter_chk``, ``c_credits_exhausted_vc*``, ``c_segment_beats_*``
      - ``flit_payload_upset``, ``flit_seed11``, ``flit_upset``
@@ -738,7 +738,7 @@ issues of the README do not name.
        ``axi_sub_upset``
    * - stream packets below 64 bytes, at 64, between and at 4,096 bytes
      - ``ptd_axis_tx_chk``, ``c_packet_*``
-     - not reached by the tests measured
+     - not yet measured
    * - backpressure on every fabric port: stream input and output, the five channels of the subordinate and of
        the manager port
      - ``ptd_axis_tx_chk``, ``ptd_axis_rx_chk``, ``ptd_axi_sub_chk``, ``ptd_axi_mgr_chk``, ``c_*_backpressure``
@@ -749,7 +749,7 @@ issues of the README do not name.
      - ``flit_buffer``, ``flit_payload_upset``, ``flit_seed11``, ``flit_upset``
    * - a reset of die 0 and of die 1 under traffic, with a transfer offered at the first clock edge after it
      - ``tb_reset_check`` (testbench), ``c_reset_traffic_access_die0``, ``c_reset_traffic_access_die1``
-     - not reached by the tests measured
+     - not yet measured
 
 The following points of the plan are not collected: a segment header in each of the 15 payload positions of a
 flit and padding in each position, a flag qword after every beat position for W and R, and the bank of a single
