@@ -128,6 +128,41 @@ module ptd_axis_tx_chk
 
   // verilator lint_on SYNCASYNCNET
 
+  // cover points
+  logic        s_take;
+  logic [15:0] packet_bytes;
+  logic [15:0] packet_bytes_q;
+
+  assign s_take = s_axis_tvalid && s_axis_tready;
+  assign packet_bytes = packet_bytes_q + 16'($countones(s_axis_tkeep));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      packet_bytes_q <= '0;
+    end else if (s_take) begin
+      packet_bytes_q <= s_axis_tlast ? '0 : packet_bytes;
+    end
+  end
+
+  c_packet_below_64 :
+  cover property (@(posedge clk) disable iff (!rst_n) s_take && s_axis_tlast && packet_bytes < 16'd64);
+
+  c_packet_64 :
+  cover property (@(posedge clk) disable iff (!rst_n) s_take && s_axis_tlast && packet_bytes == 16'd64);
+
+  c_packet_between :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s_take && s_axis_tlast && packet_bytes > 16'd64 && packet_bytes < 16'd4096);
+
+  c_packet_4096 :
+  cover property (@(posedge clk) disable iff (!rst_n) s_take && s_axis_tlast && packet_bytes == 16'd4096);
+
+  c_stream_in_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) s_axis_tvalid && !s_axis_tready);
+
+  c_loss_ingress_word :
+  cover property (@(posedge clk) disable iff (!rst_n) br_fsm_loss);
+
 endmodule
 
 bind ptd_axis_tx ptd_axis_tx_chk #(

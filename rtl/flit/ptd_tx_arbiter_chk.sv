@@ -197,6 +197,52 @@ module ptd_tx_arbiter_chk
     ta_pk_valid |-> ta_pk_desc.len != '0 && ta_pk_desc.len <= SEG_LEN_W'(MAX_SEG_BEATS))
   else $error("arbiter: descriptor length outside 1..8");
 
+  // cover points
+  c_segment_beats_1 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ta_pk_valid && pk_ta_ready && ta_pk_desc.len == SEG_LEN_W'(1));
+
+  c_segment_beats_2 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ta_pk_valid && pk_ta_ready && ta_pk_desc.len == SEG_LEN_W'(2));
+
+  c_segment_beats_3 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ta_pk_valid && pk_ta_ready && ta_pk_desc.len == SEG_LEN_W'(3));
+
+  c_segment_beats_4 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ta_pk_valid && pk_ta_ready && ta_pk_desc.len == SEG_LEN_W'(4));
+
+  c_segment_beats_5 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ta_pk_valid && pk_ta_ready && ta_pk_desc.len == SEG_LEN_W'(5));
+
+  c_segment_beats_6 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ta_pk_valid && pk_ta_ready && ta_pk_desc.len == SEG_LEN_W'(6));
+
+  c_segment_beats_7 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ta_pk_valid && pk_ta_ready && ta_pk_desc.len == SEG_LEN_W'(7));
+
+  c_segment_beats_8 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ta_pk_valid && pk_ta_ready && ta_pk_desc.len == SEG_LEN_W'(8));
+
+  // a channel with data waiting and no credit left
+  c_credits_exhausted_vc0 :
+  cover property (@(posedge clk) disable iff (!rst_n) br_ta_offer[0].held != '0 && available[0] == '0);
+
+  c_credits_exhausted_vc1 :
+  cover property (@(posedge clk) disable iff (!rst_n) br_ta_offer[1].held != '0 && available[1] == '0);
+
+  c_credits_exhausted_vc2 :
+  cover property (@(posedge clk) disable iff (!rst_n) br_ta_offer[2].held != '0 && available[2] == '0);
+
+  c_credits_exhausted_vc3 :
+  cover property (@(posedge clk) disable iff (!rst_n) br_ta_offer[3].held != '0 && available[3] == '0);
+
 endmodule
 
 bind ptd_tx_arbiter ptd_tx_arbiter_chk u_chk (

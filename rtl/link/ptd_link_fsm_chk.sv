@@ -30,7 +30,9 @@ module ptd_link_fsm_chk
     input logic                  fsm_reg_session,
     input logic                  fsm_reg_link_up,
     input logic                  fsm_reg_train_attempt,
-    input logic                  fsm_reg_link_failed
+    input logic                  fsm_reg_link_failed,
+    input logic                  reg_enable,
+    input logic                  rt_fsm_loss
 );
 
   function automatic logic tx_step_legal(input lane_tx_mode_e from, input lane_tx_mode_e to);
@@ -213,6 +215,298 @@ module ptd_link_fsm_chk
       voted_q.state == LINK_DISABLED |-> !lf_sb_req_valid && !lf_sb_ans_valid)
   else $error("ptd_link_fsm: sideband used while disabled");
 
+  // cover points
+  logic        [           3:0] state_value;
+  logic        [           3:0] state_prev_q;
+  logic                         step_failed;
+  logic        [LANE_COUNT_W-1:0] usable_lanes;
+  logic        [LANE_COUNT_W-1:0] repair_lanes_q;
+  logic                         cut_disable_q;
+  logic                         cut_peer_reset_q;
+  logic                         cut_peer_loss_q;
+  logic                         cut_local_q;
+
+  assign state_value = 4'(voted_q.state);
+  assign step_failed = state_prev_q inside {4'(LINK_HELLO), 4'(LINK_LANE_TEST), 4'(LINK_LANE_REPORT),
+                                            4'(LINK_DESKEW), 4'(LINK_LINK_UP)} &&
+      voted_q.state inside {LINK_BACKOFF, LINK_FAILED};
+  assign usable_lanes = lane_count(voted_q.rx_mask) < lane_count(voted_q.tx_mask) ?
+      lane_count(voted_q.rx_mask) : lane_count(voted_q.tx_mask);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_prev_q <= 4'(LINK_DISABLED);
+      cut_disable_q <= 1'b0;
+      cut_peer_reset_q <= 1'b0;
+      cut_peer_loss_q <= 1'b0;
+      cut_local_q <= 1'b0;
+    end else begin
+      state_prev_q <= state_value;
+      cut_disable_q <= !reg_enable;
+      cut_peer_reset_q <= sb_lf_rx_valid && sb_lf_rx_msg.mtype == SB_HELLO && !sb_lf_rx_msg.session;
+      cut_peer_loss_q <= sb_lf_rx_valid && !sb_lf_rx_msg.answer && sb_lf_rx_msg.mtype == SB_LOSS;
+      cut_local_q <= rt_fsm_loss;
+    end
+  end
+
+  // lanes in use at the last entry to DESKEW
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      repair_lanes_q <= LANE_COUNT_W'(PHY_LANES);
+    end else if (state_prev_q == 4'(LINK_LANE_REPORT) && voted_q.state == LINK_DESKEW) begin
+      repair_lanes_q <= usable_lanes;
+    end
+  end
+
+  // Each point is a cover property of its own, because Verilator samples the signals of the first
+  // checker instance in the covergroups of every instance.
+  c_state_disabled :
+  cover property (@(posedge clk) disable iff (!rst_n) voted_q.state == LINK_DISABLED);
+
+  c_state_hello :
+  cover property (@(posedge clk) disable iff (!rst_n) voted_q.state == LINK_HELLO);
+
+  c_state_lane_test :
+  cover property (@(posedge clk) disable iff (!rst_n) voted_q.state == LINK_LANE_TEST);
+
+  c_state_lane_report :
+  cover property (@(posedge clk) disable iff (!rst_n) voted_q.state == LINK_LANE_REPORT);
+
+  c_state_deskew :
+  cover property (@(posedge clk) disable iff (!rst_n) voted_q.state == LINK_DESKEW);
+
+  c_state_link_up :
+  cover property (@(posedge clk) disable iff (!rst_n) voted_q.state == LINK_LINK_UP);
+
+  c_state_active :
+  cover property (@(posedge clk) disable iff (!rst_n) voted_q.state == LINK_ACTIVE);
+
+  c_state_backoff :
+  cover property (@(posedge clk) disable iff (!rst_n) voted_q.state == LINK_BACKOFF);
+
+  c_state_failed :
+  cover property (@(posedge clk) disable iff (!rst_n) voted_q.state == LINK_FAILED);
+
+  c_disabled_to_hello :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == 4'(LINK_DISABLED) && voted_q.state == LINK_HELLO);
+
+  c_hello_to_lane_test :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == 4'(LINK_HELLO) && voted_q.state == LINK_LANE_TEST);
+
+  c_lane_test_to_lane_report :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == 4'(LINK_LANE_TEST) && voted_q.state == LINK_LANE_REPORT);
+
+  c_lane_report_to_deskew :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == 4'(LINK_LANE_REPORT) && voted_q.state == LINK_DESKEW);
+
+  c_deskew_to_link_up :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == 4'(LINK_DESKEW) && voted_q.state == LINK_LINK_UP);
+
+  c_link_up_to_active :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == 4'(LINK_LINK_UP) && voted_q.state == LINK_ACTIVE);
+
+  c_backoff_to_hello :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == 4'(LINK_BACKOFF) && voted_q.state == LINK_HELLO);
+
+  c_hello_to_backoff :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == 4'(LINK_HELLO) && voted_q.state == LINK_BACKOFF);
+
+  c_lane_test_to_backoff :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == 4'(LINK_LANE_TEST) && voted_q.state == LINK_BACKOFF);
+
+  c_lane_report_to_backoff :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == 4'(LINK_LANE_REPORT) && voted_q.state == LINK_BACKOFF);
+
+  c_deskew_to_backoff :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == 4'(LINK_DESKEW) && voted_q.state == LINK_BACKOFF);
+
+  c_link_up_to_backoff :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == 4'(LINK_LINK_UP) && voted_q.state == LINK_BACKOFF);
+
+  c_hello_to_failed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == 4'(LINK_HELLO) && voted_q.state == LINK_FAILED);
+
+  c_lane_test_to_failed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == 4'(LINK_LANE_TEST) && voted_q.state == LINK_FAILED);
+
+  c_lane_report_to_failed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == 4'(LINK_LANE_REPORT) && voted_q.state == LINK_FAILED);
+
+  c_deskew_to_failed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == 4'(LINK_DESKEW) && voted_q.state == LINK_FAILED);
+
+  c_link_up_to_failed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == 4'(LINK_LINK_UP) && voted_q.state == LINK_FAILED);
+
+  c_lane_test_to_hello :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == 4'(LINK_LANE_TEST) && voted_q.state == LINK_HELLO);
+
+  c_lane_report_to_hello :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == 4'(LINK_LANE_REPORT) && voted_q.state == LINK_HELLO);
+
+  c_deskew_to_hello :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == 4'(LINK_DESKEW) && voted_q.state == LINK_HELLO);
+
+  c_link_up_to_hello :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == 4'(LINK_LINK_UP) && voted_q.state == LINK_HELLO);
+
+  c_active_to_hello :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == 4'(LINK_ACTIVE) && voted_q.state == LINK_HELLO);
+
+  c_failed_to_hello :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == 4'(LINK_FAILED) && voted_q.state == LINK_HELLO);
+
+  c_hello_to_disabled :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == 4'(LINK_HELLO) && voted_q.state == LINK_DISABLED);
+
+  c_lane_test_to_disabled :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == 4'(LINK_LANE_TEST) && voted_q.state == LINK_DISABLED);
+
+  c_lane_report_to_disabled :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == 4'(LINK_LANE_REPORT) && voted_q.state == LINK_DISABLED);
+
+  c_deskew_to_disabled :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == 4'(LINK_DESKEW) && voted_q.state == LINK_DISABLED);
+
+  c_link_up_to_disabled :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == 4'(LINK_LINK_UP) && voted_q.state == LINK_DISABLED);
+
+  c_active_to_disabled :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == 4'(LINK_ACTIVE) && voted_q.state == LINK_DISABLED);
+
+  c_backoff_to_disabled :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == 4'(LINK_BACKOFF) && voted_q.state == LINK_DISABLED);
+
+  c_failed_to_disabled :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == 4'(LINK_FAILED) && voted_q.state == LINK_DISABLED);
+
+  c_fail_attempt_1 :
+  cover property (@(posedge clk) disable iff (!rst_n) step_failed && voted_q.attempt == ATTEMPT_W'(1));
+
+  c_fail_attempt_2 :
+  cover property (@(posedge clk) disable iff (!rst_n) step_failed && voted_q.attempt == ATTEMPT_W'(2));
+
+  c_fail_attempt_3 :
+  cover property (@(posedge clk) disable iff (!rst_n) step_failed && voted_q.attempt == ATTEMPT_W'(3));
+
+  c_fail_attempt_4 :
+  cover property (@(posedge clk) disable iff (!rst_n) step_failed && voted_q.attempt == ATTEMPT_W'(4));
+
+  c_fail_attempt_5 :
+  cover property (@(posedge clk) disable iff (!rst_n) step_failed && voted_q.attempt == ATTEMPT_W'(5));
+
+  c_fail_attempt_6 :
+  cover property (@(posedge clk) disable iff (!rst_n) step_failed && voted_q.attempt == ATTEMPT_W'(6));
+
+  c_fail_attempt_7 :
+  cover property (@(posedge clk) disable iff (!rst_n) step_failed && voted_q.attempt == ATTEMPT_W'(7));
+
+  c_fail_attempt_8 :
+  cover property (@(posedge clk) disable iff (!rst_n) step_failed && voted_q.attempt == ATTEMPT_W'(8));
+
+  c_retrain_fail_hello :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      step_failed && voted_q.session && state_prev_q == 4'(LINK_HELLO));
+
+  c_retrain_fail_lane_test :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      step_failed && voted_q.session && state_prev_q == 4'(LINK_LANE_TEST));
+
+  c_retrain_fail_lane_report :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      step_failed && voted_q.session && state_prev_q == 4'(LINK_LANE_REPORT));
+
+  c_retrain_fail_deskew :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      step_failed && voted_q.session && state_prev_q == 4'(LINK_DESKEW));
+
+  c_retrain_fail_link_up :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      step_failed && voted_q.session && state_prev_q == 4'(LINK_LINK_UP));
+
+  c_restart_watchdog_ack :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fsm_reg_train_attempt && state_prev_q != 4'(LINK_BACKOFF) && voted_q.cause == CAUSE_WATCHDOG_ACK);
+
+  c_restart_watchdog_rx :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fsm_reg_train_attempt && state_prev_q != 4'(LINK_BACKOFF) && voted_q.cause == CAUSE_WATCHDOG_RX);
+
+  c_restart_control :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fsm_reg_train_attempt && state_prev_q != 4'(LINK_BACKOFF) && voted_q.cause == CAUSE_CONTROL);
+
+  c_restart_replay :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fsm_reg_train_attempt && state_prev_q != 4'(LINK_BACKOFF) && voted_q.cause == CAUSE_REPLAY);
+
+
+  c_cut_disable :
+  cover property (@(posedge clk) disable iff (!rst_n) fsm_cut && cut_disable_q);
+
+  c_cut_peer_reset :
+  cover property (@(posedge clk) disable iff (!rst_n) fsm_cut && cut_peer_reset_q);
+
+  c_cut_peer_loss :
+  cover property (@(posedge clk) disable iff (!rst_n) fsm_cut && cut_peer_loss_q);
+
+  c_cut_local_loss :
+  cover property (@(posedge clk) disable iff (!rst_n) fsm_cut && cut_local_q);
+
+  c_cut_failed :
+  cover property (@(posedge clk) disable iff (!rst_n) fsm_cut && voted_q.state == LINK_FAILED);
+
+  c_retrain_watchdog_counting :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == 4'(LINK_ACTIVE) && $past(voted_q.ack_timer) != '0 &&
+      voted_q.state == LINK_HELLO && voted_q.cause == CAUSE_CONTROL);
+
+  c_repair_one_lane :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == 4'(LINK_LANE_REPORT) && voted_q.state == LINK_DESKEW &&
+      usable_lanes == LANE_COUNT_W'(PHY_LANES - 1));
+
+  c_repair_second_lane :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == 4'(LINK_LANE_REPORT) && voted_q.state == LINK_DESKEW &&
+      usable_lanes == LANE_COUNT_W'(DATA_LANES) && repair_lanes_q == LANE_COUNT_W'(PHY_LANES - 1));
+
+  c_repair_third_lane_failed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      $rose(fsm_failed) && usable_lanes < LANE_COUNT_W'(DATA_LANES) &&
+      repair_lanes_q == LANE_COUNT_W'(DATA_LANES));
+
 endmodule
 
 bind ptd_link_fsm ptd_link_fsm_chk u_link_fsm_chk (
@@ -238,5 +532,7 @@ bind ptd_link_fsm ptd_link_fsm_chk u_link_fsm_chk (
     .fsm_reg_session      (fsm_reg_session),
     .fsm_reg_link_up      (fsm_reg_link_up),
     .fsm_reg_train_attempt(fsm_reg_train_attempt),
-    .fsm_reg_link_failed  (fsm_reg_link_failed)
+    .fsm_reg_link_failed  (fsm_reg_link_failed),
+    .reg_enable           (reg_enable),
+    .rt_fsm_loss          (rt_fsm_loss)
 );
