@@ -13,7 +13,7 @@ rm -rf "$out"
 mkdir -p "$out"
 start=$(date +%s)
 if ! gatesyn --run-record "$out/run.json" tools/synth.tcl "$top" "$file_list" syn/ptd.sdc "$out" \
-    "$(nproc)" >"$out/synth.log" 2>&1; then
+    "${SYNTH_THREADS:-$(nproc)}" >"$out/synth.log" 2>&1; then
   tail -n 30 "$out/synth.log"
   echo "FAIL synthesis of $top, log in $out/synth.log"
   exit 1

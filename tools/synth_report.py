@@ -14,7 +14,7 @@ PATH_ROWS = 20
 errors = []
 
 
-def read_liberty(path, cells, tie_high, dly_pins):
+def read_liberty(path, cells, tie_high, dly_pins, pins=None):
     text = Path(path).read_text()
     for chunk in re.split(r"\n\s*cell\s*\(", text)[1:]:
         name = re.match(r'\s*"?([\w$]+)"?\s*\)', chunk)
@@ -24,6 +24,18 @@ def read_liberty(path, cells, tie_high, dly_pins):
             continue
         sequential = re.search(r"\n\s*(ff|latch)\s*\(", chunk) is not None
         cells[name.group(1)] = (float(area.group(1)), sequential)
+        if pins is not None:
+            # direction of every pin, and the pins named by an asynchronous clear or preset
+            directions = {}
+            for piece in re.split(r"\n\s*pin\s*\(", chunk)[1:]:
+                pin = re.match(r'\s*"?(\w+)"?\s*\)', piece)
+                direction = re.search(r'\n\s*direction\s*:\s*"?(\w+)"?', piece)
+                if pin and direction:
+                    directions[pin.group(1)] = direction.group(1)
+            asynchronous = set()
+            for expression in re.findall(r'\n\s*(?:clear|preset)\s*:\s*"([^"]*)"', chunk):
+                asynchronous.update(re.findall(r"\w+", expression))
+            pins[name.group(1)] = (directions, asynchronous & set(directions))
         for pin in re.findall(r'pin\s*\(\s*"?(\w+)"?\s*\)\s*\{[^{}]*function\s*:\s*"1"', chunk):
             tie_high.add((name.group(1), pin))
         dly_pins[name.group(1)] = set(re.findall(r'pin\s*\(\s*"?(\w+_DLY)"?\s*\)', chunk))
@@ -145,8 +157,8 @@ log = (out / "synth.log").read_text()
 lines = []
 
 # cells, area, flops and macros from the netlist and the libraries
-cells, macro_cells, tie_high, dly_pins = {}, {}, set(), {}
-read_liberty(STD_LIB, cells, tie_high, dly_pins)
+cells, macro_cells, tie_high, dly_pins, cell_pins = {}, {}, set(), {}, {}
+read_liberty(STD_LIB, cells, tie_high, dly_pins, cell_pins)
 for lib in MACRO_LIBS:
     read_liberty(lib, macro_cells, tie_high, dly_pins)
 cells.update(macro_cells)
@@ -235,6 +247,121 @@ for slack, start, end in ends[:PATH_ROWS]:
 lines += ["", "flops by unit", " flops  unit"]
 for unit, count in sorted(Counter(unit_of(name) for name in flops).items()):
     lines.append(f"{count:6}  {unit}")
+
+# reset nets: the source of every flop's asynchronous clear or preset, traced back through buffers,
+# inverters and the voter to a flop of the reset synchronizer or to a port
+SYNC = "u_reset_sync"
+TREE_OF = {f"{SYNC}.copy{k}_q[1]": f"copy_n[{k}]" for k in range(3)}
+
+
+def net_name(text):
+    return text.strip().lstrip("\\").strip()
+
+
+drivers, reset_pins, assigns, placed = {}, {}, {}, set()
+for block in re.finditer(r"\n[ \t]*(\w+)[ \t]+(\S+)[ \t]*\([ \t]*\n(.*?)\n[ \t]*\);", netlist, re.S):
+    kind, inst = block.group(1), net_name(block.group(2))
+    if kind not in cell_pins:
+        continue
+    directions, asynchronous = cell_pins[kind]
+    placed.add(inst)
+    inputs = []
+    for pin, net in re.findall(r"\.(\w+)\(\s*(.*?)\s*\)\s*(?:,|$)", block.group(3), re.M):
+        if directions.get(pin) == "output":
+            drivers[net_name(net)] = (kind, inst) if (kind, pin) not in tie_high else ("1", inst)
+        elif directions.get(pin) == "input":
+            inputs.append(net_name(net))
+            if pin in asynchronous:
+                reset_pins.setdefault(inst, []).append(net_name(net))
+    drivers.setdefault(("inputs", inst), inputs)
+for left, right in re.findall(r"\n\s*assign\s+(.+?)\s*=\s*(.+?)\s*;", netlist):
+    assigns[net_name(left)] = net_name(right)
+ports = set(re.findall(r"\n\s*input\s+(?:\[[^]]*\]\s*)?(\w+)\s*;", netlist))
+
+
+def reset_leaves(net, depth=0):
+    # the flops and ports in the logic cone of a net, or None where it cannot be followed
+    while net in assigns:
+        net = assigns[net]
+    if net in ports:
+        return {net}
+    if net in ("1'b1", "1'h1"):
+        return {"1"}
+    if net not in drivers or depth > 6:
+        return None
+    kind, inst = drivers[net]
+    if kind == "1":
+        return {"1"}
+    if cells[kind][1]:
+        bit = re.sub(r"\$.*", "", inst)
+        return {TREE_OF.get(bit, bit)}
+    leaves = set()
+    for source in drivers[("inputs", inst)]:
+        found = reset_leaves(source, depth + 1)
+        if found is None:
+            return None
+        leaves |= found
+    return leaves
+
+
+def reset_source(net):
+    # a flop output or port through buffers and inverters, or the vote of the three copies
+    leaves = reset_leaves(net)
+    if leaves is None:
+        return None
+    if leaves == {"1"}:
+        return "(no reset)"
+    if len(leaves) == 1:
+        return leaves.pop()
+    if leaves == set(TREE_OF.values()):
+        return "voted_n"
+    return None
+
+
+flop_names = {name.lstrip("\\") for name in flops}
+register_bit = {name: re.sub(r"\$.*", "", name) for name in flop_names}
+by_source = defaultdict(list)
+for name in sorted(flop_names):
+    if name not in placed:
+        # a flop inside a kept submodule would need its ports followed, which this report does not do
+        by_source["(not in the top module)"].append(name)
+        continue
+    sources = {reset_source(net) or f"(untraced {net})" for net in reset_pins.get(name, [])}
+    if len(sources) > 1:
+        sources.discard("(no reset)")
+    for source in sources or {"(no reset)"}:
+        by_source[source].append(name)
+lines += ["", "reset nets and the flops they clear",
+          " flops  net"]
+for source in ["rst_n", "copy_n[0]", "copy_n[1]", "copy_n[2]", "voted_n", "(no reset)"] + \
+        sorted(set(by_source) - {"rst_n", "copy_n[0]", "copy_n[1]", "copy_n[2]", "voted_n", "(no reset)"}):
+    lines.append(f"{len(by_source.get(source, [])):6}  {source}")
+for net in ("voted_n", "(no reset)"):
+    lines += ["", f"flops on {net} by unit", " flops  unit"]
+    for unit, count in sorted(Counter(unit_of(name) for name in by_source.get(net, [])).items()):
+        lines.append(f"{count:6}  {unit}")
+
+# copy k of every voted register and the synchronizer alone on tree k, nothing else on any tree
+for k in range(3):
+    tree = f"copy_n[{k}]"
+    for name in by_source.get(tree, []):
+        match = re.fullmatch(r"(.*)\.copy(\d)_q(\[\d+\])?", register_bit[name])
+        if not match or int(match.group(2)) != k or match.group(1) == SYNC:
+            errors.append(f"{name} is cleared by {tree}")
+for name in flop_names:
+    match = re.fullmatch(r"(.*)\.copy(\d)_q(\[\d+\])?", register_bit[name])
+    if not match:
+        continue
+    want = "rst_n" if match.group(1) == SYNC else f"copy_n[{match.group(2)}]"
+    got = [reset_source(net) for net in reset_pins.get(name, [])]
+    if got != [want]:
+        errors.append(f"{name}: reset from {got or 'nothing'}, expected {want}")
+for source in set(by_source) - {"rst_n", "copy_n[0]", "copy_n[1]", "copy_n[2]", "voted_n", "(no reset)"}:
+    errors.append(f"{len(by_source[source])} flops reset from {source}, first {by_source[source][0]}")
+if len(by_source.get("rst_n", [])) != 6:
+    errors.append(f"{len(by_source.get('rst_n', []))} flops on rst_n, the synchronizer has 6")
+if not by_source.get("voted_n"):
+    errors.append("no flop on voted_n")
 
 # three copies of every voted register, and the three voting cores
 found = Counter()
