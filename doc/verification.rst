@@ -47,6 +47,10 @@ Features and tests
      - ``secded``
    * - FIFO and RAM wrappers
      - ``fifo``, ``ram``
+   * - reset nets: a transient on one copy net, one net released a cycle late, upsets of the synchronizer
+     - ``tmr_reg``, ``reset_sync``, ``top_upset_*``
+   * - no decoder event from the unknown contents of registers without reset
+     - ``top_train_ms``, ``top_train_s4``
    * - word alignment with random slip, skew up to three words, deskew
      - ``lane_rx``, ``lane_rx_gaps``, ``lane_rx_seed8``, ``top_train_ms``, ``top_train_s4``
    * - lane repair with one and two bad lanes
