@@ -181,9 +181,11 @@ The receive and ingress flips are made in 40 words and the replay flips in 24 wo
    * - register
      - expected
    * - ``CNT_UPSET`` (``COUNT[21]``)
-     - register upsets of the die outside the link state machine
+     - register upsets of the die outside the link state machine, plus one more for each upset of a second
+       stage of the reset synchronizer
    * - ``CNT_TMR_MISMATCH0`` to ``CNT_TMR_MISMATCH2`` (``COUNT[8]`` to ``COUNT[10]``)
-     - upsets of each copy of the die's link state machine
+     - upsets of each copy of the die's link state machine, plus two for each upset of the second stage of
+       the same copy of the reset synchronizer
    * - ``CNT_BUFFER_CORRECT`` (``COUNT[20]``)
      - receive and ingress buffer words flipped on the die
    * - ``CNT_SCRUB_CORRECT`` (``COUNT[6]``)
