@@ -83,18 +83,21 @@
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if ({m_awid, m_awaddr, m_awlen, m_awsize, m_awburst, m_awlock, m_awcache, m_awprot, m_awqos,
-           m_awregion, m_awvalid} !== {shadow_awid, shadow_awaddr, shadow_awlen, shadow_awsize,
+      // the payload registers have no reset, so a channel's fields are compared only while it is valid
+      if (m_awvalid !== shadow_awvalid || (m_awvalid &&
+          {m_awid, m_awaddr, m_awlen, m_awsize, m_awburst, m_awlock, m_awcache, m_awprot, m_awqos,
+           m_awregion} !== {shadow_awid, shadow_awaddr, shadow_awlen, shadow_awsize,
            shadow_awburst, shadow_awlock, shadow_awcache, shadow_awprot, shadow_awqos,
-           shadow_awregion, shadow_awvalid})
+           shadow_awregion}))
         fail($sformatf("manager AW differs from its lockstep copy at cycle %0d", cycle));
-      if ({m_arid, m_araddr, m_arlen, m_arsize, m_arburst, m_arlock, m_arcache, m_arprot, m_arqos,
-           m_arregion, m_arvalid} !== {shadow_arid, shadow_araddr, shadow_arlen, shadow_arsize,
+      if (m_arvalid !== shadow_arvalid || (m_arvalid &&
+          {m_arid, m_araddr, m_arlen, m_arsize, m_arburst, m_arlock, m_arcache, m_arprot, m_arqos,
+           m_arregion} !== {shadow_arid, shadow_araddr, shadow_arlen, shadow_arsize,
            shadow_arburst, shadow_arlock, shadow_arcache, shadow_arprot, shadow_arqos,
-           shadow_arregion, shadow_arvalid})
+           shadow_arregion}))
         fail($sformatf("manager AR differs from its lockstep copy at cycle %0d", cycle));
-      if ({m_wdata, m_wstrb, m_wlast, m_wvalid, m_bready, m_rready} !==
-          {shadow_wdata, shadow_wstrb, shadow_wlast, shadow_wvalid, shadow_bready, shadow_rready})
+      if ({m_wvalid, m_bready, m_rready} !== {shadow_wvalid, shadow_bready, shadow_rready} ||
+          (m_wvalid && {m_wdata, m_wstrb, m_wlast} !== {shadow_wdata, shadow_wstrb, shadow_wlast}))
         fail($sformatf("manager W or a ready differs from its lockstep copy at cycle %0d", cycle));
       if ({rsp_offer, req_entry_ready} !== {shadow_offer, shadow_entry_ready} ||
           (rsp_pop && rsp_beat !== shadow_beat))
