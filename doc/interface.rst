@@ -401,13 +401,14 @@ into the channel's next turn, and a turn is at most ``2Q - 1`` beats (15). A cha
 turn would come is passed over and keeps its deficit. A channel whose turn ends because it is no longer ready
 loses the positive rest of its deficit. Every deficit is zero at the start of a session.
 
-In every ``k`` consecutive turns in which a channel stays ready, it sends between ``kQ - (Q - 1)`` and
-``kQ + (Q - 1)`` beats. With ``N`` channels that stay ready, each therefore gets 1/``N`` of the payload beats,
-and two of them differ by at most ``2(Q - 1)`` beats (14) over the same rounds, whatever their segment lengths.
-Header beats count as payload beats, segment headers and flag qwords do not, so a channel of one-beat segments
-uses more link time for its share than one of full segments. A channel with credits but no data, or with data
-but no credits, gets no beats and builds up no deficit, and the ready channels share the link among them. A
-channel that its credits hold below its share gets what the credits allow.
+While ``MAX_SEGMENT`` is not changed, a channel sends between ``kQ - (Q - 1)`` and ``kQ + (Q - 1)`` beats in
+every ``k`` consecutive turns in which it stays ready. With ``N`` channels that stay ready, each therefore gets
+1/``N`` of the payload beats, and two of them differ by at most ``2(Q - 1)`` beats (14) over the same rounds,
+whatever their segment lengths. Header beats count as payload beats, segment headers and flag qwords do not,
+so a channel of one-beat segments uses more link time for its share than one of full segments. A channel with
+credits but no data, or with data but no credits, gets no beats and builds up no deficit, and the ready
+channels share the link among them. A channel that its credits hold below its share gets what the credits
+allow.
 
 Retry
 -----
@@ -798,7 +799,7 @@ Link states: 0 disabled, 1 HELLO, 2 LANE_TEST, 3 LANE_REPORT, 4 DESKEW, 5 LINK_U
 Each counter has one event. The decoder counters 7 and 20 add the events of every decoder in a cycle, so two
 words corrected in one cycle by different decoders count two. A decoder is one receive buffer, the unpacker,
 the retry transmitter (counter 7 only), one side of the AXI4 manager bridge or one other bridge, and gives at
-most one event per cycle. The AXI4 subordinate bridge reports its request and response sides as one decoder. The mismatch counters 8 to 10 and 21 count cycles in
-which a copy differed from the vote, so a transient on one reset tree counts once. Every other counter counts
-at most one event per cycle. ``irq`` is high while any ``ERR_STATUS`` bit is set whose
-``INT_ENABLE`` bit is set.
+most one event per cycle. The AXI4 subordinate bridge reports its request and response sides as one decoder.
+The mismatch counters 8 to 10 and 21 count cycles in which a copy differed from the vote, so a transient on one
+reset tree counts once. Every other counter counts at most one event per cycle. ``irq`` is high while any
+``ERR_STATUS`` bit is set whose ``INT_ENABLE`` bit is set.
