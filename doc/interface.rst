@@ -851,6 +851,8 @@ Each counter has one event. The decoder counters 7 and 20 add the events of ever
 words corrected in one cycle by different decoders count two. A decoder is one receive buffer, the unpacker,
 the retry transmitter (counter 7 only), one side of the AXI4 manager bridge or one other bridge, and gives at
 most one event per cycle. The AXI4 subordinate bridge reports its request and response sides as one decoder.
+The unpacker gives one event for an uncorrectable segment header, in the cycle its loss request rises, and none
+while the request is held until the cut.
 The mismatch counters 8 to 10 and 21 count cycles in which a copy differed from the vote, so a transient on one
 reset tree counts once. Every other counter counts at most one event per cycle. ``irq`` is high while any
 ``ERR_STATUS`` bit is set whose ``INT_ENABLE`` bit is set.

@@ -149,6 +149,8 @@ module ptd_link_core
   logic                                           up_reg_mismatch;
   logic                                           up_reg_corrected;
   logic                                           up_fsm_loss;
+  logic                                           up_loss_q;
+  logic                                           up_uncorrectable;
   logic          [      NUM_VC-1:0]               vb_reg_mismatch;
   logic                                           any_mismatch;
   logic          [      NUM_VC-1:0]               vb_fsm_loss;
@@ -407,17 +409,22 @@ module ptd_link_core
   assign any_uncorrectable = rt_reg_uncorrectable || (|vb_reg_uncorrectable) || up_fsm_loss
       || (|br_reg_uncorrectable);
 
+  // the unpacker holds its loss request until the cut, so its header counts once, at the rise
+  assign up_uncorrectable = up_fsm_loss && !up_loss_q;
+
   // decoder events of a cycle, summed a cycle before the counters add them
   always_ff @(posedge clk or negedge rst_n.voted_n) begin
     if (!rst_n.voted_n) begin
+      up_loss_q             <= 1'b0;
       corrected_count_q     <= '0;
       uncorrectable_count_q <= '0;
     end else begin
+      up_loss_q <= up_fsm_loss;
       corrected_count_q <= COUNT_STEP_W'($countones(
           {vb_reg_corrected, up_reg_corrected, br_reg_corrected}
       ));
       uncorrectable_count_q <= COUNT_STEP_W'($countones(
-          {rt_reg_uncorrectable, vb_reg_uncorrectable, up_fsm_loss, br_reg_uncorrectable}
+          {rt_reg_uncorrectable, vb_reg_uncorrectable, up_uncorrectable, br_reg_uncorrectable}
       ));
     end
   end
