@@ -4,8 +4,9 @@ TESTS ?=
 
 include tools/tools.mk
 
-.PHONY: check lint test elab synth model mutants mutants-equiv clean $(addprefix lint-,$(BUILDS)) \
-  $(addprefix elab-,$(BUILDS)) $(addprefix synth-,$(BUILDS))
+.PHONY: check lint test elab synth pnr drc model mutants mutants-equiv clean $(addprefix lint-,$(BUILDS)) \
+  $(addprefix elab-,$(BUILDS)) $(addprefix synth-,$(BUILDS)) $(addprefix pnr-,$(BUILDS)) \
+  $(addprefix drc-,$(BUILDS))
 
 check:
 	@bash scripts/check.sh
@@ -30,6 +31,19 @@ synth:
 
 $(addprefix synth-,$(BUILDS)): synth-%:
 	$(call SYNTH_CMD,ptd_top_$*,rtl/ptd_$*.f,$(BUILD)/synth/$*)
+
+# layout of the netlists that make synth left, every build also after one fails
+pnr:
+	@status=0; for b in $(BUILDS); do $(MAKE) --no-print-directory pnr-$$b || status=1; done; exit $$status
+
+$(addprefix pnr-,$(BUILDS)): pnr-%:
+	$(call PNR_CMD,syn/config_$*.mk,$(BUILD)/pnr/$*)
+	python3 scripts/pnr_report.py $(BUILD)/pnr/$*
+
+drc: $(addprefix drc-,$(BUILDS))
+
+$(addprefix drc-,$(BUILDS)): drc-%:
+	bash scripts/drc.sh $(BUILD)/pnr/$*/results/6_final.gds ptd_top_$* $(BUILD)/drc/$*
 
 model:
 	bash model/run.sh $(BUILD)/model

@@ -1,0 +1,64 @@
+set report_file $::env(REPORTS_DIR)/6_corners.rpt
+set report [open $report_file w]
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+
+proc area_um2 {rect dbu} {
+  expr {double([$rect dx]) * [$rect dy] / $dbu / $dbu}
+}
+
+# floorplan
+set die [$block getDieArea]
+set core [$block getCoreArea]
+puts $report [format "die %.2f x %.2f um" [expr {double([$die dx]) / $dbu}] [expr {double([$die dy]) / $dbu}]]
+puts $report [format "die_area %.0f um2" [area_um2 $die $dbu]]
+puts $report [format "core_area %.0f um2" [area_um2 $core $dbu]]
+
+# cells and macros, fill cells left out
+set cells 0
+set macros 0
+set cell_area 0.0
+set macro_area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set area [expr {double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+  if {[$master isBlock]} {
+    incr macros
+    set macro_area [expr {$macro_area + $area}]
+  } elseif {![$master isFiller]} {
+    incr cells
+    set cell_area [expr {$cell_area + $area}]
+  }
+}
+puts $report "cells $cells"
+puts $report "macros $macros"
+puts $report [format "cell_area %.0f um2" $cell_area]
+puts $report [format "macro_area %.0f um2" $macro_area]
+puts $report [format "utilization %.1f %%" [expr {100.0 * ($cell_area + $macro_area) / [area_um2 $core $dbu]}]]
+
+# slack at each corner, recovery and removal counted in setup and hold
+foreach corner $::env(CORNERS) {
+  foreach {check min_max} {setup max hold min} {
+    set worst [sta::worst_slack -scene $corner -$min_max]
+    set total [sta::total_negative_slack -scene $corner -$min_max]
+    puts $report [format "%s %s worst_slack %.4f total_negative_slack %.4f ns" $corner $check $worst $total]
+  }
+  foreach {check min_max} {recovery max removal min} {
+    set paths [find_timing_paths -path_group asynchronous -scenes $corner -path_delay $min_max \
+      -group_path_count 1]
+    if {[llength $paths] == 0} {
+      puts $report "$corner $check no_paths"
+    } else {
+      puts $report [format "%s %s worst_slack %.4f ns" $corner $check [get_property [lindex $paths 0] slack]]
+    }
+  }
+}
+close $report
+
+# power
+foreach corner $::env(CORNERS) {
+  set report [open $report_file a]
+  puts $report "power $corner"
+  close $report
+  report_power -scene $corner >> $report_file
+}
