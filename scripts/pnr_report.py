@@ -32,6 +32,8 @@ def corner_figures(folder):
     for key in ("cells", "macros"):
         figures[key] = int(match(rf"^{key} (\d+)$", text, path).group(1))
     figures["utilization"] = float(match(r"^utilization (\S+) %$", text, path).group(1))
+    for net in ("VDD", "VSS"):
+        figures["grid", net] = match(rf"^power_grid {net} (\S+)$", text, path).group(1)
 
     corners = re.findall(r"^(\S+) setup worst_slack", text, re.M)
     if not corners:
@@ -80,6 +82,7 @@ def summarize(folder):
         f"utilization {figures['utilization']:.1f} %",
         f"router DRC violations {figures['drc']}, antenna violations {figures['antenna']}, "
         f"unrouted nets {figures['unrouted']}",
+        f"power grid VDD {figures['grid', 'VDD']}, VSS {figures['grid', 'VSS']}",
         "",
         "corner  check     worst ns  total ns",
     ]
@@ -99,6 +102,9 @@ def summarize(folder):
         failures.append(f"{figures['drc']} router DRC violations")
     if figures["antenna"]:
         failures.append(f"{figures['antenna']} antenna violations")
+    for net in ("VDD", "VSS"):
+        if figures["grid", net] != "connected":
+            failures.append(f"power grid {net} {figures['grid', net]}")
     if figures["unrouted"] != "none":
         failures.append("unrouted nets")
     lines.append("")

@@ -53,6 +53,15 @@ foreach corner $::env(CORNERS) {
     }
   }
 }
+
+# supply nets reach every cell and macro pin
+foreach net {VDD VSS} {
+  if {[catch {check_power_grid -net $net -error_file $::env(REPORTS_DIR)/6_grid_$net.rpt}]} {
+    puts $report "power_grid $net cut"
+  } else {
+    puts $report "power_grid $net connected"
+  }
+}
 close $report
 
 # power

@@ -1,0 +1,59 @@
+#!/usr/bin/env bash
+# drc.sh GDS TOP OUT_DIR: the kit's KLayout DRC deck on one routed layout
+set -u
+gds=$(realpath "$1")
+top=$2
+out=$(realpath -m "$3")
+: "${PDK_ROOT:?PDK_ROOT must name the folder that holds ihp-sg13g2}"
+deck=$PDK_ROOT/ihp-sg13g2/libs.tech/klayout/tech/drc/run_drc.py
+[ -f "$gds" ] || { echo "FAIL no layout at $gds"; exit 1; }
+[ -f "$deck" ] || { echo "FAIL no DRC deck at $deck"; exit 1; }
+
+rm -rf "$out"
+mkdir -p "$out"
+
+# the layout's pins are drawn on datatype 16, which the deck does not read as metal
+python3 - "$gds" "$out/$top.gds" <<'PY'
+import sys
+import klayout.db as db
+layout = db.Layout()
+layout.read(sys.argv[1])
+copied = 0
+for index in list(layout.layer_indexes()):
+    info = layout.get_info(index)
+    if info.datatype != 16:
+        continue
+    target = layout.layer(info.layer, 20)
+    for cell in layout.each_cell():
+        cell.shapes(target).insert(cell.shapes(index))
+    copied += 1
+layout.write(sys.argv[2])
+print(f"pin layers copied from datatype 16 to 20: {copied}")
+PY
+
+start=$(date +%s)
+python3 "$deck" --path="$out/$top.gds" --topcell="$top" --run_dir="$out" --mp="${DRC_CORES:-3}" \
+  --disable_extra_rules --no_density >"$out/drc.log" 2>&1
+status=$?
+echo "drc_wall_s $(($(date +%s) - start))" | tee "$out/wall.txt"
+
+python3 - "$out" <<'PY'
+import sys
+import xml.etree.ElementTree as tree
+from pathlib import Path
+databases = sorted(Path(sys.argv[1]).glob("*.lyrdb"))
+if not databases:
+    sys.exit("FAIL no DRC result database")
+counts = {}
+for database in databases:
+    for item in tree.parse(database).getroot().iter("item"):
+        rule = item.findtext("category").strip("'")
+        counts[rule] = counts.get(rule, 0) + 1
+for rule, count in sorted(counts.items()):
+    print(f"{count:8d}  {rule}")
+print(f"violations {sum(counts.values())}")
+sys.exit(1 if counts else 0)
+PY
+result=$?
+[ $status -eq 0 ] || { tail -n 20 "$out/drc.log"; echo "FAIL the DRC run stopped, log in $out/drc.log"; exit 1; }
+exit $result
