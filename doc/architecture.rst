@@ -305,6 +305,54 @@ Budgets
      - ``make synth``: met by the synthesis tool's estimate of the layout, missed by 1.5 ns (MS) and 1.4 ns
        (S4) in timing of the netlist with an ideal clock, see the README
 
+Layout
+------
+
+Both builds are placed and routed on IHP SG13G2 by the OpenROAD flow (the ``ihp-sg13g2`` platform of
+OpenROAD-flow-scripts), from the netlist that ``make synth`` leaves in ``build/synth/<build>``. The settings
+shared by the builds are in ``syn/ptd_layout.mk``, which ``syn/config_ms.mk`` and ``syn/config_s4.mk`` include.
+The constraints are in ``syn/ptd_layout.sdc`` and the power grid in ``syn/ptd_pdn.tcl``. ``make pnr`` runs the
+flow into ``build/pnr/<build>`` and summarizes its reports with ``scripts/pnr_report.py``. The routed netlist of
+each build is ``build/pnr/<build>/results/6_final.v``, beside its DEF, SPEF, SDC and GDS.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - item
+     - setting
+   * - netlist
+     - the netlist of ``make synth`` as it is, with the SRAM macros that it instantiates. Their LEF, GDS and
+       slow, typical and fast Liberty files are taken from the kit by the macro names found in the netlist.
+   * - floorplan
+     - square die, the core filled to 45% by cells and macros, 20 um between die and core for the power ring
+   * - macro placement
+     - by the macro placer, with a halo of 20 um on each side of every macro, in which no cell is placed
+   * - placement density
+     - 0.60
+   * - power grid
+     - Metal1 rails on every row, TopMetal1 and TopMetal2 stripes of 2.2 um at a pitch of 75.6 um and a ring on
+       both. Over each macro, Metal5 stripes of 2 um at a pitch of 12 um cross the macro's Metal4 supply pins
+       and are joined to them and to the TopMetal1 stripes above. ``VDD!`` and ``VDDARRAY!`` of the macros
+       connect to ``VDD``, ``VSS!`` to ``VSS``.
+   * - corners
+     - slow (1.08 V, 125 C) and fast (1.32 V, -40 C, macros at -55 C), both repaired and reported
+   * - timing repair
+     - setup margin 0.05 ns and hold margin 0.2 ns, at both corners
+   * - tie cells
+     - one tie cell per tied pin, so that a transient on one tie cell reaches one pin
+   * - fill
+     - fill cells only, because the decap cells break rule M1.b of the kit's DRC
+   * - routing
+     - Metal2 to Metal5, antenna violations repaired by diodes after detailed routing
+
+The layout constraints read the synthesis constraints (``syn/ptd.sdc``) and add a drive of a ``sg13g2_buf_4``
+on every input, a load of 10 fF on every output, and a clock uncertainty of 0.1 ns for setup and 0.05 ns for
+hold. Every port thus has a separate minimum and maximum delay, as in synthesis. Up to placement the reset
+pins of the flops are not timed, because the synchronized reset is one unbuffered net there. From clock tree
+synthesis on, that exception is removed, so recovery and removal are timed on the buffered reset tree and
+repaired with setup and hold. ``rst_n`` and the sideband receive pins stay false paths.
+
 Unit reference
 --------------
 
