@@ -8,15 +8,22 @@ target=${3:-finish}
 : "${FLOW_HOME:?FLOW_HOME must name the flow folder of OpenROAD-flow-scripts}"
 laypnr=$(command -v laypnr) || { echo "FAIL laypnr is not on PATH"; exit 1; }
 
+# PNR_RESUME=1 goes on from the last step that finished, instead of redoing every step
+keep=()
+if [ "${PNR_RESUME:-0}" = 1 ]; then
+  keep=(-o "$out/results/1_2_yosys.v" -o "$out/results/1_2_yosys.sdc")
+fi
+
 mkdir -p "$out"
+[ "${PNR_RESUME:-0}" = 1 ] || rm -f "$out/flow.log" "$out/wall.txt"
 start=$(date +%s)
 cd "$out"
 make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$config" WORK_HOME="$out" \
   RESULTS_DIR="$out/results" LOG_DIR="$out/logs" REPORTS_DIR="$out/reports" OBJECTS_DIR="$out/objects" \
   OPENROAD_EXE="$laypnr" NUM_CORES="${PNR_CORES:-4}" ${PNR_SYNTH_DIR:+PTD_SYNTH_DIR=$PNR_SYNTH_DIR} \
-  "$target" >"$out/flow.log" 2>&1
+  "${keep[@]}" "$target" >>"$out/flow.log" 2>&1
 status=$?
-echo "flow_wall_s $(($(date +%s) - start))" >"$out/wall.txt"
+echo "flow_wall_s $(($(date +%s) - start)) $target" >>"$out/wall.txt"
 if [ $status -ne 0 ]; then
   tail -n 30 "$out/flow.log"
   echo "FAIL layout flow of $config, log in $out/flow.log"
