@@ -12,29 +12,30 @@ deck=$PDK_ROOT/ihp-sg13g2/libs.tech/klayout/tech/drc/run_drc.py
 rm -rf "$out"
 mkdir -p "$out"
 
-# the layout's pins are drawn on datatype 16, which the deck does not read as metal
+# the flow draws the shapes of the block's own pins on the pin datatype (2) only, where the deck does not
+# count them as metal, so they are copied to the drawing datatype (0) of each metal layer
 python3 - "$gds" "$out/$top.gds" <<'PY'
 import sys
 import klayout.db as db
+metals = (8, 10, 30, 50, 67, 126, 134)
 layout = db.Layout()
 layout.read(sys.argv[1])
 copied = 0
 for index in list(layout.layer_indexes()):
     info = layout.get_info(index)
-    if info.datatype != 16:
+    if info.layer not in metals or info.datatype != 2:
         continue
-    target = layout.layer(info.layer, 20)
+    target = layout.layer(info.layer, 0)
     for cell in layout.each_cell():
         cell.shapes(target).insert(cell.shapes(index))
     copied += 1
 layout.write(sys.argv[2])
-print(f"pin layers copied from datatype 16 to 20: {copied}")
+print(f"pin layers copied to drawing: {copied}")
 PY
 
 start=$(date +%s)
 python3 "$deck" --path="$out/$top.gds" --topcell="$top" --run_dir="$out" --mp="${DRC_CORES:-3}" \
   --disable_extra_rules --no_density >"$out/drc.log" 2>&1
-status=$?
 echo "drc_wall_s $(($(date +%s) - start))" | tee "$out/wall.txt"
 
 python3 - "$out" <<'PY'
@@ -49,11 +50,18 @@ for database in databases:
     for item in tree.parse(database).getroot().iter("item"):
         rule = item.findtext("category").strip("'")
         counts[rule] = counts.get(rule, 0) + 1
-for rule, count in sorted(counts.items()):
-    print(f"{count:8d}  {rule}")
-print(f"violations {sum(counts.values())}")
+lines = [f"{count:8d}  {rule}" for rule, count in sorted(counts.items())]
+lines.append(f"violations {sum(counts.values())}")
+print("\n".join(lines))
+(Path(sys.argv[1]) / "summary.txt").write_text("\n".join(lines) + "\n")
 sys.exit(1 if counts else 0)
 PY
 result=$?
-[ $status -eq 0 ] || { tail -n 20 "$out/drc.log"; echo "FAIL the DRC run stopped, log in $out/drc.log"; exit 1; }
+
+# the deck exits with 1 on violations too, so only its closing line tells that it ran to the end
+if ! grep -q "KLayout DRC Check \(Passed\|Failed\)" "$out/drc.log"; then
+  tail -n 20 "$out/drc.log"
+  echo "FAIL the DRC run did not finish, log in $out/drc.log"
+  exit 1
+fi
 exit $result
