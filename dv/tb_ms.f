@@ -8,6 +8,7 @@ dv/tb/tb_axis_sink.sv
 dv/tb/tb_axi_manager.sv
 dv/tb/tb_axi_memory.sv
 dv/tb/tb_reset_check.sv
+dv/tb/tb_known_check.sv
 dv/tb/tb_voted_probe.sv
 dv/tb/tb_test.sv
 dv/tb/tb_top_ms.sv

@@ -1923,6 +1923,9 @@ module tb_test #(
   endtask
 
   `include "tb_test_payload.svh"
+  `include "tb_test_start.svh"
+  `include "tb_test_stall.svh"
+  `include "tb_test_tree.svh"
 
   // ending
   task automatic finish_test();
@@ -1946,6 +1949,8 @@ module tb_test #(
       end
       if (bench_errors[d] != 0)
         fail($sformatf("die %0d: %0d testbench checks failed", d, bench_errors[d]));
+      if (unknown_controls(d) != planted_unknown[d])
+        fail($sformatf("die %0d: control outputs unknown in %0d cycles", d, unknown_controls(d)));
     end
     for (int dir = 0; dir < 2; dir++) begin
       checks++;
@@ -2034,6 +2039,9 @@ module tb_test #(
       "stuck_traffic": test_stuck_traffic();
       "ecc": test_ecc();
       "payload": test_payload();
+      "start_state": test_start_state();
+      "stall_losses": test_stall_losses();
+      "reset_tree": test_reset_tree();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

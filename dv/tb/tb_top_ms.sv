@@ -113,6 +113,9 @@ module tb_top_ms;
     logic [Streams-1:0] m_tvalid;
     logic [Streams-1:0] m_tready;
     int reset_errors;
+    int unknown_controls;
+    int known_checked;
+    int unknown_unqualified;
 
     logic [IdWidth-1:0] s_awid;
     logic [AddrWidth-1:0] s_awaddr;
@@ -480,6 +483,37 @@ module tb_top_ms;
         .errors(reset_errors),
         .checked(reset_checked[d]),
         .first_offers(first_offers[d])
+    );
+
+    tb_known_check #(
+        .Die(d),
+        .Width(2 * Streams + 12),
+        .QualifiedWidth(Streams + 3)
+    ) u_known_check (
+        .clk(clk[d]),
+        .rst_n(rst_n[d]),
+        .controls({
+          s_tready,
+          m_tvalid,
+          apb_pready[d],
+          phy_tx_valid[d],
+          irq[d],
+          s_awready,
+          s_wready,
+          s_arready,
+          s_bvalid,
+          s_rvalid,
+          m_awvalid,
+          m_wvalid,
+          m_arvalid,
+          m_bready,
+          m_rready
+        }),
+        .qualified({m_tlast, s_rlast, m_wlast, apb_pslverr[d]}),
+        .qualifiers({m_tvalid, s_rvalid, m_wvalid, apb_pready[d]}),
+        .unknown(unknown_controls),
+        .checked(known_checked),
+        .unqualified_unknown(unknown_unqualified)
     );
   end
 

@@ -107,6 +107,9 @@ module tb_top_s4;
     logic [Streams-1:0] m_tvalid;
     logic [Streams-1:0] m_tready;
     int reset_errors;
+    int unknown_controls;
+    int known_checked;
+    int unknown_unqualified;
 
     assign bench_errors[d] = 32'(reset_errors);
 
@@ -226,6 +229,21 @@ module tb_top_s4;
         .errors(reset_errors),
         .checked(reset_checked[d]),
         .first_offers(first_offers[d])
+    );
+
+    tb_known_check #(
+        .Die(d),
+        .Width(2 * Streams + 3),
+        .QualifiedWidth(Streams + 1)
+    ) u_known_check (
+        .clk(clk[d]),
+        .rst_n(rst_n[d]),
+        .controls({s_tready, m_tvalid, apb_pready[d], phy_tx_valid[d], irq[d]}),
+        .qualified({m_tlast, apb_pslverr[d]}),
+        .qualifiers({m_tvalid, apb_pready[d]}),
+        .unknown(unknown_controls),
+        .checked(known_checked),
+        .unqualified_unknown(unknown_unqualified)
     );
   end
 

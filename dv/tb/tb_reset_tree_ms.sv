@@ -1,0 +1,1 @@
+bind tb_top_ms tb_reset_tree u_reset_tree ();
