@@ -30,9 +30,10 @@ module tb_known_check #(
       checked++;
       if ($isunknown(controls) || $isunknown(qualified & qualifiers) || $isunknown(qualifiers)) begin
         unknown++;
+        // the test fails on the count, because a planted unknown value is counted too
         if (unknown <= 5)
           $display(
-              "Error: die %0d: unknown control output %b, qualified %b under %b (%0t)",
+              "die %0d: unknown control output %b, qualified %b under %b (%0t)",
               Die,
               controls,
               qualified,

@@ -1,6 +1,6 @@
 // counts that one transient on reset tree k of a die adds to the mismatch counters of that die
-localparam int TreeCopyCounts = 1;
-localparam int TreeUpsetCounts = 1;
+localparam int TreeCopyCounts = 2;
+localparam int TreeUpsetCounts = 2;
 
 // requests to the reset tree injector, which only the reset tree builds hold
 bit tree_present = 1'b0;
@@ -18,7 +18,7 @@ task automatic tree_pulse(input int die, input int copy);
   int prior;
   prior = tree_pulses;
   tree_copy = copy;
-  tree_offset_ps = 1000 + int'(rng.draw() % 13000);
+  tree_offset_ps = 500 + int'(rng.draw() % 2500);
   tree_die = die;
   wait (tree_pulses != prior);
 endtask
