@@ -147,6 +147,15 @@ Features and tests
    * - single-bit errors in the payload code registers between the fabric pins of the two dies under full
        traffic, each counted once by the decoder that the specification names
      - ``top_payload_upset_ms``, ``top_payload_upset_s4``
+   * - one-cycle transients on each reset tree copy net of both dies under full traffic, with the mismatch
+       counts that the specification gives, exact delivery and no loss
+     - ``top_reset_tree_ms``, ``top_reset_tree_s4``
+   * - a start from a random register state and from unknown values: nothing corrected, uncorrectable, lost or
+       mismatched after reset, and no control output unknown
+     - ``top_start_random_ms``, ``top_start_random_s4``, ``top_start_x_ms``, ``top_start_x_s4``
+   * - a stream sink stalled across two losses in a row, the second abort marker stored in the reserved entry,
+       no packets of two sessions merged
+     - ``top_stall_losses_ms``, ``top_stall_losses_s4``
 
 Upset injection
 ---------------
@@ -575,6 +584,70 @@ and buffer, must take at least 20 flips on each die (``+least_flips``).
 Both tests pass on both simulators. The cycles are those until the traffic has drained. Every flip was counted
 once, where the table says. The MS figures differ between the simulators because each starts the design from
 its own random state.
+
+Reset nets and start state
+--------------------------
+
+Reset tree transients
+~~~~~~~~~~~~~~~~~~~~~
+
+The tests ``top_reset_tree_ms`` and ``top_reset_tree_s4`` run the background traffic of the fault tests (every
+channel in both directions, sinks ready in 70% of the cycles, sources valid in 80%, and on MS the managers with
+IDs 0 to 63). The injector ``tb_reset_tree``, bound into the testbench top by the file lists
+``dv/tb_ms_tree.f`` and ``dv/tb_s4_tree.f``, forces the whole net ``rst_tree_n`` of ``g_die[d].u_dut`` to a
+value with ``voted_n`` and two copy nets high and ``copy_n[k]`` low. The force starts 0.5 to 3 ns after a rising
+edge of the die's clock and is released exactly one clock period later. The injector checks that the net took
+the forced value. Each of the six copy nets is pulsed 6 times (``+tree_pulses``), one net at a time, in a
+random order and 20 to 320 cycles apart.
+
+Around every pulse the test reads ``COUNT[8]`` to ``COUNT[10]`` and ``COUNT[21]`` of the die, and again 8 cycles
+after the release. ``COUNT[8+k]`` and ``COUNT[21]`` must each rise by 2, and the two other mismatch counters
+must not move (see the reset nets section of the interface specification). At the end the counters of each
+die must equal their values before the pulses plus 2 for each pulse on the die. Delivery must match the
+reference model exactly, no cut may be seen, ``CNT_UNCORRECTABLE`` must be zero, the loss, link failed and
+uncorrectable bits of ``ERR_STATUS`` must be clear, and ``STATUS`` must show the active state with the session
+held.
+
+Start state
+~~~~~~~~~~~
+
+The tests ``top_start_random_ms`` and ``top_start_random_s4`` start the design from a random register state,
+and ``top_start_x_ms`` and ``top_start_x_s4`` start it from unknown values in the simulator of record, in four
+states, where every register without a reset holds X until it is written. Verilator runs all four from a
+random state. Both dies are reset, trained and loaded with the background traffic for 8,000 cycles, which then
+drains. Right after reset, after training and after the traffic, ``COUNT[6]``, ``COUNT[7]``, ``COUNT[8]`` to
+``COUNT[15]``, ``COUNT[16]``, ``COUNT[20]`` and ``COUNT[21]`` must read zero, the loss, link failed,
+uncorrectable, TMR mismatch, corrected and upset bits of ``ERR_STATUS`` must be clear, and ``irq`` must be low.
+Delivery must match the reference model exactly.
+
+The checker ``tb_known_check`` samples the control outputs of each die at every rising edge out of reset.
+Every valid and ready output, ``apb_pready``, ``phy_tx_valid`` and ``irq`` must be known in every cycle, and
+every TLAST, RLAST, WLAST and ``apb_pslverr`` whenever its valid or PREADY is high. A cycle with an unknown
+value is counted, and every top-level test fails when the count is not zero. The checker also reports the
+cycles in which a last or error flag was unknown while its valid was low, which the specification allows. To
+show that the check can fail, the four-state tests force ``irq`` of each die to X for one clock period at the end
+and require exactly one counted cycle (``+unknown_states``).
+
+Stalled sink across two losses
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests ``top_stall_losses_ms`` and ``top_stall_losses_s4`` run the background traffic and hold TREADY of one
+stream sink low from before the first loss until after the second (design review row V6). The stream and
+the receiving die are drawn from the seed. The receive buffer of the stream is followed at its RAM ports as in
+the buffer code word tests.
+
+1. With 16 to 79 words held in the stalled buffer, the sending die is reset, and the receiving die cuts its
+   session.
+2. In the new session the buffer fills until it takes no entry for 1,500 cycles.
+3. A double error in a replayed word of the sending die cuts the session again on both dies (as in
+   ``top_replay_double``). The full buffer must store exactly one more word, the abort marker.
+4. The sink stays stalled for 3,000 cycles of the third session, in which the buffer must take no entry.
+5. The sink is released and the traffic drains.
+
+Each cut must count a loss of the stream's channel on the receiving die. After the release the reference model
+requires every delivered packet to be a whole packet of one session or a packet of a cut session closed with the
+abort beat (TLAST and TUSER, TKEEP and TDATA zero), and at least two packets of the stalled stream must end with
+the abort beat.
 
 Cover points
 ------------

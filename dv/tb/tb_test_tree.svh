@@ -8,6 +8,7 @@ int tree_die = -1;
 int tree_copy = 0;
 int tree_offset_ps = 0;
 int tree_pulses = 0;
+int tree_missed = 0;
 
 task automatic read_mismatch(input int die, output logic [31:0] value[4]);
   for (int copy = 0; copy < 3; copy++) read_count(die, CountTmrMismatch0 + copy, value[copy]);
@@ -72,6 +73,8 @@ task automatic test_reset_tree();
            ));
   end
 
+  checks++;
+  if (tree_missed != 0) fail($sformatf("%0d pulses did not reach the reset tree net", tree_missed));
   tick(0, 2000);
   drain_background(150000);
   expect_no_loss();
