@@ -28,7 +28,13 @@ module tb_known_check #(
   always @(posedge clk) begin
     if (was_running && rst_n === 1'b1) begin
       checked++;
-      if ($isunknown(controls) || $isunknown(qualified & qualifiers) || $isunknown(qualifiers)) begin
+      if ($isunknown(
+              controls
+          ) || $isunknown(
+              qualified & qualifiers
+          ) || $isunknown(
+              qualifiers
+          )) begin
         unknown++;
         // the test fails on the count, because a planted unknown value is counted too
         if (unknown <= 5)

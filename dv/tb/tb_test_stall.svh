@@ -1,6 +1,6 @@
 // waits until the receive buffer takes no entry for a while, and returns the words it holds
-task automatic wait_buffer_settled(input int die, input int ram, input int limit,
-                                   output int held, output bit settled);
+task automatic wait_buffer_settled(input int die, input int ram, input int limit, output int held,
+                                   output bit settled);
   longint last_writes;
   int quiet, waited;
   quiet = 0;
@@ -28,8 +28,8 @@ task automatic test_stall_losses();
   planned = 50;
   fault_start();
   receiver = int'(rng.draw() % 2);
-  sender = 1 - receiver;
-  channel = int'(rng.draw() % Streams);
+  sender   = 1 - receiver;
+  channel  = int'(rng.draw() % Streams);
   void'($value$plusargs("stall_channel=%d", channel));
   vc = stream_vc(channel);
   ram = RamReceive + vc;
@@ -41,7 +41,9 @@ task automatic test_stall_losses();
   sink_cfg[receiver][channel].ready_percent = 7'd0;
   target = 16 + int'(rng.draw() % 64);
   waited = 0;
-  while (u_ecc.pending_words(receiver, ram) < target && waited < 20000) begin
+  while (u_ecc.pending_words(
+      receiver, ram
+  ) < target && waited < 20000) begin
     tick(receiver);
     waited++;
   end
@@ -75,8 +77,8 @@ task automatic test_stall_losses();
   checks++;
   if (held[2] <= held[1])
     fail($sformatf("the new session wrote nothing into the stalled buffer (%0d words)", held[2]));
-  $display("stalled buffer: %0d words at the first cut, %0d after it, %0d when full again", held[0],
-           held[1], held[2]);
+  $display("stalled buffer: %0d words at the first cut, %0d after it, %0d when full again",
+           held[0], held[1], held[2]);
 
   // second loss, a double error in a replayed word from the sender
   ok_count = 0;

@@ -70,7 +70,9 @@ task automatic plant_unknown(input int die, output bit seen);
     fail($sformatf(
          "die %0d: an unknown interrupt for one cycle was counted %0d times",
          die,
-         unknown_controls(die) - prior
+         unknown_controls(
+             die
+         ) - prior
          ));
 endtask
 
@@ -78,7 +80,7 @@ endtask
 task automatic test_start_state();
   bit must_see;
   must_see = $test$plusargs("unknown_states");
-  planned = 60;
+  planned  = 60;
   release_resets();
   tick(0, 4);
   expect_quiet("right after reset");
@@ -107,6 +109,7 @@ task automatic test_start_state();
     plant_unknown(d, seen);
     if (!seen) $display("die %0d: the design holds no unknown values in this run", d);
     checks++;
-    if (must_see && !seen) fail($sformatf("die %0d: an unknown value could not be forced on irq", d));
+    if (must_see && !seen)
+      fail($sformatf("die %0d: an unknown value could not be forced on irq", d));
   end
 endtask

@@ -52,9 +52,10 @@ task automatic test_reset_tree();
     hits[die][copy]++;
     tick(die, 8);
     read_mismatch(die, later);
-    $display("die %0d: reset tree %0d pulsed at cycle %0d, mismatch counters moved %0d %0d %0d, upset %0d",
-             die, copy, cycle, later[0] - earlier[0], later[1] - earlier[1], later[2] - earlier[2],
-             later[3] - earlier[3]);
+    $display(
+        "die %0d: reset tree %0d pulsed at cycle %0d, mismatch counters moved %0d %0d %0d, upset %0d",
+        die, copy, cycle, later[0] - earlier[0], later[1] - earlier[1], later[2] - earlier[2],
+        later[3] - earlier[3]);
     for (int k = 0; k < 3; k++) begin
       checks++;
       if (later[k] - earlier[k] != (k == copy ? TreeCopyCounts : 0))
@@ -69,7 +70,10 @@ task automatic test_reset_tree();
     checks++;
     if (later[3] - earlier[3] != TreeUpsetCounts)
       fail($sformatf(
-           "die %0d: a pulse on reset tree %0d moved CNT_UPSET by %0d", die, copy, later[3] - earlier[3]
+           "die %0d: a pulse on reset tree %0d moved CNT_UPSET by %0d",
+           die,
+           copy,
+           later[3] - earlier[3]
            ));
   end
 
@@ -97,8 +101,8 @@ task automatic test_reset_tree();
     end
     checks++;
     if (value[3] - start[d][3] != 32'(total * TreeUpsetCounts))
-      fail($sformatf("die %0d: CNT_UPSET moved by %0d for %0d pulses", d, value[3] - start[d][3], total
-           ));
+      fail($sformatf(
+           "die %0d: CNT_UPSET moved by %0d for %0d pulses", d, value[3] - start[d][3], total));
     read_count(d, CountUncorrectable, bad);
     checks++;
     if (bad != 0) fail($sformatf("die %0d: %0d uncorrectable words counted", d, bad));
