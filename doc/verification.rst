@@ -649,6 +649,55 @@ requires every delivered packet to be a whole packet of one session or a packet 
 abort beat (TLAST and TUSER, TKEEP and TDATA zero), and at least two packets of the stalled stream must end with
 the abort beat.
 
+.. list-table:: Reset net, start state and stalled sink results in the simulator of record
+   :header-rows: 1
+
+   * - test
+     - cycles
+     - checks
+     - result
+   * - ``top_reset_tree_ms``
+     - 19,091
+     -
+     - fails: no pulse moved a mismatch counter (known issue)
+   * - ``top_reset_tree_s4``
+     - 15,920
+     -
+     - fails: no pulse moved a mismatch counter (known issue)
+   * - ``top_start_random_ms``
+     - 14,352
+     - 109
+     - pass
+   * - ``top_start_random_s4``
+     - 11,168
+     - 111
+     - pass
+   * - ``top_start_x_ms``
+     - 14,318
+     - 111
+     - pass, the planted X counted once on each die
+   * - ``top_start_x_s4``
+     - 11,264
+     - 113
+     - pass, the planted X counted once on each die
+   * - ``top_stall_losses_ms``
+     - 31,160
+     - 51
+     - pass
+   * - ``top_stall_losses_s4``
+     - 22,184
+     - 53
+     - pass
+
+The cycles are those until the traffic has drained. In both reset tree tests each of the six copy nets was
+pulsed 6 times, delivery was exact and no cut was seen, but ``COUNT[8]`` to ``COUNT[10]`` and ``COUNT[21]`` did
+not move for any pulse, where the specification requires 2 each. In the start state tests no last or error flag
+was unknown even while its valid was low. In both stall tests the seed stalled stream 0 into die 0. The
+stalled buffer held 42 (MS) and 77 (S4) words when the sender was reset, took in-flight words and the first
+abort marker, filled to 125 words in the second session, and stored exactly one word at the second cut. Two
+packets of the stream ended with the abort beat after the release, and no other packet differed from the
+reference model.
+
 Cover points
 ------------
 
