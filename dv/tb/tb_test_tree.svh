@@ -2,6 +2,9 @@
 localparam int TreeCopyCounts = 2;
 localparam int TreeUpsetCounts = 2;
 
+// CRC errors, replays and retrains, which a masked transient leaves alone
+localparam int TreeSteadyCounts[3] = '{CountCrcErrors, CountReplays, CountRetrains};
+
 // requests to the reset tree injector, which only the reset tree builds hold
 bit tree_present = 1'b0;
 int tree_die = -1;
@@ -27,18 +30,22 @@ endtask
 // one-cycle pulses on every reset tree copy of both dies under full traffic
 task automatic test_reset_tree();
   int per_tree, order[$], hits[2][3];
-  logic [31:0] start[2][4], earlier[4], later[4], value[4], bad;
+  logic [31:0] start[2][4], earlier[4], later[4], value[4], bad, steady[2][3];
   per_tree = 6;
   void'($value$plusargs("tree_pulses=%d", per_tree));
   planned = 30 + 6 * per_tree;
   hits = '{default: 0};
   fault_start();
+  allow_bad_flits = 1'b0;
   checks++;
   if (!tree_present) begin
     fail("this build has no reset tree injector");
     return;
   end
-  for (int d = 0; d < 2; d++) read_mismatch(d, start[d]);
+  for (int d = 0; d < 2; d++) begin
+    read_mismatch(d, start[d]);
+    foreach (TreeSteadyCounts[i]) read_count(d, TreeSteadyCounts[i], steady[d][i]);
+  end
   for (int n = 0; n < 6 * per_tree; n++) order.push_back(n % 6);
   order.shuffle();
 
@@ -106,7 +113,10 @@ task automatic test_reset_tree();
     read_count(d, CountUncorrectable, bad);
     checks++;
     if (bad != 0) fail($sformatf("die %0d: %0d uncorrectable words counted", d, bad));
-    expect_reg(d, RegErrStatus, 32'h7, 32'h0, "ERR_STATUS loss, failed and uncorrectable bits");
+    foreach (TreeSteadyCounts[i])
+    expect_reg(d, RegCount + 12'(4 * TreeSteadyCounts[i]), '1, steady[d][i], $sformatf(
+               "COUNT[%0d] after the pulses", TreeSteadyCounts[i]));
+    expect_reg(d, RegErrStatus, 32'h41F, 32'h410, "ERR_STATUS after the pulses");
     expect_reg(d, RegStatus, 32'h1F, {27'd0, 1'b1, StateActive}, "STATUS");
   end
 endtask
