@@ -657,13 +657,13 @@ the abort beat.
      - checks
      - result
    * - ``top_reset_tree_ms``
-     - 19,091
-     -
-     - fails: no pulse moved a mismatch counter (known issue)
+     - 19,093
+     - 185
+     - pass
    * - ``top_reset_tree_s4``
-     - 15,920
-     -
-     - fails: no pulse moved a mismatch counter (known issue)
+     - 15,946
+     - 187
+     - pass
    * - ``top_start_random_ms``
      - 14,352
      - 109
@@ -690,8 +690,9 @@ the abort beat.
      - pass
 
 The cycles are those until the traffic has drained. In both reset tree tests each of the six copy nets was
-pulsed 6 times, delivery was exact and no cut was seen, but ``COUNT[8]`` to ``COUNT[10]`` and ``COUNT[21]`` did
-not move for any pulse, where the specification requires 2 each. In the start state tests no last or error flag
+pulsed 6 times. Every pulse moved its copy's mismatch counter and ``COUNT[21]`` by 2 and no other mismatch
+counter, so each die ended with 12 in each of ``COUNT[8]`` to ``COUNT[10]`` and 36 in ``COUNT[21]``. Delivery
+was exact, and no cut, bad flit, replay or retrain was seen. In the start state tests no last or error flag
 was unknown even while its valid was low. In both stall tests the seed stalled stream 0 into die 0. The
 stalled buffer held 42 (MS) and 77 (S4) words when the sender was reset, took in-flight words and the first
 abort marker, filled to 125 words in the second session, and stored exactly one word at the second cut. Two
