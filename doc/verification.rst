@@ -604,9 +604,10 @@ Around every pulse the test reads ``COUNT[8]`` to ``COUNT[10]`` and ``COUNT[21]`
 after the release. ``COUNT[8+k]`` and ``COUNT[21]`` must each rise by 2, and the two other mismatch counters
 must not move (see the reset nets section of the interface specification). At the end the counters of each
 die must equal their values before the pulses plus 2 for each pulse on the die. Delivery must match the
-reference model exactly, no cut may be seen, ``CNT_UNCORRECTABLE`` must be zero, the loss, link failed and
-uncorrectable bits of ``ERR_STATUS`` must be clear, and ``STATUS`` must show the active state with the session
-held.
+reference model exactly, the wire checker must see no bad flit, and no cut may be seen. ``CNT_UNCORRECTABLE``
+must be zero, ``CNT_CRC_ERROR``, ``CNT_REPLAY`` and ``CNT_RETRAIN`` must not change, ``ERR_STATUS`` must hold the
+TMR mismatch and upset bits with the loss, link failed, uncorrectable and CRC bits clear, and ``STATUS`` must
+show the active state with the session held.
 
 Start state
 ~~~~~~~~~~~
