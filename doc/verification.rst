@@ -159,6 +159,15 @@ Features and tests
      - ``top_payload_upset_ms``, ``top_payload_upset_s4``
    * - two bridges correcting a word in the same cycle, counted as two
      - ``top_payload_pair_ms``, ``top_payload_pair_s4``, ``regs``
+   * - one-cycle transients on each reset tree copy net of both dies under full traffic, with the mismatch
+       counts that the specification gives, exact delivery and no loss
+     - ``top_reset_tree_ms``, ``top_reset_tree_s4``
+   * - a start from a random register state and from unknown values: nothing corrected, uncorrectable, lost or
+       mismatched after reset, and no control output unknown
+     - ``top_start_random_ms``, ``top_start_random_s4``, ``top_start_x_ms``, ``top_start_x_s4``
+   * - a stream sink stalled across two losses in a row, the second abort marker stored in the reserved entry,
+       no packets of two sessions merged
+     - ``top_stall_losses_ms``, ``top_stall_losses_s4``
 
 Upset injection
 ---------------
@@ -670,6 +679,125 @@ The reasons below were judged from the code and are not yet confirmed by a test.
    * - ``rtl/link/ptd_link_fsm_core.sv:180:14 branch if``
      - the retrain bit in FAILED. Test ``link_fail`` leaves FAILED by that bit, yet the point is not counted,
        which is not resolved
+
+Reset nets and start state
+--------------------------
+
+Reset tree transients
+~~~~~~~~~~~~~~~~~~~~~
+
+The tests ``top_reset_tree_ms`` and ``top_reset_tree_s4`` run the background traffic of the fault tests (every
+channel in both directions, sinks ready in 70% of the cycles, sources valid in 80%, and on MS the managers with
+IDs 0 to 63). The injector ``tb_reset_tree``, bound into the testbench top by the file lists
+``dv/tb_ms_tree.f`` and ``dv/tb_s4_tree.f``, forces the whole net ``rst_tree_n`` of ``g_die[d].u_dut`` to a
+value with ``voted_n`` and two copy nets high and ``copy_n[k]`` low. The force starts 0.5 to 3 ns after a rising
+edge of the die's clock and is released exactly one clock period later. The injector checks that the net took
+the forced value. Each of the six copy nets is pulsed 6 times (``+tree_pulses``), one net at a time, in a
+random order and 20 to 320 cycles apart.
+
+Around every pulse the test reads ``COUNT[8]`` to ``COUNT[10]`` and ``COUNT[21]`` of the die, and again 8 cycles
+after the release. ``COUNT[8+k]`` and ``COUNT[21]`` must each rise by 2, and the two other mismatch counters
+must not move (see the reset nets section of the interface specification). At the end the counters of each
+die must equal their values before the pulses plus 2 for each pulse on the die. Delivery must match the
+reference model exactly, the wire checker must see no bad flit, and no cut may be seen. ``CNT_UNCORRECTABLE``
+must be zero, ``CNT_CRC_ERROR``, ``CNT_REPLAY`` and ``CNT_RETRAIN`` must not change, ``ERR_STATUS`` must hold the
+TMR mismatch and upset bits with the loss, link failed, uncorrectable and CRC bits clear, and ``STATUS`` must
+show the active state with the session held.
+
+Start state
+~~~~~~~~~~~
+
+The tests ``top_start_random_ms`` and ``top_start_random_s4`` start the design from a random register state,
+and ``top_start_x_ms`` and ``top_start_x_s4`` start it from unknown values in the simulator of record, in four
+states, where every register without a reset holds X until it is written. Verilator runs all four from a
+random state. Both dies are reset, trained and loaded with the background traffic for 8,000 cycles, which then
+drains. Right after reset, after training and after the traffic, ``COUNT[6]``, ``COUNT[7]``, ``COUNT[8]`` to
+``COUNT[15]``, ``COUNT[16]``, ``COUNT[20]`` and ``COUNT[21]`` must read zero, the loss, link failed,
+uncorrectable, TMR mismatch, corrected and upset bits of ``ERR_STATUS`` must be clear, and ``irq`` must be low.
+Delivery must match the reference model exactly.
+
+The checker ``tb_known_check`` samples the control outputs of each die at every rising edge out of reset.
+Every valid and ready output, ``apb_pready``, ``phy_tx_valid`` and ``irq`` must be known in every cycle, and
+every TLAST, RLAST, WLAST and ``apb_pslverr`` whenever its valid or PREADY is high. A cycle with an unknown
+value is counted, and every top-level test fails when the count is not zero. The checker also reports the
+cycles in which a last or error flag was unknown while its valid was low, which the specification allows. To
+show that the check can fail, the four-state tests force ``irq`` of each die to X for one clock period at the end
+and require exactly one counted cycle (``+unknown_states``).
+
+Stalled sink across two losses
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests ``top_stall_losses_ms`` and ``top_stall_losses_s4`` run the background traffic and hold TREADY of one
+stream sink low from before the first loss until after the second (design review row V6). The stream and
+the receiving die are drawn from the seed. The receive buffer of the stream is followed at its RAM ports as in
+the buffer code word tests.
+
+1. With 16 to 79 words held in the stalled buffer, the sending die is reset, and the receiving die cuts its
+   session.
+2. In the new session the buffer fills until it takes no entry for 1,500 cycles.
+3. A double error in a replayed word of the sending die cuts the session again on both dies (as in
+   ``top_replay_double``). The full buffer must store exactly one more word, the abort marker.
+4. The sink stays stalled for 3,000 cycles of the third session, in which the buffer must take no entry.
+5. The sink is released and the traffic drains.
+
+Each cut must count a loss of the stream's channel on the receiving die. After the release the reference model
+requires every delivered packet to be a whole packet of one session or a packet of a cut session closed with the
+abort beat (TLAST and TUSER, TKEEP and TDATA zero), and at least two packets of the stalled stream must end with
+the abort beat.
+
+.. list-table:: Reset net, start state and stalled sink results in the simulator of record
+   :header-rows: 1
+
+   * - test
+     - cycles
+     - checks
+     - result
+   * - ``top_reset_tree_ms``
+     - 19,093
+     - 185
+     - pass
+   * - ``top_reset_tree_s4``
+     - 15,946
+     - 187
+     - pass
+   * - ``top_start_random_ms``
+     - 14,352
+     - 109
+     - pass
+   * - ``top_start_random_s4``
+     - 11,168
+     - 111
+     - pass
+   * - ``top_start_x_ms``
+     - 14,318
+     - 111
+     - pass, the planted X counted once on each die
+   * - ``top_start_x_s4``
+     - 11,264
+     - 113
+     - pass, the planted X counted once on each die
+   * - ``top_stall_losses_ms``
+     - 31,160
+     - 51
+     - pass
+   * - ``top_stall_losses_s4``
+     - 22,184
+     - 53
+     - pass
+
+The cycles are those until the traffic has drained. In both reset tree tests each of the six copy nets was
+pulsed 6 times. Every pulse moved its copy's mismatch counter and ``COUNT[21]`` by 2 and no other mismatch
+counter, so each die ended with 12 in each of ``COUNT[8]`` to ``COUNT[10]`` and 36 in ``COUNT[21]``. Delivery
+was exact, and no cut, bad flit, replay or retrain was seen. In the start state tests no last or error flag
+was unknown even while its valid was low. One earlier run of ``top_start_x_s4`` ended at the time
+limit after the simulator had restarted twice on an internal fault, and the next run of the same seed passed. In both stall tests the seed stalled stream 0 into die 0. The
+stalled buffer held 42 (MS) and 77 (S4) words when the sender was reset, took in-flight words and the first
+abort marker, filled to 125 words in the second session, and stored exactly one word at the second cut. Two
+packets of the stream ended with the abort beat after the release, and no other packet differed from the
+reference model.
+
+These tests have not been run on Verilator. Its builds of the top-level testbench did not finish on the
+shared machine in the time that was available.
 
 Cover points
 ------------
