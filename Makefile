@@ -4,7 +4,7 @@ TESTS ?=
 
 include tools/tools.mk
 
-.PHONY: check lint test elab synth model mutants mutants-equiv clean $(addprefix lint-,$(BUILDS)) \
+.PHONY: check lint test elab synth model formal mutants mutants-equiv clean $(addprefix lint-,$(BUILDS)) \
   $(addprefix elab-,$(BUILDS)) $(addprefix synth-,$(BUILDS))
 
 check:
@@ -33,6 +33,9 @@ $(addprefix synth-,$(BUILDS)): synth-%:
 
 model:
 	bash model/run.sh $(BUILD)/model
+
+formal:
+	bash scripts/formal.sh $(BUILD)/formal $(PROOFS)
 
 clean:
 	rm -rf $(BUILD)
