@@ -1,6 +1,13 @@
 module ptd_replay_buffer
   import ptd_pkg::*;
-(
+#(
+    // verilator lint_off VARHIDDEN
+    parameter int unsigned REPLAY_SLOTS = ptd_pkg::REPLAY_SLOTS,
+    localparam int unsigned SLOT_W = $clog2(REPLAY_SLOTS),
+    localparam int unsigned REPLAY_ROWS = REPLAY_SLOTS * BEATS_PER_FLIT,
+    localparam int unsigned REPLAY_ROW_W = $clog2(REPLAY_ROWS)
+    // verilator lint_on VARHIDDEN
+) (
     input  logic                          clk,
     input  logic                          rst_n,
     // new flit write
@@ -113,7 +120,9 @@ module ptd_replay_buffer
     );
   end
 
-  ptd_scrubber u_scrubber (
+  ptd_scrubber #(
+      .REPLAY_SLOTS(REPLAY_SLOTS)
+  ) u_scrubber (
       .clk          (clk),
       .rst_n        (rst_n),
       .scrub_en     (scrub_en),

@@ -1,6 +1,11 @@
 module ptd_retry_rx
   import ptd_pkg::*;
-(
+#(
+    // verilator lint_off VARHIDDEN
+    parameter int unsigned SEQ_W        = ptd_pkg::SEQ_W,
+    parameter int unsigned REPLAY_SLOTS = ptd_pkg::REPLAY_SLOTS
+    // verilator lint_on VARHIDDEN
+) (
     input  logic                         clk,
     input  logic                         rst_n,
     // lane receiver
@@ -41,6 +46,17 @@ module ptd_retry_rx
   localparam logic [FLIT_BEAT_W-1:0] LAST_BEAT = FLIT_BEAT_W'(BEATS_PER_FLIT - 1);
   localparam logic [SEQ_W-1:0] WINDOW = SEQ_W'(REPLAY_SLOTS);
 
+  // flit_hdr_t, with the sequence fields at this unit's width
+  typedef struct packed {
+    logic [HDR_W-2*SEQ_W-CREDIT_W-VC_W-4:0] reserved;
+    logic [CREDIT_W-1:0]                    credit_count;
+    logic [VC_W-1:0]                        credit_vc;
+    logic [SEQ_W-1:0]                       ack;
+    logic [SEQ_W-1:0]                       seq;
+    logic                                   nak;
+    flit_type_e                             ftype;
+  } wire_hdr_t;
+
   typedef struct packed {
     logic [SEQ_W-1:0] last_seq;
     logic             pending;
@@ -58,7 +74,7 @@ module ptd_retry_rx
     logic      done;
     logic      crc_ok;
     logic      sel;
-    flit_hdr_t hdr;
+    wire_hdr_t hdr;
   } check_t;
 
   typedef struct packed {

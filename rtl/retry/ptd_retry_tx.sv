@@ -1,6 +1,12 @@
 module ptd_retry_tx
   import ptd_pkg::*;
-(
+#(
+    // verilator lint_off VARHIDDEN
+    parameter  int unsigned SEQ_W        = ptd_pkg::SEQ_W,
+    parameter  int unsigned REPLAY_SLOTS = ptd_pkg::REPLAY_SLOTS,
+    localparam int unsigned SLOT_W       = $clog2(REPLAY_SLOTS)
+    // verilator lint_on VARHIDDEN
+) (
     input  logic                         clk,
     input  logic                         rst_n,
     // packer
@@ -47,6 +53,17 @@ module ptd_retry_tx
   localparam logic [CRC_W-1:0] CRC_IDLE_BEAT0 = 32'hE6F5_AA52;
   localparam int unsigned TAIL_W = BEAT_W - HDR_W - CRC_W;
   localparam logic [FLIT_BEAT_W-1:0] LAST_BEAT = FLIT_BEAT_W'(BEATS_PER_FLIT - 1);
+
+  // flit_hdr_t, with the sequence fields at this unit's width
+  typedef struct packed {
+    logic [HDR_W-2*SEQ_W-CREDIT_W-VC_W-4:0] reserved;
+    logic [CREDIT_W-1:0]                    credit_count;
+    logic [VC_W-1:0]                        credit_vc;
+    logic [SEQ_W-1:0]                       ack;
+    logic [SEQ_W-1:0]                       seq;
+    logic                                   nak;
+    flit_type_e                             ftype;
+  } wire_hdr_t;
 
   typedef enum logic [1:0] {
     KIND_IDLE   = 2'd0,
@@ -183,7 +200,7 @@ module ptd_retry_tx
   logic        [          CRC_W-1:0] crc_in;
   logic        [          CRC_W-1:0] crc_beat;
   logic        [          CRC_W-1:0] crc_last;
-  flit_hdr_t                         hdr;
+  wire_hdr_t                         hdr;
   logic        [         BEAT_W-1:0] out_d;
 
   logic        [          SEQ_W-1:0] ack_offset;
@@ -583,7 +600,9 @@ module ptd_retry_tx
       .mismatch(down_mismatch)
   );
 
-  ptd_replay_buffer u_buffer (
+  ptd_replay_buffer #(
+      .REPLAY_SLOTS(REPLAY_SLOTS)
+  ) u_buffer (
       .clk                (clk),
       .rst_n              (rst_n),
       .wr_en              (wr_en),

@@ -1,8 +1,14 @@
 module ptd_scrubber
   import ptd_pkg::*;
 #(
-    parameter int unsigned PASS_BUDGET = SCRUB_PASS_LIMIT / 2,
-    parameter int unsigned MARGIN      = 32
+    // verilator lint_off VARHIDDEN
+    parameter  int unsigned PASS_BUDGET  = SCRUB_PASS_LIMIT / 2,
+    parameter  int unsigned MARGIN       = 32,
+    parameter  int unsigned REPLAY_SLOTS = ptd_pkg::REPLAY_SLOTS,
+    localparam int unsigned SLOT_W       = $clog2(REPLAY_SLOTS),
+    localparam int unsigned REPLAY_ROWS  = REPLAY_SLOTS * BEATS_PER_FLIT,
+    localparam int unsigned REPLAY_ROW_W = $clog2(REPLAY_ROWS)
+    // verilator lint_on VARHIDDEN
 ) (
     input  logic                                      clk,
     input  logic                                      rst_n,
