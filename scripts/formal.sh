@@ -23,8 +23,17 @@ for proof in "${proofs[@]}"; do
   tasks=$(sed -n '/^\[tasks\]/,/^\[/p' "dv/formal/$proof.sby" | sed '1d;/^\[/d;/^$/d' | awk '{print $1}')
   for task in $tasks; do
     result=$(head -n 1 "$build/${proof}_$task/status" 2>/dev/null | awk '{print $1}')
+    # a task that must fail passes only on its own reach assertion, never on a safety assertion
     if grep -q "^$task: expect fail" "dv/formal/$proof.sby"; then
-      result="$result (a fault with two copies cut must fail)"
+      result="${result:-MISSING} (must fail)"
+      case $task in
+        reach*)
+          if grep "summary:   failed assertion" "$build/${proof}_$task/logfile.txt" | grep -q "\.a_"; then
+            result="$result, failed on a safety assertion"
+            status=1
+          fi
+          ;;
+      esac
     fi
     echo "$proof $task ${result:-MISSING}"
   done
