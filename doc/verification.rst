@@ -15,7 +15,8 @@ cleanly, the log holds ``TEST PASSED``, and no error or assertion message appear
 fails. A test listed as a known issue carries an ``xfail`` line with its reason and is reported, not counted.
 
 The retry and acknowledge protocol is model-checked outside the suite by ``make model`` (see the model section
-of the architecture document).
+of the architecture document). ``make formal`` proves the voted registers, the credit rule and the retry pair on
+the RTL (see Formal proofs below).
 
 Reference model
 ---------------
@@ -576,6 +577,109 @@ Both tests pass on both simulators. The cycles are those until the traffic has d
 once, where the table says. The MS figures differ between the simulators because each starts the design from
 its own random state.
 
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys proofs in ``dv/formal``, one ``.sby`` file per proof. Yosys reads the RTL
+itself through ``read_slang``, and each harness drives the real ports of the units. The proof properties are
+immediate assertions in the harnesses, because that is the form the proofs take. A harness may read a unit's
+internal signals by hierarchical name, to state an invariant that makes an induction close. The target fails
+on a failed task, an undecided induction, a cover statement not reached or a missing result. Every harness
+starts the units from reset. The reset port type of the units is ``reset_t`` in ``ptd_formal_pkg``, so a
+change of that port is one line there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 34 22 28
+
+   * - proof
+     - claim
+     - engine
+     - result (``make formal``)
+   * - ``ptd_tmr_reg``
+     - with any one copy free at every cycle, the voted output equals that of an upset-free register
+     - ``abc pdr``
+     - proved unbounded for each copy, under 5 s
+   * - ``ptd_link_fsm``
+     - with any one register copy or any one next-state core free at every cycle, every voted output equals
+       that of an upset-free link state machine
+     - ``smtbmc`` yices, k-induction
+     - proved unbounded for each copy and each core, depth 3, about 1 minute
+   * - ``ptd_credit``
+     - the arbiter never grants beyond the credit last reported, and the receive buffer never takes a write
+       without room, for a stream and a memory-mapped buffer
+     - ``smtbmc`` yices, k-induction
+     - proved unbounded, depth 4, about 5 minutes
+   * - ``ptd_retry``
+     - every flit handed to the retry transmitter is delivered exactly once and in order, and no replay slot is
+       written before its flit is acknowledged
+     - ``abc bmc3``
+     - bounded at depth 45, without the sequence wrap and with its cover task not yet passing, about 35
+       minutes
+
+A free copy or core is made by a Yosys ``cutpoint`` on its register or next-state output in one of two
+instances that share every input. This is stronger than one upset, because the copy takes any value at every
+cycle. Each of these proofs has a task that frees two copies and must fail, which shows that the compare can
+fail, and cover statements that show the free part disagreeing with the others while training moves on. The
+link state machine's mismatch output is not compared, because it reports the disagreement.
+
+The credit proof runs the real arbiter, credit report and receive buffer of channel 0 at full width (8-bit
+credit counters, 128 entries). Between them the harness models the link. Every granted beat is written to the
+buffer exactly once, at any later cycle, and a cut loses the beats in flight. Credit headers go back in order,
+and any of them can be lost or delayed. The bridge offers, the packer and the sink that frees entries are free
+inputs, and so are the counts of the other channels. The RAM read data of the buffer is cut free, so an
+uncorrectable word can hold the head of a memory-mapped buffer at any cycle. Both sides cut in the same cycle.
+The induction closes with invariants stated in the harness: the freed count leads the consumed count by exactly
+the free room, and every count on its way back lies between the reported and the freed count. Cover statements
+reach grants, returned credit, a write with a release, spent credit and a cut with entries held. A full buffer
+lies beyond the cover depth at 128 entries and is reached only by the induction.
+
+The retry proof runs the real retry transmitter and receiver with a 3-bit sequence number and a four-flit
+replay buffer (``SEQ_W`` and ``REPLAY_SLOTS`` of both units), with 256-bit beats and the SECDED replay RAM at
+full width. The scrubber is off after its initial fill, and the link stays active without a cut, because a cut
+loses the flits in flight by design. The packer offers a flit at any cycle, and flit n carries n and the beat number in its first
+qword. The forward channel has a latency of one cycle. It can flip one bit of any beat, and it can cut a flit
+short from any beat to its end. The acknowledge and NAK request of the receiver go back in the header of the
+peer's flits at any cycle, and any of those headers can be lost (a corrupted header fails its CRC) or delayed,
+in order. The NAK and replay timeouts are any fixed values, and the link state machine can ask for a resume at
+any cycle. The delivered beats must carry the flit numbers in order, beat by beat, and no flit may be lost by the
+transmitter.
+
+The CRC trees of both units are cut free, and the harness assumes instead that the flit check passes exactly
+the flits that arrive whole and unchanged, which CRC-32 does for a single flipped bit. With the trees in
+place every step took many times longer. The receiver reads nothing of a
+flit that fails its check, so a corrupted beat is only marked. The task ``bmc_cut`` checks every assertion to
+depth 45, about 35 minutes. The task ``reach_cut`` must fail within the same depth: its counterexample
+would be one trace in which a flit fails its check, a NAK arrives, a replay starts, the window fills and a
+flit is delivered after all of them. It had found no such trace up to step 37 when this was written, so the
+retry proof is not yet shown to reach those events, and ``make formal`` fails until it does. The sequence number wraps only after eight flits, which takes about 55 steps with the
+initial fill of the replay RAM, so the wrap lies beyond the bound.
+
+The proofs run with the sequence width and replay depth as parameters of the real units, which keep the
+values of the package as defaults:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - parameter
+     - default
+     - in the retry proof
+   * - ``ptd_retry_tx``, ``ptd_retry_rx``
+     - ``SEQ_W``
+     - 8
+     - 3
+   * - ``ptd_retry_tx``, ``ptd_retry_rx``, ``ptd_replay_buffer``, ``ptd_scrubber``
+     - ``REPLAY_SLOTS``
+     - 32
+     - 4
+
+The same rules stand as concurrent assertions in the bound checkers, where they run in every test: the
+credit limit (``credit_positive`` of the arbiter's checker), the buffer room (``no_overflow``), the free
+replay slot (``a_slot_free`` of the retry transmitter's checker) and the in-order step of the receiver
+(``a_in_order``). The end-to-end delivery compare and the compare against an upset-free instance exist only in
+the proofs.
+
 Cover points
 ------------
 
@@ -596,7 +700,7 @@ tests reach each of them is not measured yet.
 Not yet covered
 ---------------
 
-- Line and branch coverage and formal proofs are not yet part of CI.
+- Line and branch coverage is not measured, and ``make formal`` is not part of CI.
 - Upsets at the top level are single upsets of voted registers and single-bit errors in stored words and in
   payload code registers. Double errors and transients in the next-state cores of the link state machine are
   injected only in the unit tests, and other plain flops are not upset at the top level.

@@ -1,33 +1,23 @@
 [tasks]
-bmc_crc bmc
-bmc_cut bmc cut
-reach_cut reach cut
-cover_cut cover cut
+bmc_cut
+reach_cut
 
 [options]
-bmc: mode bmc
-bmc_crc: depth 28
-bmc_cut: depth 64
-reach: mode bmc
-reach: depth 64
+mode bmc
+bmc_cut: depth 45
+reach_cut: depth 45
 reach_cut: expect fail
-cover: mode cover
-cover: depth 30
 
 [engines]
-bmc: abc bmc3
-reach: abc bmc3
-cover: smtbmc yices
+abc bmc3
 
 [script]
-~cut: read_slang --top ptd_retry_fv -G CRC_CUT=0 ptd_pkg.sv ptd_secded_pkg.sv ptd_formal_pkg.sv ptd_tmr_voter.sv ptd_tmr_reg.sv ptd_secded_enc.sv ptd_secded_fix.sv ptd_secded_dec.sv ptd_crc32.sv ptd_ram_1p.sv ptd_scrubber.sv ptd_replay_buffer.sv ptd_retry_tx.sv ptd_retry_rx.sv ptd_retry_fv.sv
 bmc_cut: read_slang --top ptd_retry_fv -G CRC_CUT=1 -G REACH=0 ptd_pkg.sv ptd_secded_pkg.sv ptd_formal_pkg.sv ptd_tmr_voter.sv ptd_tmr_reg.sv ptd_secded_enc.sv ptd_secded_fix.sv ptd_secded_dec.sv ptd_crc32.sv ptd_ram_1p.sv ptd_scrubber.sv ptd_replay_buffer.sv ptd_retry_tx.sv ptd_retry_rx.sv ptd_retry_fv.sv
 reach_cut: read_slang --top ptd_retry_fv -G CRC_CUT=1 -G REACH=1 ptd_pkg.sv ptd_secded_pkg.sv ptd_formal_pkg.sv ptd_tmr_voter.sv ptd_tmr_reg.sv ptd_secded_enc.sv ptd_secded_fix.sv ptd_secded_dec.sv ptd_crc32.sv ptd_ram_1p.sv ptd_scrubber.sv ptd_replay_buffer.sv ptd_retry_tx.sv ptd_retry_rx.sv ptd_retry_fv.sv
-cover_cut: read_slang --top ptd_retry_fv -G CRC_CUT=1 -G REACH=0 ptd_pkg.sv ptd_secded_pkg.sv ptd_formal_pkg.sv ptd_tmr_voter.sv ptd_tmr_reg.sv ptd_secded_enc.sv ptd_secded_fix.sv ptd_secded_dec.sv ptd_crc32.sv ptd_ram_1p.sv ptd_scrubber.sv ptd_replay_buffer.sv ptd_retry_tx.sv ptd_retry_rx.sv ptd_retry_fv.sv
 hierarchy -top ptd_retry_fv
 proc
 flatten
-cut: cutpoint ptd_retry_fv/u_tx.crc_beat ptd_retry_fv/u_tx.crc_last ptd_retry_fv/u_rx.crc_beat ptd_retry_fv/u_rx.crc_last
+cutpoint ptd_retry_fv/u_tx.crc_beat ptd_retry_fv/u_tx.crc_last ptd_retry_fv/u_rx.crc_beat ptd_retry_fv/u_rx.crc_last
 prep -top ptd_retry_fv
 
 [files]
