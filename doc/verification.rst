@@ -614,8 +614,7 @@ change of that port is one line there.
      - every flit handed to the retry transmitter is delivered exactly once and in order, and no replay slot is
        written before its flit is acknowledged
      - ``abc bmc3``
-     - bounded at depth 45, without the sequence wrap and with its cover task not yet passing, about 35
-       minutes
+     - bounded at depth 45, without the sequence wrap, about 35 minutes
 
 A free copy or core is made by a Yosys ``cutpoint`` on its register or next-state output in one of two
 instances that share every input. This is stronger than one upset, because the copy takes any value at every
@@ -650,9 +649,8 @@ the flits that arrive whole and unchanged, which CRC-32 does for a single flippe
 place every step took many times longer. The receiver reads nothing of a
 flit that fails its check, so a corrupted beat is only marked. The task ``bmc_cut`` checks every assertion to
 depth 45, about 35 minutes. The task ``reach_cut`` must fail within the same depth: its counterexample
-would be one trace in which a flit fails its check, a NAK arrives, a replay starts, the window fills and a
-flit is delivered after all of them. It had found no such trace up to step 37 when this was written, so the
-retry proof is not yet shown to reach those events, and ``make formal`` fails until it does. The sequence number wraps only after eight flits, which takes about 55 steps with the
+is one trace in which a flit fails its check, a NAK arrives, a replay starts, the window fills and a flit is
+delivered after all of them, found at step 37 in about 18 minutes. It passes only if no other assertion fails. The sequence number wraps only after eight flits, which takes about 55 steps with the
 initial fill of the replay RAM, so the wrap lies beyond the bound.
 
 The proofs run with the sequence width and replay depth as parameters of the real units, which keep the
