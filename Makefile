@@ -4,7 +4,7 @@ TESTS ?=
 
 include tools/tools.mk
 
-.PHONY: check lint test coverage coverage-report elab synth pnr drc model mutants mutants-equiv clean \
+.PHONY: check lint test coverage coverage-report elab synth pnr drc model formal mutants mutants-equiv clean \
   $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix synth-,$(BUILDS)) \
   $(addprefix pnr-,$(BUILDS)) $(addprefix drc-,$(BUILDS))
 
@@ -55,6 +55,9 @@ $(addprefix drc-,$(BUILDS)): drc-%:
 
 model:
 	bash model/run.sh $(BUILD)/model
+
+formal:
+	bash scripts/formal.sh $(BUILD)/formal $(PROOFS)
 
 clean:
 	rm -rf $(BUILD)
