@@ -50,7 +50,7 @@ module ptd_retry_tx
 
   localparam logic [CRC_W-1:0] CRC_INIT = 32'hFFFF_FFFF;
   // crc state after the 32 zero bytes of an idle beat 0, the beat held at reset
-  localparam logic [CRC_W-1:0] CRC_ZERO_BEAT = 32'hE6F5_AA52;
+  localparam logic [CRC_W-1:0] CRC_IDLE_BEAT0 = 32'hE6F5_AA52;
   localparam int unsigned TAIL_W = BEAT_W - HDR_W - CRC_W;
   localparam logic [FLIT_BEAT_W-1:0] LAST_BEAT = FLIT_BEAT_W'(BEATS_PER_FLIT - 1);
 
@@ -438,13 +438,11 @@ module ptd_retry_tx
   );
 
   // output beat and running crc
-  // An upset in either fails the flit crc at the peer and costs a replay, so both stay plain. The running crc
-  // resets to the complement of a zero beat's crc, because a transient on the voted net that zeroed beat 0 of a
-  // flit would otherwise leave that flit with a good crc.
+  // an upset in either fails the flit crc at the peer and costs a replay, so both stay plain
   always_ff @(posedge clk or negedge rst_n.voted_n) begin
     if (!rst_n.voted_n) begin
       out_q <= '0;
-      crc_q <= ~CRC_ZERO_BEAT;
+      crc_q <= CRC_IDLE_BEAT0;
     end else if (advance) begin
       out_q <= out_d;
       crc_q <= crc_beat;
