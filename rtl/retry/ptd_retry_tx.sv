@@ -190,6 +190,8 @@ module ptd_retry_tx
   logic                              invert;
   logic                              cut_last;
   logic                              crc_invert;
+  logic                              cleared_q;
+  logic                              cleared_last;
   logic                              commit;
   logic                              read_own;
   logic                              prefetch_ok;
@@ -370,7 +372,11 @@ module ptd_retry_tx
   // a cut after beat 0 ends the flit with zero beats and a bad crc, so the peer drops it
   assign cut_last = load_last && kill_now;
   assign down_last = load_last && down_q;
-  assign crc_invert = invert || cut_last || down_last;
+  // A transient on the voted net clears the output beat and running crc to the state of a zero beat 0, which a
+  // data flit would carry on with a good crc. Until a flit starts afresh its crc is sent bad, so the peer drops
+  // it and it is replayed. Idle payload is zero, so an idle flit is left alone.
+  assign cleared_last = load_last && cleared_q && (kind_now != KIND_IDLE);
+  assign crc_invert = invert || cut_last || down_last || cleared_last;
 
   // header
   always_comb begin
@@ -441,11 +447,13 @@ module ptd_retry_tx
   // an upset in either fails the flit crc at the peer and costs a replay, so both stay plain
   always_ff @(posedge clk or negedge rst_n.voted_n) begin
     if (!rst_n.voted_n) begin
-      out_q <= '0;
-      crc_q <= CRC_IDLE_BEAT0;
+      out_q     <= '0;
+      crc_q     <= CRC_IDLE_BEAT0;
+      cleared_q <= 1'b1;
     end else if (advance) begin
-      out_q <= out_d;
-      crc_q <= crc_beat;
+      out_q     <= out_d;
+      crc_q     <= crc_beat;
+      cleared_q <= cleared_q && (load_beat != '0);
     end
   end
 
