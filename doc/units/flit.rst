@@ -673,7 +673,13 @@ retry transmitter, and one that leaves the output stage by the bridge.
 
 The header decoders and the four parse steps of the unpacker sit in separate
 cycles, because together they do not fit one cycle. The parse starts from
-the voted fields of the decode stage and the voted parse state.
+the voted fields of the decode stage and the voted parse state. Only the
+phase, the slot, the halt bit, the segment's ``flags`` and whether its last
+beat is reached pass from step to step. Each step gives its qword a role
+(header phase, opening header, data slot, flag, completion), and the segment
+fields, the beat count, the assembly slots and the entry are chosen from the
+roles afterwards. This is exact because a beat holds at most one completion
+and one header, and a header always follows the completion.
 
 Assertions
 ----------

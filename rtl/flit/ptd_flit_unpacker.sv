@@ -90,55 +90,61 @@ module ptd_flit_unpacker
       seg: '0
   };
 
-  beat_code_t                                      in_payload_q;
-  input_state_t                                    in_state_q;
-  input_state_t                                    in_state_d;
-  logic                                            in_valid_q;
-  logic         [    FLIT_BEAT_W-1:0]              in_beat_idx_q;
-  logic         [QWORDS_PER_BEAT-1:0]              lane_valid;
-  logic         [QWORDS_PER_BEAT-1:0][QWORD_W-1:0] lane_copy;
-  beat_fields_t                                    fields_d;
-  logic         [QWORDS_PER_BEAT-1:0]              decode_valid_d;
-  logic         [QWORDS_PER_BEAT-1:0]              decode_valid_q;
-  beat_fields_t                                    decode_fields_q;
-  beat_code_t                                      decode_payload_q;
-  logic         [                2:0]              decode_valid_mismatch;
-  logic         [                2:0]              decode_fields_mismatch;
+  beat_code_t                                          in_payload_q;
+  input_state_t                                        in_state_q;
+  input_state_t                                        in_state_d;
+  logic                                                in_valid_q;
+  logic         [    FLIT_BEAT_W-1:0]                  in_beat_idx_q;
+  logic         [QWORDS_PER_BEAT-1:0]                  lane_valid;
+  logic         [QWORDS_PER_BEAT-1:0][    QWORD_W-1:0] lane_copy;
+  beat_fields_t                                        fields_d;
+  logic         [QWORDS_PER_BEAT-1:0]                  decode_valid_d;
+  logic         [QWORDS_PER_BEAT-1:0]                  decode_valid_q;
+  beat_fields_t                                        decode_fields_q;
+  beat_code_t                                          decode_payload_q;
+  logic         [                2:0]                  decode_valid_mismatch;
+  logic         [                2:0]                  decode_fields_mismatch;
 
-  logic                                            halt_q;
-  logic                                            halt_d;
-  parse_e                                          phase_q;
-  parse_e                                          phase_d;
-  logic         [    BEAT_SLOT_W-1:0]              slot_q;
-  logic         [    BEAT_SLOT_W-1:0]              slot_d;
-  logic         [      SEG_LEN_W-1:0]              beats_left_q;
-  logic         [      SEG_LEN_W-1:0]              beats_left_d;
-  open_seg_t                                       seg_q;
-  open_seg_t                                       seg_d;
-  parse_state_t                                    parse_q;
-  parse_state_t                                    parse_d;
-  beat_code_t                                      assembly_q;
-  beat_code_t                                      assembly_d;
-  logic                                            header_corrected;
-  logic                                            complete;
+  logic                                                halt_q;
+  logic                                                halt_d;
+  parse_e                                              phase_q;
+  parse_e                                              phase_d;
+  logic         [    BEAT_SLOT_W-1:0]                  slot_q;
+  logic         [    BEAT_SLOT_W-1:0]                  slot_d;
+  logic         [      SEG_LEN_W-1:0]                  beats_left_q;
+  logic         [      SEG_LEN_W-1:0]                  beats_left_d;
+  open_seg_t                                           seg_q;
+  open_seg_t                                           seg_d;
+  parse_state_t                                        parse_q;
+  parse_state_t                                        parse_d;
+  beat_code_t                                          assembly_q;
+  beat_code_t                                          assembly_d;
+  logic                                                header_corrected;
+  logic                                                complete;
+  logic         [QWORDS_PER_BEAT-1:0]                  lane_header;
+  logic         [QWORDS_PER_BEAT-1:0]                  lane_open;
+  logic         [QWORDS_PER_BEAT-1:0]                  lane_data;
+  logic         [QWORDS_PER_BEAT-1:0]                  lane_flag;
+  logic         [QWORDS_PER_BEAT-1:0]                  lane_complete;
+  logic         [QWORDS_PER_BEAT-1:0][BEAT_SLOT_W-1:0] lane_slot;
   // verilator lint_off UNUSEDSIGNAL // read by the bound checker
-  logic         [                1:0]              complete_count;
-  logic                                            header_bad;
+  logic         [                1:0]                  complete_count;
+  logic                                                header_bad;
   // verilator lint_on UNUSEDSIGNAL
-  beat_code_t                                      complete_data;
-  qword_code_t                                     complete_flag;
-  rx_tag_t                                         complete_tag;
-  logic         [           VC_W-1:0]              complete_vc;
-  logic         [         NUM_VC-1:0]              write_q;
-  logic         [         NUM_VC-1:0]              write_d;
-  rx_tag_t                                         tag_q;
-  beat_code_t                                      entry_data_q;
-  qword_code_t                                     entry_flag_q;
-  logic         [                2:0]              in_mismatch;
-  logic         [                2:0]              parse_mismatch;
-  logic         [                2:0]              write_mismatch;
-  logic         [                2:0]              tag_mismatch;
-  logic                                            cr_reg_mismatch;
+  beat_code_t                                          complete_data;
+  qword_code_t                                         complete_flag;
+  rx_tag_t                                             complete_tag;
+  logic         [           VC_W-1:0]                  complete_vc;
+  logic         [         NUM_VC-1:0]                  write_q;
+  logic         [         NUM_VC-1:0]                  write_d;
+  rx_tag_t                                             tag_q;
+  beat_code_t                                          entry_data_q;
+  qword_code_t                                         entry_flag_q;
+  logic         [                2:0]                  in_mismatch;
+  logic         [                2:0]                  parse_mismatch;
+  logic         [                2:0]                  write_mismatch;
+  logic         [                2:0]                  tag_mismatch;
+  logic                                                cr_reg_mismatch;
 
   // input register
   always_comb begin
@@ -220,27 +226,104 @@ module ptd_flit_unpacker
     end
   end
 
-  // an entry needs four qwords after the previous one, so at most one completes per beat and it uses the
-  // segment fields held at the start of the cycle
+  // qword roles
+  // Only the phase, the slot, the halt bit and two segment flags pass from qword to qword. The segment
+  // fields, the beat count and the code words are chosen from the roles afterwards, which is exact
+  // because an entry needs four qwords after the previous one, so a beat holds at most one completion
+  // and one header, and the header comes after the completion.
+  always_comb begin
+    parse_e                   phase;
+    logic   [BEAT_SLOT_W-1:0] slot;
+    logic                     halt;
+    logic                     last;
+    logic                     flags;
+    halt          = halt_q;
+    phase         = phase_q;
+    slot          = slot_q;
+    last          = beats_left_q == SEG_LEN_W'(1);
+    flags         = seg_q.flags;
+    lane_header   = '0;
+    lane_open     = '0;
+    lane_data     = '0;
+    lane_flag     = '0;
+    lane_complete = '0;
+    lane_slot     = '0;
+    for (int lane = 0; lane < QWORDS_PER_BEAT; lane++) begin
+      lane_slot[lane] = slot;
+      if (decode_valid_q[lane] && !halt) begin
+        unique case (phase)
+          PARSE_HEADER: begin
+            lane_header[lane] = 1'b1;
+            // an uncorrectable header leaves the segment boundaries unknown, so parsing stops until the cut
+            if (decode_fields_q[lane].uncorrectable) begin
+              halt = 1'b1;
+            end else if (decode_fields_q[lane].nonzero) begin
+              lane_open[lane] = 1'b1;
+              phase = PARSE_DATA;
+              slot = '0;
+              last = decode_fields_q[lane].seg.len == SEG_LEN_W'(1);
+              flags = decode_fields_q[lane].seg.flags;
+            end
+          end
+          PARSE_DATA: begin
+            lane_data[lane] = 1'b1;
+            if (slot == BEAT_SLOT_W'(QWORDS_PER_BEAT - 1)) begin
+              if (flags) begin
+                phase = PARSE_FLAG;
+              end else begin
+                lane_complete[lane] = 1'b1;
+                phase = last ? PARSE_HEADER : PARSE_DATA;
+              end
+            end
+            slot = slot + BEAT_SLOT_W'(1);
+          end
+          PARSE_FLAG: begin
+            lane_flag[lane] = 1'b1;
+            lane_complete[lane] = 1'b1;
+            phase = last ? PARSE_HEADER : PARSE_DATA;
+          end
+          default: phase = PARSE_HEADER;
+        endcase
+      end
+    end
+    halt_d  = halt;
+    phase_d = phase;
+    slot_d  = slot;
+  end
+
+  // segment state, header events and the completed entry, from the roles
   always_comb begin
     flag_qword_t implied;
-    halt_d                  = halt_q;
-    phase_d                 = phase_q;
-    slot_d                  = slot_q;
-    beats_left_d            = beats_left_q;
-    seg_d                   = seg_q;
-    assembly_d              = assembly_q;
-    header_corrected        = 1'b0;
-    complete                = 1'b0;
-    complete_count          = '0;
-    header_bad              = 1'b0;
-    complete_vc             = seg_q.vc;
-    complete_data           = '0;
-    implied                 = '0;
-    implied.strb            = '1;
-    implied.resp            = RESP_OKAY;
-    implied.last            = seg_q.eop && beats_left_q == SEG_LEN_W'(1);
-    complete_flag           = {ptd_secded_pkg::check_bits(implied), implied};
+    logic        completed;
+    complete         = |lane_complete;
+    complete_count   = '0;
+    header_corrected = 1'b0;
+    header_bad       = 1'b0;
+    seg_d            = seg_q;
+    beats_left_d     = beats_left_q - SEG_LEN_W'(complete);
+    for (int lane = 0; lane < QWORDS_PER_BEAT; lane++) begin
+      complete_count = complete_count + 2'(lane_complete[lane]);
+      if (lane_header[lane] && !decode_fields_q[lane].uncorrectable) begin
+        header_corrected = header_corrected || decode_fields_q[lane].corrected;
+      end
+      if (lane_open[lane]) begin
+        seg_d = decode_fields_q[lane].seg;
+        beats_left_d = decode_fields_q[lane].seg.len;
+        header_bad = header_bad || seg_d.len == '0 || seg_d.len > SEG_LEN_W'(MAX_SEG_BEATS);
+      end
+    end
+
+    complete_vc   = seg_q.vc;
+    implied       = '0;
+    implied.strb  = '1;
+    implied.resp  = RESP_OKAY;
+    implied.last  = seg_q.eop && beats_left_q == SEG_LEN_W'(1);
+    complete_flag = {ptd_secded_pkg::check_bits(implied), implied};
+    for (int lane = 0; lane < QWORDS_PER_BEAT; lane++) begin
+      if (lane_flag[lane]) begin
+        complete_flag = decode_payload_q[lane];
+      end
+    end
 
     complete_tag.sop        = seg_q.sop && beats_left_q == seg_q.len;
     complete_tag.eop        = seg_q.eop && beats_left_q == SEG_LEN_W'(1);
@@ -249,50 +332,18 @@ module ptd_flit_unpacker
     complete_tag.id         = seg_q.id;
     complete_tag.abort      = 1'b0;
 
+    // data qwords after the completion start the next entry
+    assembly_d              = assembly_q;
+    complete_data           = assembly_q;
+    completed               = 1'b0;
     for (int lane = 0; lane < QWORDS_PER_BEAT; lane++) begin
-      if (decode_valid_q[lane] && !halt_d) begin
-        unique case (phase_d)
-          PARSE_HEADER: begin
-            // an uncorrectable header leaves the segment boundaries unknown, so parsing stops until the cut
-            if (decode_fields_q[lane].uncorrectable) begin
-              halt_d = 1'b1;
-            end else begin
-              header_corrected = header_corrected || decode_fields_q[lane].corrected;
-              if (decode_fields_q[lane].nonzero) begin
-                seg_d = decode_fields_q[lane].seg;
-                header_bad = header_bad || seg_d.len == '0 || seg_d.len > SEG_LEN_W'(MAX_SEG_BEATS);
-                beats_left_d = seg_d.len;
-                slot_d = '0;
-                phase_d = PARSE_DATA;
-              end
-            end
-          end
-          PARSE_DATA: begin
-            assembly_d[slot_d] = decode_payload_q[lane];
-            if (slot_d == BEAT_SLOT_W'(QWORDS_PER_BEAT - 1)) begin
-              if (seg_d.flags) begin
-                phase_d = PARSE_FLAG;
-              end else begin
-                complete       = 1'b1;
-                complete_count = complete_count + 2'd1;
-                beats_left_d   = beats_left_d - SEG_LEN_W'(1);
-                phase_d        = (beats_left_d == '0) ? PARSE_HEADER : PARSE_DATA;
-                complete_data  = assembly_d;
-              end
-            end
-            slot_d = slot_d + BEAT_SLOT_W'(1);
-          end
-          PARSE_FLAG: begin
-            complete       = 1'b1;
-            complete_count = complete_count + 2'd1;
-            complete_flag  = decode_payload_q[lane];
-            complete_data  = assembly_d;
-            beats_left_d   = beats_left_d - SEG_LEN_W'(1);
-            phase_d        = (beats_left_d == '0) ? PARSE_HEADER : PARSE_DATA;
-          end
-          default: phase_d = PARSE_HEADER;
-        endcase
+      if (lane_data[lane]) begin
+        assembly_d[lane_slot[lane]] = decode_payload_q[lane];
+        if (!completed) begin
+          complete_data[lane_slot[lane]] = decode_payload_q[lane];
+        end
       end
+      completed = completed || lane_complete[lane];
     end
   end
 
