@@ -305,8 +305,9 @@ Budgets
      - ``make test`` (top-level stuck-lane test)
    * - clock
      - 15.6 ns per cycle
-     - ``make synth``: met by the synthesis tool's estimate of the layout, missed by 1.5 ns (MS) and 1.4 ns
-       (S4) in timing of the netlist with an ideal clock, see the README
+     - ``make synth``: met by the synthesis tool's estimate of the layout. In timing of the netlist with an
+       ideal clock, missed by 0.80 ns on MS in the AXI4 subordinate's request side and met with 0.83 ns to
+       spare on S4, see the README
 
 Pipeline stages added for the clock
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
