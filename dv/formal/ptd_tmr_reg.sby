@@ -18,7 +18,7 @@ double: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang --top ptd_tmr_reg_fv ptd_formal_pkg.sv ptd_tmr_voter.sv ptd_tmr_reg.sv ptd_tmr_reg_fv.sv
+read_slang --top ptd_tmr_reg_fv ptd_pkg.sv ptd_formal_pkg.sv ptd_tmr_voter.sv ptd_tmr_reg.sv ptd_tmr_reg_fv.sv
 hierarchy -top ptd_tmr_reg_fv
 proc
 flatten
@@ -30,6 +30,7 @@ cover: cutpoint ptd_tmr_reg_fv/u_upset.copy1_q
 prep -top ptd_tmr_reg_fv
 
 [files]
+rtl/common/ptd_pkg.sv
 dv/formal/ptd_formal_pkg.sv
 rtl/common/ptd_tmr_voter.sv
 rtl/common/ptd_tmr_reg.sv
