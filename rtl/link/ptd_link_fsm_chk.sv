@@ -216,22 +216,29 @@ module ptd_link_fsm_chk
   else $error("ptd_link_fsm: sideband used while disabled");
 
   // cover points
-  logic        [           3:0] state_value;
-  logic        [           3:0] state_prev_q;
-  logic                         step_failed;
-  logic        [LANE_COUNT_W-1:0] usable_lanes;
-  logic        [LANE_COUNT_W-1:0] repair_lanes_q;
-  logic                         cut_disable_q;
-  logic                         cut_peer_reset_q;
-  logic                         cut_peer_loss_q;
-  logic                         cut_local_q;
+  logic [             3:0] state_value;
+  logic [             3:0] state_prev_q;
+  logic                    step_failed;
+  logic [LANE_COUNT_W-1:0] usable_lanes;
+  logic [LANE_COUNT_W-1:0] repair_lanes_q;
+  logic                    cut_disable_q;
+  logic                    cut_peer_reset_q;
+  logic                    cut_peer_loss_q;
+  logic                    cut_local_q;
 
   assign state_value = 4'(voted_q.state);
   assign step_failed = state_prev_q inside {4'(LINK_HELLO), 4'(LINK_LANE_TEST), 4'(LINK_LANE_REPORT),
                                             4'(LINK_DESKEW), 4'(LINK_LINK_UP)} &&
       voted_q.state inside {LINK_BACKOFF, LINK_FAILED};
-  assign usable_lanes = lane_count(voted_q.rx_mask) < lane_count(voted_q.tx_mask) ?
-      lane_count(voted_q.rx_mask) : lane_count(voted_q.tx_mask);
+  assign usable_lanes = lane_count(
+      voted_q.rx_mask
+  ) < lane_count(
+      voted_q.tx_mask
+  ) ? lane_count(
+      voted_q.rx_mask
+  ) : lane_count(
+      voted_q.tx_mask
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -488,9 +495,9 @@ module ptd_link_fsm_chk
   cover property (@(posedge clk) disable iff (!rst_n) fsm_cut && voted_q.state == LINK_FAILED);
 
   c_retrain_watchdog_counting :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      state_prev_q == 4'(LINK_ACTIVE) && $past(voted_q.ack_timer) != '0 &&
-      voted_q.state == LINK_HELLO && voted_q.cause == CAUSE_CONTROL);
+  cover property (@(posedge clk) disable iff (!rst_n) state_prev_q == 4'(LINK_ACTIVE) && $past(
+      voted_q.ack_timer
+  ) != '0 && voted_q.state == LINK_HELLO && voted_q.cause == CAUSE_CONTROL);
 
   c_repair_one_lane :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -503,9 +510,9 @@ module ptd_link_fsm_chk
       usable_lanes == LANE_COUNT_W'(DATA_LANES) && repair_lanes_q == LANE_COUNT_W'(PHY_LANES - 1));
 
   c_repair_third_lane_failed :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      $rose(fsm_failed) && usable_lanes < LANE_COUNT_W'(DATA_LANES) &&
-      repair_lanes_q == LANE_COUNT_W'(DATA_LANES));
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(
+      fsm_failed
+  ) && usable_lanes < LANE_COUNT_W'(DATA_LANES) && repair_lanes_q == LANE_COUNT_W'(DATA_LANES));
 
 endmodule
 
