@@ -5,21 +5,21 @@ module tb_reset_sync;
   localparam int unsigned UPSETS = 600;
   localparam int unsigned RELEASE_EDGES = 2;
 
-  logic                       clk = 1'b0;
-  logic                       rst_n = 1'b0;
-  ptd_pkg::rst_tree_t         rst_tree_n;
-  logic                       rst_sync_n;
-  logic                       rs_reg_mismatch;
-  logic [`TB_UPSET_MAX_W-1:0] tb_upset_word;
-  int                         errors = 0;
-  int                         checks = 0;
-  int                         upsets = 0;
-  int                         mismatch_cycles = 0;
-  int                         copy_hits             [3];
-  int                         stage_hits            [2];
-  bit                         hold_high = 1'b0;
-  bit                         count_mismatch = 1'b0;
-  bit                         tree_may_fall         [3] = '{default: 1'b0};
+  logic                                     clk = 1'b0;
+  logic                                     rst_n = 1'b0;
+  ptd_pkg::rst_tree_t                       rst_tree_n;
+  logic                                     rst_sync_n;
+  logic                                     rs_reg_mismatch;
+  logic               [`TB_UPSET_MAX_W-1:0] tb_upset_word;
+  int                                       errors = 0;
+  int                                       checks = 0;
+  int                                       upsets = 0;
+  int                                       mismatch_cycles = 0;
+  int                                       copy_hits             [3];
+  int                                       stage_hits            [2];
+  bit                                       hold_high = 1'b0;
+  bit                                       count_mismatch = 1'b0;
+  bit                                       tree_may_fall         [3] = '{default: 1'b0};
 
   ptd_reset_sync u_dut (
       .clk            (clk),
@@ -128,7 +128,7 @@ module tb_reset_sync;
       int copy;
       int stage;
       repeat ($urandom_range(1, 4)) @(negedge clk);
-      copy  = $urandom_range(0, 2);
+      copy = $urandom_range(0, 2);
       stage = $urandom_range(0, 1);
       tree_may_fall[copy] = 1'b1;
       `TB_UPSET(u_dut, copy, stage)
@@ -139,9 +139,13 @@ module tb_reset_sync;
 
       // an upset second stage pulls its own tree low until the next edge, a first stage none
       for (int k = 0; k < 3; k++)
-        check(rst_tree_n.copy_n[k] === ((k == copy && stage == 1) ? 1'b0 : 1'b1), $sformatf(
-              "tree %0d is %b after an upset of copy %0d stage %0d", k, rst_tree_n.copy_n[k], copy,
-              stage));
+      check(rst_tree_n.copy_n[k] === ((k == copy && stage == 1) ? 1'b0 : 1'b1), $sformatf(
+            "tree %0d is %b after an upset of copy %0d stage %0d",
+            k,
+            rst_tree_n.copy_n[k],
+            copy,
+            stage
+            ));
       @(posedge clk);
       #1;
       check(rst_tree_n === '1, $sformatf("nets %b a cycle after an upset", rst_tree_n));

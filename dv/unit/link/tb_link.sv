@@ -1016,8 +1016,10 @@ module tb_link;
     @(negedge clk_a) enable_a = 1'b0;
     wait_a(3);
     $display("disable: enable bit cleared in %s after %0d cycles", state.name(), cycles);
-    check(a_state == LINK_DISABLED, {"clearing the enable bit in ", state.name(), " disables die a"});
-    check(!a_session && !a_link_up && !a_failed, {"no session, ACTIVE or FAILED after ", state.name()});
+    check(a_state == LINK_DISABLED, {"clearing the enable bit in ", state.name(), " disables die a"
+          });
+    check(!a_session && !a_link_up && !a_failed, {
+          "no session, ACTIVE or FAILED after ", state.name()});
     check(!a_req_valid && !a_ans_valid, {"sideband silent after ", state.name()});
     wait_a(20);
     @(negedge clk_a) enable_a = 1'b1;
