@@ -8,7 +8,7 @@ case "$(basename "$1" .sv)" in
   ptd_ram_* | ptd_sram_*) echo ram ;;
   ptd_tmr_*) echo link_tmr ;;
   ptd_sync | ptd_sb_*) echo link_sberr ;;
-  ptd_reset_sync) echo top_reset_first_s4 ;;
+  ptd_reset_sync) echo reset_sync ;;
   ptd_lane_* | ptd_prbs* | ptd_scrambler*) echo lane_rx_two_bad ;;
   ptd_link_*) echo link_watchdog ;;
   ptd_scrubber*) echo retry_scrub ;;
