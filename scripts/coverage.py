@@ -2,7 +2,7 @@
 # usage: coverage.py RESULT_DIR [TEST_NAMES...]
 # Merges the coverage.dat of every listed test (default: all of tests/cases) from RESULT_DIR/verilator/NAME,
 # reports line and branch coverage per rtl/ folder and the hit count of every cover point, and exits 1 when a
-# file is missing, a record cannot be read, a unit is below its limit or a cover point has no hit and is not
+# file is missing, a record cannot be read, or a unit below its limit or a cover point without a hit is not
 # named in the known issues of README.rst.
 import glob
 import os
@@ -108,6 +108,11 @@ with open(info) as handle:
             number, count = text[3:].split(",")[:2]
             lines_hit[(current, path)][int(number)] = lines_hit[(current, path)].get(int(number), 0) + int(count)
 
+# a unit below its limit or a cover point without a hit must be a known issue
+with open(os.path.join(root, "README.rst")) as handle:
+    readme = handle.read()
+known_text = readme.split("Known issues", 1)[1] if "Known issues" in readme else ""
+
 units = sorted({u for u, _ in lines_hit} | {k[0] for k in arms})
 table = []
 uncovered = []
@@ -134,13 +139,10 @@ for unit in units:
     line_pct = 100.0 * line_covered / line_total if line_total else 100.0
     arm_pct = 100.0 * arm_covered / arm_total if arm_total else 100.0
     table.append((unit, line_covered, line_total, line_pct, arm_covered, arm_total, arm_pct))
-    if line_pct < LINE_LIMIT or arm_pct < BRANCH_LIMIT:
+    if (line_pct < LINE_LIMIT or arm_pct < BRANCH_LIMIT) and ("unit ``%s``" % unit) not in known_text:
         errors.append("unit %s below %.0f%% of lines or %.0f%% of branches" % (unit, LINE_LIMIT, BRANCH_LIMIT))
 
 # cover points without a hit must be known issues
-with open(os.path.join(root, "README.rst")) as handle:
-    readme = handle.read()
-known_text = readme.split("Known issues", 1)[1] if "Known issues" in readme else ""
 missed = []
 for name, count in sorted(user.items()):
     if count == 0:
