@@ -37,7 +37,8 @@ set_reset_inputs rst_n
 read_rtl -top $top -define PTD_SRAM_MACROS {*}[list_files $file_list]
 read_sdc $sdc
 
-synthesize -removed $out/removed.tsv
+# inner stages guide the equivalence check
+synthesize -removed $out/removed.tsv -stages $out/stages
 
 report_results > $out/results.rpt
 report_design_area > $out/area.rpt
