@@ -4,3 +4,5 @@ SIM_RUN := tools/sim_run.sh
 SIMULATORS ?= poppy verilator
 ELAB_CMD = gatesyn lint --rules chip --no-latches --top $(1) -f $(2)
 SYNTH_CMD = bash tools/synth.sh $(1) $(2) $(3)
+EQUIV_CMD = bash tools/eqcheck_run.sh $(1) $(2) $(3) $(4) $(5)
+NETLIST_SIM_CMD = bash tools/gls_run.sh $(1) $(2) $(3)
