@@ -4,8 +4,9 @@ TESTS ?=
 
 include tools/tools.mk
 
-.PHONY: check lint test elab synth model mutants mutants-equiv clean $(addprefix lint-,$(BUILDS)) \
-  $(addprefix elab-,$(BUILDS)) $(addprefix synth-,$(BUILDS))
+.PHONY: check lint test elab synth eqcheck gls model mutants mutants-equiv clean $(addprefix lint-,$(BUILDS)) \
+  $(addprefix elab-,$(BUILDS)) $(addprefix synth-,$(BUILDS)) $(addprefix eqcheck-synth-,$(BUILDS)) \
+  $(addprefix eqcheck-routed-,$(BUILDS)) $(addprefix gls-,$(BUILDS))
 
 check:
 	@bash scripts/check.sh
@@ -30,6 +31,27 @@ synth:
 
 $(addprefix synth-,$(BUILDS)): synth-%:
 	$(call SYNTH_CMD,ptd_top_$*,rtl/ptd_$*.f,$(BUILD)/synth/$*)
+
+# routed netlists of the layout, % stands for the build
+ROUTED ?= $(BUILD)/pnr/%/results/6_final.v
+
+# both netlists of every build against the RTL, also after one fails
+eqcheck:
+	@status=0; for b in $(BUILDS); do for n in synth routed; do \
+	  $(MAKE) --no-print-directory eqcheck-$$n-$$b || status=1; done; done; exit $$status
+
+$(addprefix eqcheck-synth-,$(BUILDS)): eqcheck-synth-%:
+	$(call EQUIV_CMD,ptd_top_$*,rtl/ptd_$*.f,$(BUILD)/synth/$*/ptd_top_$*.v,$(BUILD)/synth/$*/stages,$(BUILD)/eqcheck/synth_$*)
+
+$(addprefix eqcheck-routed-,$(BUILDS)): eqcheck-routed-%:
+	$(call EQUIV_CMD,ptd_top_$*,rtl/ptd_$*.f,$(subst %,$*,$(ROUTED)),$(BUILD)/synth/$*/stages,$(BUILD)/eqcheck/routed_$*)
+
+# one top-level test of every build on its synthesized netlist
+gls:
+	@status=0; for b in $(BUILDS); do $(MAKE) --no-print-directory gls-$$b || status=1; done; exit $$status
+
+$(addprefix gls-,$(BUILDS)): gls-%:
+	$(call NETLIST_SIM_CMD,tests/netlist/top_reset_first_$*.test,$(BUILD)/synth/$*/ptd_top_$*.v,$(BUILD)/gls/$*)
 
 model:
 	bash model/run.sh $(BUILD)/model
