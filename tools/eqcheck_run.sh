@@ -52,7 +52,6 @@ fi
   echo "coarse_cells: true"
   echo "clock: ['clk']"
   [ "$stages" = - ] || echo "hints: ['in/stages']"
-  [ -n "${EQCHECK_EXTRA:-}" ] && printf '%b\n' "$EQCHECK_EXTRA"
   echo "threads: ${EQCHECK_THREADS:-2}"
   echo "budget_wall_s: ${EQCHECK_BUDGET_S:-3600}"
   echo "report_json: report.json"
