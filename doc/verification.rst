@@ -576,6 +576,68 @@ Both tests pass on both simulators. The cycles are those until the traffic has d
 once, where the table says. The MS figures differ between the simulators because each starts the design from
 its own random state.
 
+Netlists
+--------
+
+``make eqcheck`` proves the netlists of both builds equal to the RTL, outside CI. The RTL is read flat with the
+SRAM macros selected as synthesis selects them, and every macro is a library cell in both designs, so the macros
+are compared at their pins. The check is sequential and does not pair registers: for every start state of the
+netlist there must be a start state of the RTL that gives the same outputs for every input sequence, with
+``clk`` as the only clock. An unknown value of the RTL is not a don't-care, so the netlist must agree with every
+value it may take. The inner stages that synthesis writes beside the netlist guide the search, but nothing in them
+is taken as proved. The check passes only on a proof. A difference, a refused input, a run that ends without an
+answer, and a run still open after one hour all fail.
+
+``make eqcheck-synth-<build>`` checks the netlist of ``make synth`` in ``build/synth/<build>``, and
+``make eqcheck-routed-<build>`` the routed netlist of the layout, ``build/pnr/<build>/results/6_final.v`` unless
+the variable ``ROUTED`` names another path, with ``%`` standing for the build. A routed netlist is checked against
+the RTL directly, with the stages of synthesis as the only guide, and a missing routed netlist fails.
+
+``make gls`` runs the test ``top_reset_first`` of each build (``tests/netlist``) on its synthesized netlist in the
+simulator of record, outside CI. The netlist runs in four states from unknown values, with the kit's cell models,
+the kit's functional models of the SRAM macros and no timing, and the target fails when the test fails. The test
+releases reset with an APB read of the ID register whose setup phase is the first cycle after reset, trains the
+link and sends eight packets of 64 to 4,096 bytes on every stream channel in each direction, with 20 AXI4
+transactions per die on MS, all checked against the reference model. The reset check of the top-level tests runs
+as in the RTL tests.
+
+A netlist keeps none of the design's hierarchy, so its testbench configuration (``dv/tb_netlist_ms.f`` and
+``dv/tb_netlist_s4.f``) leaves out the bound checkers and the injectors of upsets, buffer words and payload words.
+Stand-ins take the injectors' places and end the run with an error at any injection, so a fault test cannot pass
+on a netlist. The configuration adds a check that every control output of both dies is known at every falling
+clock edge from the first one in reset to the end of the run. These are TVALID, TREADY and TLAST of every stream
+port, VALID, READY and LAST of every AXI4 channel on MS, PREADY, PSLVERR, the interrupt, the PHY valid and the two
+sideband outputs. The check was seen to fail on a copy of the S4 netlist with one input of the PSLVERR gate made
+unknown.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - check
+     - MS
+     - S4
+   * - synthesized netlist against the RTL (``make eqcheck``)
+     - undecided, the hour of the budget spent (917 s of processor time on a shared machine) with
+       215,765 compare points
+     - undecided, the hour of the budget spent (1,179 s of processor time on a shared machine) with
+       160,927 compare points
+   * - routed netlist against the RTL (``make eqcheck``)
+     - not run, no routed netlist yet
+     - not run, no routed netlist yet
+   * - ``top_reset_first`` on the synthesized netlist (``make gls``)
+     - failed in 477 s, the PHY valid and sideband outputs unknown from about cycle 1,100 after reset, and
+       the link never trains
+     - passed in 67 s, link active after 2,793 cycles, traffic drained at cycle 5,395, control outputs
+       known in every cycle of both dies
+
+On MS the first registers to turn unknown after reset are the alignment states of the lanes of die 0, in the
+cycle in which the aligner first compares its window, whose two input registers have no reset. The history and
+counts of the lane test follow, then the lane test result and the link state machine, whose copies are all
+unknown from about cycle 1,100. An RTL simulation takes the else arm of an ``if`` on an unknown value, and the RTL
+tests start from a random state, so no RTL test shows this. The equivalence check does not show it either,
+because it compares the designs from known start states.
+
 Cover points
 ------------
 
@@ -600,7 +662,8 @@ Not yet covered
 - Upsets at the top level are single upsets of voted registers and single-bit errors in stored words and in
   payload code registers. Double errors and transients in the next-state cores of the link state machine are
   injected only in the unit tests, and other plain flops are not upset at the top level.
-- The synthesized netlist is not simulated.
+- One test per build runs on the synthesized netlist, and none on the routed netlist. No test runs a netlist
+  with timing.
 - Double errors in the AXI4 subordinate bridge's arrays are injected only in its unit tests, and a double error in
   a buffer word is injected at most twice per test.
 - A double upset is injected only into the first replayed flit, and single upsets only into one word per replay.
