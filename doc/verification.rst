@@ -636,7 +636,8 @@ cycle in which the aligner first compares its window, whose two input registers 
 counts of the lane test follow, then the lane test result and the link state machine, whose copies are all
 unknown from about cycle 1,100. An RTL simulation takes the else arm of an ``if`` on an unknown value, and the RTL
 tests start from a random state, so no RTL test shows this. The equivalence check does not show it either,
-because it compares the designs from known start states.
+because it compares the designs from known start states. On a copy of the MS netlist in which these two registers
+of every lane take the asynchronous reset, the test passes with every control output known.
 
 Cover points
 ------------
