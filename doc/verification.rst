@@ -591,7 +591,8 @@ answer, and a run still open after one hour all fail.
 ``make eqcheck-synth-<build>`` checks the netlist of ``make synth`` in ``build/synth/<build>``, and
 ``make eqcheck-routed-<build>`` the routed netlist of the layout, ``build/pnr/<build>/results/6_final.v`` unless
 the variable ``ROUTED`` names another path, with ``%`` standing for the build. A routed netlist is checked against
-the RTL directly, with the stages of synthesis as the only guide, and a missing routed netlist fails.
+the RTL directly, with the stages of synthesis as the only guide, and a missing routed netlist fails. The
+routed netlist of S4 holds hold buffers, tie cells and a clock tree but no fill cells, and was read as it is.
 
 ``make gls`` runs the test ``top_reset_first`` of each build (``tests/netlist``) on its synthesized netlist in the
 simulator of record, outside CI. The netlist runs in four states from unknown values, with the kit's cell models,
@@ -624,7 +625,9 @@ unknown.
        160,927 compare points
    * - routed netlist against the RTL (``make eqcheck``)
      - not run, no routed netlist yet
-     - not run, no routed netlist yet
+     - undecided after a budget of 900 s: the netlist was read, and the register
+       ``u_link_core.g_vc_buffer[0].u_rx_vc_buffer.u_freed.copy0_q[0]`` breaks the rule against control
+       pulses that the RTL lacks, because it has no partner of its own in the RTL
    * - ``top_reset_first`` on the synthesized netlist (``make gls``)
      - failed in 477 s, the PHY valid and sideband outputs unknown from about cycle 1,100 after reset, and
        the link never trains
