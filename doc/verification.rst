@@ -622,7 +622,7 @@ unknown.
      - undecided, the hour of the budget spent (917 s of processor time on a shared machine) with
        215,765 compare points
      - undecided, the hour of the budget spent (1,179 s of processor time on a shared machine) with
-       160,927 compare points
+       160,927 compare points, and again after 4,500 s on four threads
    * - routed netlist against the RTL (``make eqcheck``)
      - not run, no routed netlist yet
      - undecided after a budget of 900 s: the netlist was read, and the register
