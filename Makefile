@@ -4,9 +4,10 @@ TESTS ?=
 
 include tools/tools.mk
 
-.PHONY: check lint test coverage coverage-report elab synth pnr drc model formal mutants mutants-equiv clean \
-  $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix synth-,$(BUILDS)) \
-  $(addprefix pnr-,$(BUILDS)) $(addprefix drc-,$(BUILDS))
+.PHONY: check lint test coverage coverage-report elab synth pnr drc eqcheck gls model formal mutants \
+  mutants-equiv clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix synth-,$(BUILDS)) \
+  $(addprefix pnr-,$(BUILDS)) $(addprefix drc-,$(BUILDS)) $(addprefix eqcheck-synth-,$(BUILDS)) \
+  $(addprefix eqcheck-routed-,$(BUILDS)) $(addprefix gls-,$(BUILDS))
 
 check:
 	@bash scripts/check.sh
@@ -52,6 +53,27 @@ drc: $(addprefix drc-,$(BUILDS))
 
 $(addprefix drc-,$(BUILDS)): drc-%:
 	bash scripts/drc.sh $(BUILD)/pnr/$*/results/6_final.gds ptd_top_$* $(BUILD)/drc/$*
+
+# routed netlists of the layout, % stands for the build
+ROUTED ?= $(BUILD)/pnr/%/results/6_final.v
+
+# both netlists of every build against the RTL, also after one fails
+eqcheck:
+	@status=0; for b in $(BUILDS); do for n in synth routed; do \
+	  $(MAKE) --no-print-directory eqcheck-$$n-$$b || status=1; done; done; exit $$status
+
+$(addprefix eqcheck-synth-,$(BUILDS)): eqcheck-synth-%:
+	$(call EQUIV_CMD,ptd_top_$*,rtl/ptd_$*.f,$(BUILD)/synth/$*/ptd_top_$*.v,$(BUILD)/synth/$*/stages,$(BUILD)/eqcheck/synth_$*)
+
+$(addprefix eqcheck-routed-,$(BUILDS)): eqcheck-routed-%:
+	$(call EQUIV_CMD,ptd_top_$*,rtl/ptd_$*.f,$(subst %,$*,$(ROUTED)),$(BUILD)/synth/$*/stages,$(BUILD)/eqcheck/routed_$*)
+
+# one top-level test of every build on its synthesized netlist
+gls:
+	@status=0; for b in $(BUILDS); do $(MAKE) --no-print-directory gls-$$b || status=1; done; exit $$status
+
+$(addprefix gls-,$(BUILDS)): gls-%:
+	$(call NETLIST_SIM_CMD,tests/netlist/top_reset_first_$*.test,$(BUILD)/synth/$*/ptd_top_$*.v,$(BUILD)/gls/$*)
 
 model:
 	bash model/run.sh $(BUILD)/model

@@ -5,3 +5,5 @@ SIMULATORS ?= poppy verilator
 ELAB_CMD = gatesyn lint --rules chip --no-latches --top $(1) -f $(2)
 SYNTH_CMD = bash tools/synth.sh $(1) $(2) $(3)
 PNR_CMD = PNR_SYNTH_DIR=$(abspath $(BUILD))/synth bash tools/pnr.sh $(1) $(2)
+EQUIV_CMD = bash tools/eqcheck_run.sh $(1) $(2) $(3) $(4) $(5)
+NETLIST_SIM_CMD = bash tools/gls_run.sh $(1) $(2) $(3)
