@@ -35,9 +35,16 @@ module ptd_lane_align
   logic [LANE_W-1:0] al_word_q;
 
   // input register and window
-  always_ff @(posedge clk) begin
-    if (phy_valid) word_s1_q <= phy_word;
-    if (window_valid) word_prev_q <= word_s1_q;
+  // the window is compared in the first cycles after reset, so it is cleared to keep unknown words out of the
+  // alignment state
+  always_ff @(posedge clk or negedge rst_n.voted_n) begin
+    if (!rst_n.voted_n) begin
+      word_s1_q   <= '0;
+      word_prev_q <= '0;
+    end else begin
+      if (phy_valid) word_s1_q <= phy_word;
+      if (window_valid) word_prev_q <= word_s1_q;
+    end
   end
 
   assign window = {word_s1_q, word_prev_q};
