@@ -404,3 +404,42 @@ follow.
      - Stated as a limit in the interface specification. It is a reset of the die, which the far die signals
        as a peer reset and loss.
      - ``top_reset_die_ms``, ``top_reset_die_s4``
+   * - V6
+     - The plan let a buffer advertise its free space at the rebase, which gives away a stream buffer's reserved
+       entry, so a second loss with the sink stalled finds no room for its abort marker and the packets of two
+       sessions merge.
+     - minor
+     - The specification already held the reserved entry back at the rebase and restored it before any credit
+       is returned. The plan now says the same.
+     - ``top_stall_losses_ms``, ``top_stall_losses_s4`` (sink stalled across two losses in a row)
+
+Per-core loading, decode stage and event counting
+-------------------------------------------------
+
+Three changes made to meet the clock and the counting rule were reviewed after they were built, by a reviewer
+who had no part in them: each copy of the link state machine's register loads its own core's next state instead
+of the vote of the three, the unpacker decodes a beat in a stage of its own and parses from voted copies of the
+decoded header fields, and the decoder counters add a registered sum of the events of a cycle. The reviewer
+worked upsets and transients in one copy, one core and one reset net at state changes, cuts and training steps,
+a cut while a segment runs across beats, and the first cycles after reset, and found no fault in these. The
+reviewer also worked the reset trees once more and found the fault below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - W1
+     - The link is idle and the first DATA flit starts. A transient on ``voted_n`` in the cycle in which the
+       retry transmitter holds beat 0 of that flit clears its output beat to zero and its running CRC to the CRC
+       of a zero beat, while the voted flit position goes on. The flit leaves with beat 0 zeroed and a good CRC,
+       and the receiver parses the data qwords as segment headers, silently.
+     - serious
+     - A plain flag on ``voted_n`` marks the output beat and running CRC as cleared until the next flit starts
+       afresh. A DATA flit that ends while the flag is set is sent with a bad CRC, so the peer drops it and it
+       is replayed from the replay buffer. An IDLE flit, whose payload is zero, is left alone.
+     - ``top_voted_pulse_ms``, ``top_voted_pulse_s4``
