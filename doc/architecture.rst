@@ -123,7 +123,10 @@ valid word and would be delivered silently. Their contents are unknown after res
 its correction and uncorrectable events with the voted valid, count or pointer of the word that it checks, and
 the payload pins may carry any value while their valid is low. The plain data flops covered by a CRC stay on
 ``voted_n``, because a cleared flit beat or sideband message fails its CRC and the reset value keeps the
-running CRC of the first flit consistent.
+running CRC of the first flit consistent. That reset value is also the CRC of a zero beat 0, so a transient
+that clears the retry transmitter's output beat and running CRC in the middle of a DATA flit would leave that
+flit consistent. A plain flag on ``voted_n`` therefore marks the two as cleared until the next flit starts,
+and a DATA flit that ends while it is set is sent with a bad CRC and replayed (review row W1).
 
 The synthesis summary of ``make synth`` lists the flops on each net. For the S4 build it reports 6 flops on
 ``rst_n``, 3,974 on each of ``copy_n[0]`` to ``copy_n[2]``, 1,531 on ``voted_n`` and 35,296 without reset. The MS
