@@ -1981,7 +1981,11 @@ module tb_test #(
     for (int dir = 0; dir < 2; dir++) begin
       tbw_tx_report(dir);
       checks++;
-      if (tbw_tx_stat(dir, TxBad) != 0 || tbw_tx_stat(dir, TxSeqErrors) != 0)
+      if (tbw_tx_stat(
+              dir, TxBad
+          ) != tx_bad_allowed[dir] || tbw_tx_stat(
+              dir, TxSeqErrors
+          ) != tx_order_allowed[dir])
         fail($sformatf(
              "transmit side %0d: %0d flits with a bad CRC, %0d out of sequence",
              dir,
@@ -2060,6 +2064,7 @@ module tb_test #(
       "start_state": test_start_state();
       "stall_losses": test_stall_losses();
       "reset_tree": test_reset_tree();
+      "voted_pulse": test_voted_pulse();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

@@ -12,6 +12,10 @@ int tree_copy = 0;
 int tree_offset_ps = 0;
 int tree_pulses = 0;
 int tree_missed = 0;
+bit tree_voted = 1'b0;
+int tree_beat = -1;
+int tree_kind = 0;
+int tree_wait_limit = 0;
 
 task automatic read_mismatch(input int die, output logic [31:0] value[4]);
   for (int copy = 0; copy < 3; copy++) read_count(die, CountTmrMismatch0 + copy, value[copy]);
@@ -21,6 +25,8 @@ endtask
 task automatic tree_pulse(input int die, input int copy);
   int prior;
   prior = tree_pulses;
+  tree_voted = 1'b0;
+  tree_beat = -1;
   tree_copy = copy;
   tree_offset_ps = 500 + int'(rng.draw() % 2500);
   tree_die = die;
@@ -119,4 +125,129 @@ task automatic test_reset_tree();
     expect_reg(d, RegErrStatus, 32'h41F, 32'h410, "ERR_STATUS after the pulses");
     expect_reg(d, RegStatus, 32'h1F, {27'd0, 1'b1, StateActive}, "STATUS");
   end
+endtask
+
+// flit kinds of the retry transmitter
+localparam int KindIdle = 0;
+localparam int KindNew = 1;
+
+// targets of the voted net pulses, as {kind, beat}
+localparam int VotedTargets[8][2] = '{
+    '{KindNew, 0},
+    '{KindNew, 1},
+    '{KindNew, 2},
+    '{KindNew, 3},
+    '{KindIdle, 0},
+    '{KindIdle, 1},
+    '{KindIdle, 2},
+    '{KindIdle, 3}
+};
+
+// The transmit side of the wire checker never sees the sequence number of a DATA flit that leaves with a bad
+// crc, so it reports the flits after it as out of sequence. The receive side checks the sequence instead.
+longint tx_bad_allowed[2] = '{0, 0};
+longint tx_order_allowed[2] = '{0, 0};
+
+// one stream packet or a short burst from an idle link, with voted_n of the sender pulsed on a chosen beat
+task automatic voted_burst(input int die, input int target);
+  int prior_pulses, prior_missed, channel, packets;
+  longint tx_bad, tx_order, bad, naks, replayed, fresh, trainings[2];
+  string what;
+  channel = int'(rng.draw() % Streams);
+  packets = 1 + int'(rng.draw() % 3);
+  what = $sformatf(
+      "die %0d: %s beat %0d",
+      die,
+      VotedTargets[target][0] == KindNew ? "DATA" : "IDLE",
+      VotedTargets[target][1]
+  );
+
+  tx_bad = tbw_tx_stat(die, TxBad);
+  tx_order = tbw_tx_stat(die, TxSeqErrors);
+  bad = tbw_stat(die, WireBad);
+  naks = tbw_stat(1 - die, WireNak);
+  replayed = tbw_stat(die, WireReplayed);
+  fresh = tbw_stat(die, WireNew);
+  for (int dir = 0; dir < 2; dir++) trainings[dir] = tbw_stat(dir, WireTrainings);
+
+  // arm the injector ahead of the packet
+  prior_pulses = tree_pulses;
+  prior_missed = tree_missed;
+  tree_voted = 1'b1;
+  tree_kind = VotedTargets[target][0];
+  tree_beat = VotedTargets[target][1];
+  tree_wait_limit = 4000;
+  tree_offset_ps = 500 + int'(rng.draw() % 2500);
+  tree_die = die;
+
+  source_cfg[die][channel].min_bytes = 13'd1;
+  source_cfg[die][channel].max_bytes = 13'd600;
+  source_cfg[die][channel].valid_percent = 7'd100;
+  source_cfg[die][channel].packets = source_cfg[die][channel].packets + 32'(packets);
+  wait (tree_pulses != prior_pulses);
+
+  checks++;
+  if (tree_missed != prior_missed) fail($sformatf("%s: the pulse missed its beat", what));
+
+  wait_drained(20000);
+  tick(die, 300 + int'(rng.draw() % 200));
+  bad = tbw_stat(die, WireBad) - bad;
+  naks = tbw_stat(1 - die, WireNak) - naks;
+  replayed = tbw_stat(die, WireReplayed) - replayed;
+  fresh = tbw_stat(die, WireNew) - fresh;
+  $display(
+      "%s pulsed at cycle %0d, %0d packets on stream %0d, %0d bad flits, %0d NAKs, %0d new, %0d replayed",
+      what, cycle, packets, channel, bad, naks, fresh, replayed);
+
+  // The cleared beat and lane word fail the crc of at most two flits and cost one NAK. The receive side counts a
+  // resent flit as new when it never saw it good, so the resend shows only in the exact delivery.
+  checks++;
+  if (bad < 1 || bad > 2) fail($sformatf("%s: %0d bad flits", what, bad));
+  checks++;
+  if (naks > 1) fail($sformatf("%s: %0d NAKs", what, naks));
+  if (VotedTargets[target][0] == KindNew) begin
+    checks++;
+    if (naks != 1) fail($sformatf("%s: %0d NAKs for a bad DATA flit", what, naks));
+  end
+  for (int dir = 0; dir < 2; dir++) begin
+    checks++;
+    if (tbw_stat(dir, WireTrainings) != trainings[dir])
+      fail($sformatf("%s: direction %0d retrained", what, dir));
+  end
+  checks++;
+  if (fresh == 0) fail($sformatf("%s: no DATA flit was received", what));
+
+  tx_bad_allowed[die] += tbw_tx_stat(die, TxBad) - tx_bad;
+  tx_order_allowed[die] += tbw_tx_stat(die, TxSeqErrors) - tx_order;
+endtask
+
+// one-cycle pulses on voted_n of the sending die, on chosen beats of DATA and IDLE flits
+task automatic test_voted_pulse();
+  int per_die, order[$];
+  per_die = 24;
+  void'($value$plusargs("voted_pulses=%d", per_die));
+  planned = 2 * per_die * 7;
+  allow_bad_flits = 1'b1;
+  checks++;
+  if (!tree_present) begin
+    fail("this build has no reset tree injector");
+    return;
+  end
+
+  release_resets();
+  check_identity();
+  wait_both_active(40000);
+  for (int d = 0; d < 2; d++) enable_loss_irq(d);
+  watch_cuts = 1'b1;
+  set_sinks(100);
+  tick(0, 500);
+
+  for (int n = 0; n < 2 * per_die; n++) order.push_back(n);
+  order.shuffle();
+  foreach (order[i]) voted_burst(order[i] % 2, order[i] / 2 % 8);
+
+  wait_drained(20000);
+  expect_no_loss();
+  for (int d = 0; d < 2; d++)
+    expect_reg(d, RegStatus, 32'h1F, {27'd0, 1'b1, StateActive}, "STATUS after the pulses");
 endtask
