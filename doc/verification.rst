@@ -163,6 +163,9 @@ Features and tests
    * - one-cycle transients on each reset tree copy net of both dies under full traffic, with the mismatch
        counts that the specification gives, exact delivery and no loss
      - ``top_reset_tree_ms``, ``top_reset_tree_s4``
+   * - one-cycle transients on ``voted_n`` of the sending die at chosen beats of the first DATA flit after idle,
+       of later DATA flits and of IDLE flits, each costing at most one NAK and replay, with exact delivery
+     - ``top_voted_pulse_ms``, ``top_voted_pulse_s4``
    * - a start from a random register state and from unknown values: nothing corrected, uncorrectable, lost or
        mismatched after reset, and no control output unknown
      - ``top_start_random_ms``, ``top_start_random_s4``, ``top_start_x_ms``, ``top_start_x_s4``
@@ -704,6 +707,33 @@ reference model exactly, the wire checker must see no bad flit, and no cut may b
 must be zero, ``CNT_CRC_ERROR``, ``CNT_REPLAY`` and ``CNT_RETRAIN`` must not change, ``ERR_STATUS`` must hold the
 TMR mismatch and upset bits with the loss, link failed, uncorrectable and CRC bits clear, and ``STATUS`` must
 show the active state with the session held.
+
+Voted net transients
+~~~~~~~~~~~~~~~~~~~~
+
+The tests ``top_voted_pulse_ms`` and ``top_voted_pulse_s4`` train the link and leave it idle. Each die then
+sends 24 stream packets or bursts of up to three packets (1 to 600 bytes), one at a time, while the same injector
+holds ``voted_n`` of the sending die low for one clock period. The injector waits until the next edge loads the
+chosen beat of the retry transmitter (``u_retry_tx.load_beat`` with ``advance`` and ``kind_now``). The targets are
+beats 0 to 3 of a DATA flit and beats 0 to 3 of an IDLE flit, three pulses each per die. A DATA beat 0 target is
+the first DATA flit after idle. The pulse clears the output beat, the running CRC and the lane transmitter's
+output word, but not the voted flit position, so the flit in progress must fail its CRC (see the reset nets
+sections of the interface specification and the architecture description).
+
+Each pulse must leave one or two bad flits on the wire checker, because the cleared lane word can belong to the
+flit before. The receiving die must send exactly one NAK for a DATA target and at most one for an IDLE target,
+neither direction may retrain, and a DATA flit must arrive. After the traffic has drained, delivery must match
+the reference model exactly, no cut or loss may be seen and both dies must be active. The statistics counters
+are not read, because ``voted_n`` clears them. The transmit side of the wire checker never sees the sequence
+number of a DATA flit that left with a bad CRC, so its bad CRC and sequence counts are accepted up to what the
+pulses added.
+
+Both tests pass their own checks in the simulator of record (380 checks on MS, 384 on S4, traffic drained at
+cycles 27,453 and 27,748). Every DATA and IDLE target cost one NAK, and pulses on beat 1 left two bad flits.
+Both tests are listed with ``xfail``, because the bound checkers of the lane receiver, the flit packer and the
+bridges take ``voted_n`` as their reset. A pulse clears their own shadow state while the voted state of the
+design holds, so they report the beat index out of step, flit beats out of order and ready in the first cycle
+after reset.
 
 Start state
 ~~~~~~~~~~~
