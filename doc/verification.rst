@@ -735,6 +735,10 @@ bridges take ``voted_n`` as their reset. A pulse clears their own shadow state w
 design holds, so they report the beat index out of step, flit beats out of order and ready in the first cycle
 after reset.
 
+With the retry transmitter as it was before the clear of its output beat was made to fail the flit CRC, the MS
+test fails. Delivered beats differ from the reference model, both directions retrain, sessions are cut and the
+run ends at the time limit.
+
 Start state
 ~~~~~~~~~~~
 
