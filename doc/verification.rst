@@ -737,8 +737,8 @@ after reset.
 
 With the retry transmitter as it was before the clear of its output beat was made to fail the flit CRC, the MS
 test fails. Delivered beats differ from the reference model, both directions retrain, sessions are cut and the
-run ends at the time limit. The voted pulse tests have not yet been run on Verilator, because its builds of
-both testbenches had not finished compiling after 25 minutes on the shared machine.
+run ends at the time limit. On Verilator both tests stop at the first pulse, where the first of these bound
+checker errors ends the run, so their own checks have run only in the simulator of record.
 
 Start state
 ~~~~~~~~~~~
