@@ -442,4 +442,5 @@ reviewer also worked the reset trees once more and found the fault below.
      - A plain flag on ``voted_n`` marks the output beat and running CRC as cleared until the next flit starts
        afresh. A DATA flit that ends while the flag is set is sent with a bad CRC, so the peer drops it and it
        is replayed from the replay buffer. An IDLE flit, whose payload is zero, is left alone.
-     - ``top_voted_pulse_ms``, ``top_voted_pulse_s4``
+     - ``top_voted_pulse_ms``, ``top_voted_pulse_s4`` (their own checks pass in the simulator of record; both
+       are known failures because the bound checkers take ``voted_n`` as their reset)
