@@ -9,6 +9,7 @@ dv/tb/tb_axis_sink.sv
 dv/tb/tb_axi_manager.sv
 dv/tb/tb_axi_memory.sv
 dv/tb/tb_reset_check.sv
+dv/tb/tb_known_check.sv
 dv/tb/tb_test.sv
 dv/tb/tb_top_ms.sv
 dv/tb/tb_netlist.sv

@@ -7,6 +7,7 @@ dv/tb/tb_phy.sv
 dv/tb/tb_axis_source.sv
 dv/tb/tb_axis_sink.sv
 dv/tb/tb_reset_check.sv
+dv/tb/tb_known_check.sv
 dv/tb/tb_test.sv
 dv/tb/tb_top_s4.sv
 dv/tb/tb_netlist.sv
