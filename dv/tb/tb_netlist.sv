@@ -31,8 +31,11 @@ endmodule
 module tb_netlist_payload;
   localparam int Sites = 1;
   localparam int MaxSites = 32;
+  localparam int SiteStream = 0;
+  localparam int StreamRxOut = 0;
 
   logic [1:0][MaxSites-1:0] live = '0;
+  int paired_corrections[2] = '{0, 0};
 
   function automatic string site_name(input int site);
     return $sformatf("site %0d", site);
