@@ -73,7 +73,7 @@ verilator)
         objs="$objs $obj"
       done
       # small output files compiled at -O1 keep the top-level builds to a few minutes
-      timeout 1800 verilator --binary --timing --assert -O2 $coverage -Wno-fatal -Wno-lint -Wno-style \
+      timeout 3600 verilator --binary --timing --assert -O2 $coverage -Wno-fatal -Wno-lint -Wno-style \
           --x-assign unique --x-initial unique -j "$(nproc)" --output-split 3000 --output-split-cfuncs 3000 \
           -MAKEFLAGS "OPT_SLOW=-O1 OPT_FAST=-O1 OPT_GLOBAL=-O1" --top-module "$top" --Mdir "$bin/obj_dir" \
           -f "$files" $def_args $objs ${link:+-LDFLAGS "$link"} -o sim_bin >"$bin/build.log" 2>&1 ||
