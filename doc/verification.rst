@@ -906,7 +906,7 @@ The CRC trees of both units are cut free, and the harness assumes instead that t
 the flits that arrive whole and unchanged, which CRC-32 does for a single flipped bit. With the trees in
 place every step took many times longer. The receiver reads nothing of a
 flit that fails its check, so a corrupted beat is only marked. The task ``bmc_cut`` checks every assertion to
-depth 45, about 35 minutes. The task ``reach_cut`` must fail within the same depth: its counterexample
+depth 45, about 35 minutes on a heavily loaded machine and under five on a quiet one. The task ``reach_cut`` must fail within the same depth: its counterexample
 is one trace in which a flit fails its check, a NAK arrives, a replay starts, the window fills and a flit is
 delivered after all of them, found at step 37 in about 18 minutes. It passes only if no other assertion fails. The sequence number wraps only after eight flits, which takes about 55 steps with the
 initial fill of the replay RAM, so the wrap lies beyond the bound.
@@ -1108,7 +1108,6 @@ instances.
 Not yet covered
 ---------------
 
-- ``make formal`` is not part of CI.
 - Upsets at the top level are single upsets of voted registers and single-bit errors in stored words and in
   payload code registers. Double errors and transients in the next-state cores of the link state machine are
   injected only in the unit tests, and other plain flops are not upset at the top level.

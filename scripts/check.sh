@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# lint, elab, the mutant run, the test suite and its coverage; ends with "N passed, N failed" over every check
+# lint, elab, the mutant run, the proofs, the test suite and its coverage; ends with "N passed, N failed" over every check
 set -u
 cd "$(dirname "$0")/.." || exit 2
 build=${BUILD:-build}
@@ -26,6 +26,7 @@ for b in ms s4; do
 done
 
 step mutants make --no-print-directory mutants BUILD="$build"
+step formal make --no-print-directory formal BUILD="$build"
 
 make --no-print-directory test BUILD="$build" 2>&1 | tee "$build/test.log"
 summary=$(tail -n 1 "$build/test.log")
