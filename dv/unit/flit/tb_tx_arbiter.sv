@@ -19,6 +19,9 @@ module tb_tx_arbiter;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  ptd_pkg::rst_tree_t arbiter_rst_n;
+
+  assign arbiter_rst_n = '{voted_n: rst_n, copy_n: {3{rst_n}}};
 
   always #5 clk = ~clk;
 
@@ -38,7 +41,7 @@ module tb_tx_arbiter;
 
   ptd_tx_arbiter u_tx_arbiter (
       .clk               (clk),
-      .rst_n             (rst_n),
+      .rst_n             (arbiter_rst_n),
       .br_ta_offer       (br_ta_offer),
       .ta_br_grant       (ta_br_grant),
       .ta_br_grant_len   (ta_br_grant_len),
