@@ -53,6 +53,11 @@ endtask
 // runs in two states turns the forced value into a known one, which the caller learns from seen
 task automatic plant_unknown(input int die, output bit seen);
   int prior;
+`ifdef VERILATOR
+  // two states: a forced unknown would reach the register checker as a wrong level, so nothing is planted
+  seen = 1'b0;
+  return;
+`endif
   prior = unknown_controls(die);
   falling_edge(die);
   if (die == 0) force g_die[0].u_dut.irq = 1'bx;
@@ -80,6 +85,9 @@ endtask
 task automatic test_start_state();
   bit must_see;
   must_see = $test$plusargs("unknown_states");
+`ifdef VERILATOR
+  must_see = 1'b0;
+`endif
   planned  = 60;
   release_resets();
   tick(0, 4);
