@@ -3,6 +3,7 @@
 # Runs every test in tests/cases on each simulator, as many at a time as there are processors, and ends with
 # a line "N passed, N failed". A test whose file names xfail= is a known issue:
 # its failure is listed but not counted, and a pass is reported as fixed.
+# xfail_<simulator>= does the same for one simulator only.
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 build=$1
@@ -34,6 +35,7 @@ for job in "${jobs[@]}"; do
   name=$(basename "$1" .test)
   result="$build/$name.$2.result"
   reason=$(sed -n 's/^xfail=//p' "$1" | head -n 1)
+  [ -n "$reason" ] || reason=$(sed -n "s/^xfail_$2=//p" "$1" | head -n 1)
   if tail -n 1 "$result" | grep -q "^PASS"; then
     passed=$((passed + 1))
     [ -n "$reason" ] && echo "FIXED $name $2 (listed as a known issue)"

@@ -28,6 +28,8 @@ for name in names:
     path = os.path.join(results, "verilator", name, "coverage.dat")
     if os.path.isfile(path):
         files.append(path)
+    elif re.search(r"^xfail(_verilator)?=", open(os.path.join(root, "tests/cases", name + ".test")).read(), re.M):
+        print("no coverage file for test %s, a known failure on Verilator" % name)
     else:
         errors.append("no coverage file for test %s (%s)" % (name, path))
 
