@@ -620,7 +620,8 @@ instead. A branch is a point of type branch (both arms of an ``if`` without ``el
 point that opens an ``if``, ``else if``, ``else`` or ``case`` arm. Points of every instance of a module are added
 together. Each unit must reach 90% of its lines and 90% of its branches.
 
-The figures below were measured by ``make coverage`` over 35 of the 128 tests of the list, the unit tests of
+The figures of the last run of ``make check`` (135 of the 143 tests) are in the README. The figures below are
+those of an earlier run of ``make coverage`` over 35 of the 128 tests then in the list, the unit tests of
 the AXI4 bridges (without ``axi_bridges``), CRC, FIFO, RAM, the flit path (without ``flit``), the lane receiver
 and the link state machine (without ``link_disable``), and ``regs_header``. The other tests had not finished on
 Verilator when this was written, so the units ``retry``, ``ctrl`` and ``top`` and the stream bridges are not yet
