@@ -677,6 +677,15 @@ The reasons below were judged from the code and are not yet confirmed by a test.
    * - ``rtl/link/ptd_link_fsm_core.sv:181 line``
      - the retrain bit in FAILED. Test ``link_fail`` leaves FAILED by that bit, yet the point is not counted,
        which is not resolved
+   * - ``rtl/link/ptd_link_fsm_core.sv:186:14 branch if`` and line 187 (check run)
+     - a HELLO without a session from the peer after this side's own HELLO step while it still holds a session,
+       which needs a peer reset in the middle of training, and no test makes one there
+   * - ``rtl/retry/ptd_retry_rx.sv:339:15 branch else`` (check run)
+     - the NAK timer saturating, which the NAK timeout always ends first
+   * - ``rtl/retry/ptd_retry_tx.sv:478:15 branch else`` (check run)
+     - the replay timer saturating, which the replay timeout always ends first
+   * - ``rtl/retry/ptd_scrubber.sv:228:15 branch else`` (check run)
+     - the pass timer saturating, which the end of a scrub pass always ends first
    * - ``rtl/link/ptd_link_fsm_core.sv:66:28 branch cond_then``
      - a state timer reaching 65,535 cycles, beyond every step and watchdog limit
    * - ``rtl/link/ptd_link_fsm_core.sv:125:9 branch case``
