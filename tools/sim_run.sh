@@ -2,7 +2,7 @@
 # usage: sim_run.sh TEST_FILE poppy|verilator|primary BUILD_DIR
 # primary names the simulator of record, for scripts outside this folder.
 # A test passes only when the simulator exits 0 and the log holds "TEST PASSED"
-# and no error line.
+# and no error line. SIM_COVERAGE=1 builds Verilator with line, branch and cover point counts.
 set -u
 test_file=$1
 sim=$2
@@ -46,13 +46,19 @@ poppy)
   fi
   two_state=""
   [ -n "$dut" ] && two_state="--two-state=random:$seed --two-state-module $dut"
-  timeout 1200 poppy sim -f "$files" $def_args --top "$top" --seed "$seed" $lib_args $two_state +seed=$seed $args >"$log" 2>&1
+  # one thread a run, because the suite runs as many tests as there are processors
+  timeout 1200 poppy sim -f "$files" $def_args --top "$top" --seed "$seed" --threads 1 $lib_args $two_state \
+    +seed=$seed $args >"$log" 2>&1
   rc=$?
   ;;
 verilator)
   # tests that share a testbench share one build, keyed by everything that goes into it
-  # line, branch and cover point counts are collected in every run
-  coverage="--coverage-line --coverage-user"
+  coverage=""
+  cov_arg=""
+  if [ "${SIM_COVERAGE:-0}" = 1 ]; then
+    coverage="--coverage-line --coverage-user"
+    cov_arg="+verilator+coverage+file+$out/coverage.dat"
+  fi
   key=$( {
     printf '%s\n' "$top" "$files" "$csrc" "$libs" "$defines" "$coverage"
     find rtl dv -type f \( -name '*.sv' -o -name '*.svh' -o -name '*.c' -o -name '*.h' -o -name '*.f' \) -print0 |
@@ -81,7 +87,7 @@ verilator)
     fi
   ) 9>"$bin.lock" || exit 1
   timeout 1200 "$bin/obj_dir/sim_bin" +verilator+rand+reset+2 +verilator+seed+"$seed" \
-    +verilator+coverage+file+"$out/coverage.dat" +seed=$seed $args >"$log" 2>&1
+    $cov_arg +seed=$seed $args >"$log" 2>&1
   rc=$?
   ;;
 *)

@@ -1,7 +1,8 @@
 # simulator, synthesis and their options
 
 SIM_RUN := tools/sim_run.sh
-SIMULATORS ?= poppy verilator
+SIMULATORS ?= ci
+ALL_SIMULATORS := poppy verilator
 ELAB_CMD = gatesyn lint --rules chip --no-latches --top $(1) -f $(2)
 SYNTH_CMD = bash tools/synth.sh $(1) $(2) $(3)
 PNR_CMD = PNR_SYNTH_DIR=$(abspath $(BUILD))/synth bash tools/pnr.sh $(1) $(2)
