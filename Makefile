@@ -4,13 +4,17 @@ TESTS ?=
 
 include tools/tools.mk
 
-.PHONY: check lint test coverage coverage-report elab synth pnr drc eqcheck gls model formal mutants \
+.PHONY: check regression lint test coverage coverage-run coverage-report elab synth pnr drc eqcheck gls model formal mutants \
   mutants-equiv clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix synth-,$(BUILDS)) \
   $(addprefix pnr-,$(BUILDS)) $(addprefix drc-,$(BUILDS)) $(addprefix eqcheck-synth-,$(BUILDS)) \
   $(addprefix eqcheck-routed-,$(BUILDS)) $(addprefix gls-,$(BUILDS))
 
 check:
-	@bash scripts/check.sh
+	@bash scripts/check.sh ci
+
+# the checks kept out of make check: mutants, proofs and the whole suite on Verilator with coverage
+regression:
+	@bash scripts/check.sh regression
 
 lint: $(addprefix lint-,$(BUILDS))
 
@@ -18,16 +22,20 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 	verilator --lint-only -Wall --top-module ptd_top_$* -f rtl/ptd_$*.f rtl/lint.vlt
 	slang --top ptd_top_$* -f rtl/ptd_$*.f --error-limit 20 -Werror
 
+# SIMULATORS=ci is the set of make check, SIMULATORS=all runs every test on both simulators
 test:
-	bash dv/run_suite.sh $(BUILD)/test "$(SIMULATORS)" $(TESTS)
+	bash dv/run_suite.sh $(BUILD)/test "$(if $(filter all,$(SIMULATORS)),$(ALL_SIMULATORS),$(SIMULATORS))" $(TESTS)
 
-# every test on Verilator, then the merged report; the report runs also after a failed test
+# every test on Verilator with coverage, then the merged report; the report runs also after a failed test
 coverage:
-	@status=0; bash dv/run_suite.sh $(BUILD)/test verilator $(TESTS) || status=1; \
-	  python3 scripts/coverage.py $(BUILD)/test $(TESTS) || status=1; exit $$status
+	@status=0; $(MAKE) --no-print-directory coverage-run || status=1; \
+	  $(MAKE) --no-print-directory coverage-report || status=1; exit $$status
+
+coverage-run:
+	SIM_COVERAGE=1 bash dv/run_suite.sh $(BUILD)/coverage verilator $(TESTS)
 
 coverage-report:
-	python3 scripts/coverage.py $(BUILD)/test $(TESTS)
+	python3 scripts/coverage.py $(BUILD)/coverage $(TESTS)
 
 elab: $(addprefix elab-,$(BUILDS))
 

@@ -1,9 +1,11 @@
 #!/usr/bin/env bash
 # usage: run_suite.sh BUILD_DIR SIMULATORS [TEST_NAMES...]
-# Runs every test in tests/cases on each simulator, as many at a time as there are processors, and ends with
-# a line "N passed, N failed". A test whose file names xfail= is a known issue:
-# its failure is listed but not counted, and a pass is reported as fixed.
-# xfail_<simulator>= does the same for one simulator only.
+# Runs the tests of tests/cases, as many at a time as there are processors, and ends with a line
+# "N passed, N failed". SIMULATORS is a list of simulators that run every test, or "ci": every unit test on
+# both simulators, every top-level test on the simulator of record, and the top-level tests whose file holds
+# "verilator=ci" on Verilator too.
+# A test whose file names xfail= is a known issue: its failure is listed but not counted, and a pass is
+# reported as fixed. xfail_<simulator>= does the same for one simulator only.
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 build=$1
@@ -19,10 +21,22 @@ else
   for t in tests/cases/*.test; do tests+=("$t"); done
 fi
 
+# long builds and top-level runs first, so that no long job starts last
 jobs=()
-for sim in $sims; do
-  for t in "${tests[@]}"; do jobs+=("$t $sim"); done
-done
+if [ "$sims" = ci ]; then
+  top=()
+  unit=()
+  for t in "${tests[@]}"; do
+    if grep -q "^top=tb_top_" "$t"; then top+=("$t"); else unit+=("$t"); fi
+  done
+  for t in "${top[@]}"; do grep -q "^verilator=ci" "$t" && jobs+=("$t verilator"); done
+  for t in "${top[@]}"; do jobs+=("$t poppy"); done
+  for t in "${unit[@]}"; do jobs+=("$t verilator" "$t poppy"); done
+else
+  for sim in $sims; do
+    for t in "${tests[@]}"; do jobs+=("$t $sim"); done
+  done
+fi
 
 printf '%s\n' "${jobs[@]}" |
   xargs -P "${SUITE_JOBS:-$(nproc)}" -L 1 sh -c 'tools/sim_run.sh "$0" "$1" "'"$build"'" > "'"$build"'/$(basename "$0" .test).$1.result" 2>&1; true'

@@ -1,7 +1,10 @@
 #!/usr/bin/env bash
-# lint, elab, the mutant run, the proofs, the test suite and its coverage; ends with "N passed, N failed" over every check
+# usage: check.sh [ci|regression]
+# ci: lint, elab and the test suite of make test. regression: the mutant run, the proofs and the test suite on
+# Verilator with coverage. Either ends with "N passed, N failed" over every check and its tests.
 set -u
 cd "$(dirname "$0")/.." || exit 2
+mode=${1:-ci}
 build=${BUILD:-build}
 mkdir -p "$build"
 passed=0
@@ -10,37 +13,56 @@ failed=0
 step() {
   local name=$1
   shift
+  local start=$SECONDS
   if "$@" >"$build/$name.log" 2>&1; then
-    echo "PASS $name"
+    echo "PASS $name ($((SECONDS - start)) s)"
     passed=$((passed + 1))
   else
     tail -n 30 "$build/$name.log"
-    echo "FAIL $name"
+    echo "FAIL $name ($((SECONDS - start)) s)"
     failed=$((failed + 1))
   fi
 }
 
-for b in ms s4; do
-  step "lint-$b" make --no-print-directory "lint-$b"
-  step "elab-$b" make --no-print-directory "elab-$b"
-done
+# adds the closing "N passed, N failed" line of a suite run to the counts
+suite() {
+  local log=$1
+  shift
+  local start=$SECONDS
+  "$@" 2>&1 | tee "$log"
+  local summary
+  summary=$(tail -n 1 "$log")
+  if [[ "$summary" =~ ^([0-9]+)\ passed,\ ([0-9]+)\ failed$ ]]; then
+    passed=$((passed + BASH_REMATCH[1]))
+    failed=$((failed + BASH_REMATCH[2]))
+  else
+    echo "FAIL $(basename "$log" .log) (no summary line)"
+    failed=$((failed + 1))
+  fi
+  echo "suite $(basename "$log" .log): $((SECONDS - start)) s"
+}
 
-step mutants make --no-print-directory mutants BUILD="$build"
-step formal make --no-print-directory formal BUILD="$build"
+case "$mode" in
+ci)
+  for b in ms s4; do
+    step "lint-$b" make --no-print-directory "lint-$b"
+    step "elab-$b" make --no-print-directory "elab-$b"
+  done
+  suite "$build/test.log" make --no-print-directory test BUILD="$build"
+  ;;
+regression)
+  step mutants make --no-print-directory mutants BUILD="$build"
+  step formal make --no-print-directory formal BUILD="$build"
+  suite "$build/coverage-run.log" make --no-print-directory coverage-run BUILD="$build"
+  step coverage-report make --no-print-directory coverage-report BUILD="$build"
+  [ -f "$build/coverage/coverage/report.txt" ] && sed -n '/^unit/,/^$/p' "$build/coverage/coverage/report.txt"
+  ;;
+*)
+  echo "unknown mode $mode"
+  exit 2
+  ;;
+esac
 
-make --no-print-directory test BUILD="$build" 2>&1 | tee "$build/test.log"
-summary=$(tail -n 1 "$build/test.log")
-if [[ "$summary" =~ ^([0-9]+)\ passed,\ ([0-9]+)\ failed$ ]]; then
-  passed=$((passed + BASH_REMATCH[1]))
-  failed=$((failed + BASH_REMATCH[2]))
-else
-  echo "FAIL test (no summary line)"
-  failed=$((failed + 1))
-fi
-
-# line, branch and cover point report over the Verilator runs of the suite
-step coverage python3 scripts/coverage.py "$build/test"
-[ -f "$build/test/coverage/report.txt" ] && sed -n '/^unit/,/^$/p' "$build/test/coverage/report.txt"
-
+echo "total $SECONDS s"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
