@@ -60,6 +60,13 @@ module ptd_axi_sub_req
   } aw_ctrl_t;
 
   typedef struct packed {
+    txc_offer_t         port;
+    logic               read;
+    logic               header;
+    logic [BURST_W-1:0] left_base;
+  } offer_state_t;
+
+  typedef struct packed {
     logic                 valid;
     logic [AXI_ID_W-1:0]  id;
     logic [BURST_W-1:0]   beats;
@@ -154,7 +161,9 @@ module ptd_axi_sub_req
   logic [2:0] w_state_mismatch, w_side_mismatch, seg_mem_mismatch, seg_state_mismatch;
   logic [2:0] open_state_mismatch, burst_count_mismatch;
   logic [2:0] aw_queue_mismatch, ar_queue_mismatch, w_queue_mismatch;
-  logic [2:0] write_head_mismatch, read_head_mismatch;
+  logic [2:0] write_head_mismatch, read_head_mismatch, offer_mismatch;
+  offer_state_t offer_q, offer_d;
+  txc_offer_t offer_next;
   logic [W_CODE_W-1:0] beat_code;
   logic aw_corrected, ar_corrected, w_corrected;
   logic aw_uncorrectable, ar_uncorrectable, w_uncorrectable;
@@ -165,6 +174,7 @@ module ptd_axi_sub_req
   logic seg_full;
   seg_entry_t seg_head;
   logic [W_IDX_W:0] w_uncommitted, w_used_next;
+  logic w_ready_keep, w_ready_free;
   logic write_exists, write_header, write_eop, write_whole, read_exists, offer_read;
   logic [BURST_W-1:0] write_remaining, write_avail, open_left_base;
   logic [SEG_LEN_W-1:0] write_held;
@@ -238,34 +248,63 @@ module ptd_axi_sub_req
   assign offer_read  = read_exists && (!write_exists || prefer_read_q || !write_whole);
 
   always_comb begin
-    br_ta_offer = '0;
-    br_ta_offer.last_bytes = FULL_BEAT;
+    offer_next = '0;
+    offer_next.last_bytes = FULL_BEAT;
     if (offer_read) begin
-      br_ta_offer.held = SEG_LEN_W'(1);
-      br_ta_offer.eop_held = 1'b1;
-      br_ta_offer.sop = 1'b1;
-      br_ta_offer.id = read_head_q.id;
-      br_ta_offer.kind = KIND_READ;
+      offer_next.held = SEG_LEN_W'(1);
+      offer_next.eop_held = 1'b1;
+      offer_next.sop = 1'b1;
+      offer_next.id = read_head_q.id;
+      offer_next.kind = KIND_READ;
     end else if (write_exists) begin
-      br_ta_offer.held = write_held;
-      br_ta_offer.eop_held = write_eop;
-      br_ta_offer.sop = write_header;
-      br_ta_offer.flag_mask = write_flags;
-      br_ta_offer.id = write_header ? write_head_q.id : open_id_q;
-      br_ta_offer.kind = KIND_WRITE;
+      offer_next.held = write_held;
+      offer_next.eop_held = write_eop;
+      offer_next.sop = write_header;
+      offer_next.flag_mask = write_flags;
+      offer_next.id = write_header ? write_head_q.id : open_id_q;
+      offer_next.kind = KIND_WRITE;
     end
   end
+
+  // registered offer
+  // The offer is formed from this cycle's state and shown in the next one. A grant or a cut empties
+  // it for one cycle, in which it is formed again from the state that the grant left, so the grant
+  // steers only flops. Until then a push only adds beats and a pop frees only room, so a registered
+  // offer never claims more than is held.
+  always_comb begin
+    offer_d = '0;
+    if (!(grant_take || fsm_cut)) begin
+      offer_d.port = offer_next;
+      offer_d.read = offer_read;
+      offer_d.header = !offer_read && write_header;
+      offer_d.left_base = write_remaining + BURST_W'(write_header);
+    end
+  end
+
+  ptd_tmr_reg #(
+      .WIDTH($bits(offer_state_t))
+  ) u_offer (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (1'b1),
+      .d       (offer_d),
+      .q       (offer_q),
+      .mismatch(offer_mismatch)
+  );
+
+  assign br_ta_offer = offer_q.port;
 
   assign grant_take = ta_br_grant && !fsm_cut;
   assign pop_take = pk_br_pop && !fsm_cut;
 
-  // Bases that do not depend on the grant are formed first, so the late grant length meets one
-  // subtraction. The packet closes exactly when all held beats of its end are granted.
-  assign open_left_base = write_remaining + BURST_W'(write_header);
+  // Bases that do not depend on the grant come from the registered offer, so the late grant length
+  // meets one subtraction. The packet closes exactly when all held beats of its end are granted.
+  assign open_left_base = offer_q.left_base;
   assign open_left_next = open_left_base - BURST_W'(ta_br_grant_len);
-  assign segment_closed = write_eop && ta_br_grant_len == write_held;
-  assign w_commit_base = w_commit_q - (W_IDX_W + 1)'(write_header);
-  assign w_uncommitted_base = w_uncommitted + (W_IDX_W + 1)'(w_push) + (W_IDX_W + 1)'(write_header);
+  assign segment_closed = offer_q.port.eop_held && ta_br_grant_len == offer_q.port.held;
+  assign w_commit_base = w_commit_q - (W_IDX_W + 1)'(offer_q.header);
+  assign w_uncommitted_base = w_uncommitted + (W_IDX_W + 1)'(w_push) +
+      (W_IDX_W + 1)'(offer_q.header);
 
   // head committed beat
   assign pop_w = pop_take && !seg_head.read && !(seg_head.header && seg_beat_q == '0);
@@ -291,8 +330,8 @@ module ptd_axi_sub_req
   assign reg_uncorrectable = aw_uncorrectable || ar_uncorrectable || w_uncorrectable;
 
   // address queue pointers
-  assign aw_commit_move = grant_take && !offer_read && write_header;
-  assign ar_commit_move = grant_take && offer_read;
+  assign aw_commit_move = grant_take && offer_q.header;
+  assign ar_commit_move = grant_take && offer_q.read;
   assign aw_wr_next = aw_wr_q + (ADDR_IDX_W + 1)'(aw_push);
   assign ar_wr_next = ar_wr_q + (ADDR_IDX_W + 1)'(ar_push);
 
@@ -467,24 +506,26 @@ module ptd_axi_sub_req
   );
 
   // write data queue
+  // the pop only selects between two compares
   always_comb begin
     w_used_next = w_wr_q - w_rd_q;
     if (w_push) w_used_next = w_used_next + 1'b1;
-    if (pop_w || drop_w) w_used_next = w_used_next - 1'b1;
+    w_ready_keep = w_used_next < (W_IDX_W + 1)'(W_DEPTH);
+    w_ready_free = w_used_next <= (W_IDX_W + 1)'(W_DEPTH);
   end
 
   always_comb begin
     w_state_d = w_state_q;
-    w_state_d.ready = w_used_next < (W_IDX_W + 1)'(W_DEPTH);
+    w_state_d.ready = (pop_w || drop_w) ? w_ready_free : w_ready_keep;
     if (w_push) w_state_d.wr = w_wr_q + 1'b1;
     w_state_d.uncommitted = w_uncommitted + (W_IDX_W + 1)'(w_push);
     if (fsm_cut) begin
       w_state_d.commit = w_rd_q + (W_IDX_W + 1)'(drop_w);
-      w_state_d.uncommitted = w_used_next;
+      w_state_d.uncommitted = w_used_next - (W_IDX_W + 1)'(drop_w);
     end else if (drop_w) begin
       w_state_d.commit = w_commit_q + 1'b1;
       w_state_d.uncommitted = w_uncommitted + (W_IDX_W + 1)'(w_push) - 1'b1;
-    end else if (grant_take && !offer_read) begin
+    end else if (grant_take && !offer_q.read) begin
       w_state_d.commit = w_commit_base + (W_IDX_W + 1)'(ta_br_grant_len);
       w_state_d.uncommitted = w_uncommitted_base - (W_IDX_W + 1)'(ta_br_grant_len);
     end
@@ -580,8 +621,8 @@ module ptd_axi_sub_req
   always_comb begin
     seg_mem_d = seg_mem_q;
     seg_mem_d[seg_wr_q[SEG_IDX_W-1:0]] = '{
-        read: offer_read,
-        header: !offer_read && write_header,
+        read: offer_q.read,
+        header: offer_q.header,
         len: ta_br_grant_len
     };
   end
@@ -611,7 +652,7 @@ module ptd_axi_sub_req
       seg_state_d = '0;
     end else begin
       if (grant_take) begin
-        open_state_d.prefer_read = !offer_read;
+        open_state_d.prefer_read = !offer_q.read;
         seg_state_d.wr = seg_wr_q + 1'b1;
       end
       if (grant_take && !segment_end) begin
@@ -619,10 +660,10 @@ module ptd_axi_sub_req
       end else if (grant_take || segment_end) begin
         seg_state_d.full = 1'b0;
       end
-      if (grant_take && !offer_read) begin
+      if (grant_take && !offer_q.read) begin
         open_state_d.open = !segment_closed;
         open_state_d.left = open_left_next;
-        if (write_header) open_state_d.id = write_head_q.id;
+        if (offer_q.header) open_state_d.id = offer_q.port.id;
       end
       if (pop_take) begin
         if (segment_end) begin
@@ -680,7 +721,8 @@ module ptd_axi_sub_req
       ar_queue_mismatch,
       w_queue_mismatch,
       write_head_mismatch,
-      read_head_mismatch
+      read_head_mismatch,
+      offer_mismatch
   };
 
 endmodule

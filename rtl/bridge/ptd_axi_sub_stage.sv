@@ -20,34 +20,42 @@ module ptd_axi_sub_stage
     output logic               [            2:0] reg_mismatch
 );
 
-  localparam int unsigned PTR_W = $clog2(WORDS) + 1;
+  localparam int unsigned IDX_W = $clog2(WORDS);
+  localparam int unsigned PTR_W = IDX_W + 1;
   localparam int unsigned CODE_WORDS = WIDTH / CODE_W;
+  localparam int unsigned STAGE_DEPTH = 2;
 
   typedef struct packed {
     logic [PTR_W-1:0] ptr;
-    logic             valid;
+    logic             read_valid;
   } fetch_t;
 
   fetch_t fetch_q, fetch_d;
-  logic [2:0] fetch_mismatch, queue_mismatch;
-  logic fetch_ready, load;
-  logic [WIDTH-1:0] fetch_code, fetch_fixed;
-  logic [CODE_WORDS-1:0] fetch_single, fetch_double;
+  logic [1:0] count_q, count_d;
+  logic [2:0] fetch_mismatch, count_mismatch;
+  logic read, move, load_head, load_tail;
+  logic [WIDTH-1:0] ram_code, ram_fixed, stage_tail_q;
+  logic [CODE_WORDS-1:0] ram_single, ram_double;
   /* verilator lint_off UNUSEDSIGNAL */  // the stage keeps codes, the data only yields the flags
-  logic [CODE_WORDS*QWORD_W-1:0] fetch_data;
+  logic [CODE_WORDS*QWORD_W-1:0] ram_data;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // The word at the fetch pointer waits in the queue's read register, which is read one word ahead.
-  // It moves into the stage when the stage is empty or popped, so one word per cycle comes out.
-  assign fetch_ready = fetch_q.ptr != push_ptr;
-  assign load = fetch_ready && (!fetch_q.valid || pop) && !flush;
+  // read and move from flops only
+  // The array is read at the fetch pointer and its word waits in the read register until the stage
+  // has a free entry, counted without this cycle's pop. The pop then steers only the stage, and two
+  // stage entries behind the read register still give one word per cycle.
+  assign read = fetch_q.ptr != push_ptr && (!fetch_q.read_valid || count_q < 2'(STAGE_DEPTH)) &&
+      !flush;
+  assign move = fetch_q.read_valid && count_q < 2'(STAGE_DEPTH) && !flush;
 
   always_comb begin
     if (flush) begin
       fetch_d = '0;
+      count_d = '0;
     end else begin
-      fetch_d.ptr   = fetch_q.ptr + PTR_W'(load);
-      fetch_d.valid = load || (fetch_q.valid && !pop);
+      fetch_d.ptr        = fetch_q.ptr + PTR_W'(read);
+      fetch_d.read_valid = read || (fetch_q.read_valid && !move);
+      count_d            = count_q + 2'(move) - 2'(pop);
     end
   end
 
@@ -62,39 +70,54 @@ module ptd_axi_sub_stage
       .mismatch(fetch_mismatch)
   );
 
-  ptd_axi_sub_queue #(
+  ptd_tmr_reg #(
+      .WIDTH(2)
+  ) u_count (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (1'b1),
+      .d       (count_d),
+      .q       (count_q),
+      .mismatch(count_mismatch)
+  );
+
+  // a word becomes readable the cycle after its write, so no read meets a write of its address
+  ptd_ram_2p #(
       .WORDS(WORDS),
       .WIDTH(WIDTH)
-  ) u_queue (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .push         (push),
-      .push_ptr     (push_ptr),
-      .push_code    (push_code),
-      .head_move    (load || flush),
-      .head_ptr_next(fetch_d.ptr),
-      .head_code    (fetch_code),
-      .reg_mismatch (queue_mismatch)
+  ) u_ram (
+      .clk    (clk),
+      .wr_en  (push),
+      .wr_addr(push_ptr[IDX_W-1:0]),
+      .wr_data(push_code),
+      .rd_en  (read),
+      .rd_addr(fetch_q.ptr[IDX_W-1:0]),
+      .rd_data(ram_code)
   );
 
   // correction on the way into the stage
   for (genvar q = 0; q < CODE_WORDS; q++) begin : g_check
     ptd_secded_fix u_fix (
-        .code  (fetch_code[q*CODE_W+:CODE_W]),
-        .fixed (fetch_fixed[q*CODE_W+:CODE_W]),
-        .data  (fetch_data[q*QWORD_W+:QWORD_W]),
-        .single(fetch_single[q]),
-        .double(fetch_double[q])
+        .code  (ram_code[q*CODE_W+:CODE_W]),
+        .fixed (ram_fixed[q*CODE_W+:CODE_W]),
+        .data  (ram_data[q*QWORD_W+:QWORD_W]),
+        .single(ram_single[q]),
+        .double(ram_double[q])
     );
   end
 
+  // two-entry stage
+  assign load_head = pop ? count_q == 2'd2 || move : count_q == 2'd0 && move;
+  assign load_tail = move && count_q == 2'd1 && !pop;
+
   always_ff @(posedge clk) begin
-    if (load) head_code_q <= fetch_fixed;
+    if (load_head) head_code_q <= count_q == 2'd2 ? stage_tail_q : ram_fixed;
+    if (load_tail) stage_tail_q <= ram_fixed;
   end
 
-  assign head_valid_q = fetch_q.valid;
-  assign reg_corrected = load && (|fetch_single);
-  assign reg_uncorrectable = load && (|fetch_double);
-  assign reg_mismatch = fetch_mismatch | queue_mismatch;
+  assign head_valid_q = count_q != '0;
+  assign reg_mismatch = fetch_mismatch | count_mismatch;
+  assign reg_corrected = move && (|ram_single);
+  assign reg_uncorrectable = move && (|ram_double);
 
 endmodule

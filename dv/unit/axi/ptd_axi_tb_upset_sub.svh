@@ -117,14 +117,14 @@ always @(posedge clk) begin
           s_rdata == sub_ref_rdata;
     end
     // a flipped word must enter its output stage corrected, and leave equal to the copy
-    if (u_sub.u_req.u_aw_queue.load &&
-        u_sub.u_req.u_aw_queue.fetch_code != u_sub_ref.u_req.u_aw_queue.fetch_code)
+    if (u_sub.u_req.u_aw_queue.move &&
+        u_sub.u_req.u_aw_queue.ram_code != u_sub_ref.u_req.u_aw_queue.ram_code)
       sub_flipped_beats++;
-    if (u_sub.u_req.u_ar_queue.load &&
-        u_sub.u_req.u_ar_queue.fetch_code != u_sub_ref.u_req.u_ar_queue.fetch_code)
+    if (u_sub.u_req.u_ar_queue.move &&
+        u_sub.u_req.u_ar_queue.ram_code != u_sub_ref.u_req.u_ar_queue.ram_code)
       sub_flipped_beats++;
-    if (u_sub.u_req.u_w_queue.load &&
-        u_sub.u_req.u_w_queue.fetch_code != u_sub_ref.u_req.u_w_queue.fetch_code)
+    if (u_sub.u_req.u_w_queue.move &&
+        u_sub.u_req.u_w_queue.ram_code != u_sub_ref.u_req.u_w_queue.ram_code)
       sub_flipped_beats++;
     if (req_pop) begin
       same &= {req_beat.flag, req_beat.data} == {sub_ref_beat.flag, sub_ref_beat.data};
@@ -203,9 +203,9 @@ task sub_upset_apply(input int unsigned target, input int unsigned copy,
     30: `TB_UPSET(u_sub.u_rsp.u_write_tracker.u_head, copy, bit_index)
     31: `TB_UPSET(u_sub.u_rsp.u_write_tracker.u_tail, copy, bit_index)
     32: `TB_UPSET(u_sub.u_rsp.u_read_tracker.u_drain, copy, bit_index)
-    33: `TB_UPSET(u_sub.u_req.u_aw_queue.u_queue.u_bypass, copy, bit_index)
-    34: `TB_UPSET(u_sub.u_req.u_ar_queue.u_queue.u_bypass, copy, bit_index)
-    35: `TB_UPSET(u_sub.u_req.u_w_queue.u_queue.u_bypass, copy, bit_index)
+    33: `TB_UPSET(u_sub.u_req.u_aw_queue.u_count, copy, bit_index)
+    34: `TB_UPSET(u_sub.u_req.u_ar_queue.u_count, copy, bit_index)
+    35: `TB_UPSET(u_sub.u_req.u_w_queue.u_count, copy, bit_index)
     36: `TB_UPSET(u_sub.u_rsp.u_in_queue.u_bypass, copy, bit_index)
     37: `TB_UPSET(u_sub.u_rsp.u_in_meta, copy, bit_index)
     38: `TB_UPSET(u_sub.u_loss, copy, bit_index)
@@ -269,7 +269,7 @@ end
 
 
 // payload upsets, one code word at a time
-localparam int unsigned SUB_PAYLOAD_TARGETS = 13;
+localparam int unsigned SUB_PAYLOAD_TARGETS = 10;
 localparam int unsigned SUB_PAYLOAD_ROUNDS = 8;
 localparam int unsigned SUB_PAYLOAD_WAIT = 4000;
 localparam int unsigned SUB_CORRECT_TIMEOUT = 30000;
@@ -345,71 +345,50 @@ task automatic sub_payload_flip(input int unsigned target, input int unsigned fl
       sub_pick_bits(SUB_HDR_W, flips);
       index = sub_behind_head(u_sub.u_req.u_aw_queue.fetch_q.ptr, u_sub.u_req.aw_wr_q,
                               AXI_OUTSTANDING, xorshift(rng_upset));
-      `SUB_FLIP_RAM(u_sub.u_req.u_aw_queue.u_queue, u_sub_ref.u_req.u_aw_queue.u_queue, sub_hdr_word,
-                    index)
+      `SUB_FLIP_RAM(u_sub.u_req.u_aw_queue, u_sub_ref.u_req.u_aw_queue, sub_hdr_word, index)
     end
     1: begin
       sub_pick_bits(SUB_HDR_W, flips);
-      if (u_sub.u_req.u_aw_queue.fetch_ready && !u_sub.u_req.u_aw_queue.u_queue.bypass_q)
-        `SUB_FLIP_REG(u_sub.u_req.u_aw_queue.u_queue.u_ram.g_model.rd_data_q,
-                      u_sub_ref.u_req.u_aw_queue.u_queue.u_ram.g_model.rd_data_q, sub_hdr_word)
+      if (u_sub.u_req.u_aw_queue.fetch_q.read_valid)
+        `SUB_FLIP_REG(u_sub.u_req.u_aw_queue.u_ram.g_model.rd_data_q,
+                      u_sub_ref.u_req.u_aw_queue.u_ram.g_model.rd_data_q, sub_hdr_word)
     end
     2: begin
       sub_pick_bits(SUB_HDR_W, flips);
-      if (u_sub.u_req.u_aw_queue.fetch_ready && u_sub.u_req.u_aw_queue.u_queue.bypass_q)
-        `SUB_FLIP_REG(u_sub.u_req.u_aw_queue.u_queue.bypass_code_q,
-                      u_sub_ref.u_req.u_aw_queue.u_queue.bypass_code_q, sub_hdr_word)
+      index = sub_behind_head(u_sub.u_req.u_ar_queue.fetch_q.ptr, u_sub.u_req.ar_wr_q,
+                              AXI_OUTSTANDING, xorshift(rng_upset));
+      `SUB_FLIP_RAM(u_sub.u_req.u_ar_queue, u_sub_ref.u_req.u_ar_queue, sub_hdr_word, index)
     end
     3: begin
       sub_pick_bits(SUB_HDR_W, flips);
-      index = sub_behind_head(u_sub.u_req.u_ar_queue.fetch_q.ptr, u_sub.u_req.ar_wr_q,
-                              AXI_OUTSTANDING, xorshift(rng_upset));
-      `SUB_FLIP_RAM(u_sub.u_req.u_ar_queue.u_queue, u_sub_ref.u_req.u_ar_queue.u_queue, sub_hdr_word,
-                    index)
+      if (u_sub.u_req.u_ar_queue.fetch_q.read_valid)
+        `SUB_FLIP_REG(u_sub.u_req.u_ar_queue.u_ram.g_model.rd_data_q,
+                      u_sub_ref.u_req.u_ar_queue.u_ram.g_model.rd_data_q, sub_hdr_word)
     end
     4: begin
-      sub_pick_bits(SUB_HDR_W, flips);
-      if (u_sub.u_req.u_ar_queue.fetch_ready && !u_sub.u_req.u_ar_queue.u_queue.bypass_q)
-        `SUB_FLIP_REG(u_sub.u_req.u_ar_queue.u_queue.u_ram.g_model.rd_data_q,
-                      u_sub_ref.u_req.u_ar_queue.u_queue.u_ram.g_model.rd_data_q, sub_hdr_word)
-    end
-    5: begin
-      sub_pick_bits(SUB_HDR_W, flips);
-      if (u_sub.u_req.u_ar_queue.fetch_ready && u_sub.u_req.u_ar_queue.u_queue.bypass_q)
-        `SUB_FLIP_REG(u_sub.u_req.u_ar_queue.u_queue.bypass_code_q,
-                      u_sub_ref.u_req.u_ar_queue.u_queue.bypass_code_q, sub_hdr_word)
-    end
-    6: begin
       sub_pick_bits(SUB_W_W, flips);
       index = sub_behind_head(u_sub.u_req.u_w_queue.fetch_q.ptr, u_sub.u_req.w_wr_q,
                               INGRESS_DEPTH, xorshift(rng_upset));
-      `SUB_FLIP_RAM(u_sub.u_req.u_w_queue.u_queue, u_sub_ref.u_req.u_w_queue.u_queue, sub_w_word,
-                    index)
+      `SUB_FLIP_RAM(u_sub.u_req.u_w_queue, u_sub_ref.u_req.u_w_queue, sub_w_word, index)
     end
-    7: begin
+    5: begin
       sub_pick_bits(SUB_W_W, flips);
-      if (u_sub.u_req.u_w_queue.fetch_ready && !u_sub.u_req.u_w_queue.u_queue.bypass_q)
-        `SUB_FLIP_REG(u_sub.u_req.u_w_queue.u_queue.u_ram.g_model.rd_data_q,
-                      u_sub_ref.u_req.u_w_queue.u_queue.u_ram.g_model.rd_data_q, sub_w_word)
+      if (u_sub.u_req.u_w_queue.fetch_q.read_valid)
+        `SUB_FLIP_REG(u_sub.u_req.u_w_queue.u_ram.g_model.rd_data_q,
+                      u_sub_ref.u_req.u_w_queue.u_ram.g_model.rd_data_q, sub_w_word)
     end
-    8: begin
-      sub_pick_bits(SUB_W_W, flips);
-      if (u_sub.u_req.u_w_queue.fetch_ready && u_sub.u_req.u_w_queue.u_queue.bypass_q)
-        `SUB_FLIP_REG(u_sub.u_req.u_w_queue.u_queue.bypass_code_q,
-                      u_sub_ref.u_req.u_w_queue.u_queue.bypass_code_q, sub_w_word)
-    end
-    9: begin
+    6: begin
       sub_pick_bits(SUB_W_W, flips);
       index = sub_behind_head(u_sub.u_rsp.in_rd_q, u_sub.u_rsp.in_wr_q, 2, xorshift(rng_upset));
       `SUB_FLIP_RAM(u_sub.u_rsp.u_in_queue, u_sub_ref.u_rsp.u_in_queue, sub_w_word, index)
     end
-    10: begin
+    7: begin
       sub_pick_bits(SUB_W_W, flips);
       if (u_sub.u_rsp.in_rd_q != u_sub.u_rsp.in_wr_q && !u_sub.u_rsp.u_in_queue.bypass_q)
         `SUB_FLIP_REG(u_sub.u_rsp.u_in_queue.u_ram.g_model.rd_data_q,
                       u_sub_ref.u_rsp.u_in_queue.u_ram.g_model.rd_data_q, sub_w_word)
     end
-    11: begin
+    8: begin
       sub_pick_bits(SUB_W_W, flips);
       if (u_sub.u_rsp.in_rd_q != u_sub.u_rsp.in_wr_q && u_sub.u_rsp.u_in_queue.bypass_q)
         `SUB_FLIP_REG(u_sub.u_rsp.u_in_queue.bypass_code_q,
@@ -479,7 +458,7 @@ endtask
 
 // double flips end the session, and every transaction outstanding at the cut completes
 task automatic run_sub_double();
-  int unsigned targets[3] = '{6, 3, 10};
+  int unsigned targets[3] = '{4, 2, 7};
   int unsigned fail_before, loss_cycles;
   bit done;
   txn_c open[$];
