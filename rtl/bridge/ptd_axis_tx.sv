@@ -45,7 +45,6 @@ module ptd_axis_tx
 
   typedef struct packed {
     ptr_t write;
-    ptr_t visible;
     ptr_t grant;
     ptr_t pop;
     logic ready;
@@ -109,11 +108,10 @@ module ptd_axis_tx
   logic                                                 stage_load_tail;
 
   // offer
-  ptr_t                                                 offer_avail;
-  logic           [         WINDOW-1:0]                 offer_last;
-  logic                                                 offer_found;
-  logic           [       WINDOW_W-1:0]                 offer_pos;
-  logic           [         ADDR_W-1:0]                 offer_eop_addr;
+  ptr_t           [                1:0]                 window_base;
+  txc_offer_t     [                1:0]                 window_offer;
+  txc_offer_t                                           offer_q;
+  txc_offer_t                                           offer_d;
   logic                                                 offer_mid_q;
   logic                                                 grant_ends_packet;
   ecc_event_t                                           ecc_event_q;
@@ -127,6 +125,7 @@ module ptd_axis_tx
   logic           [                2:0]                 fetch_mismatch;
   logic           [                2:0]                 event_mismatch;
   logic           [                2:0]                 offer_mismatch;
+  logic           [                2:0]                 mid_mismatch;
 
   // keep rule and kept bytes
   always_comb begin
@@ -176,7 +175,7 @@ module ptd_axis_tx
   // has been issued, so a granted beat is always in the output stage by the cycle it can be popped.
   assign write_ptr_next = pointer_q.write + ptr_t'(in_store);
   assign pop_ptr_next = pointer_q.pop + ptr_t'(pk_br_pop);
-  assign fill_next = write_ptr_next - pop_ptr_next;
+  assign fill_next = write_ptr_next - pointer_q.pop;
 
   // the grant selects the sum last, so the round robin of the other channels meets no adder
   assign grant_ptr_next = pointer_q.grant + ptr_t'(ta_br_grant_len);
@@ -186,11 +185,11 @@ module ptd_axis_tx
       pointer_next       = '0;
       pointer_next.ready = 1'b1;
     end else begin
-      pointer_next.write   = write_ptr_next;
-      pointer_next.visible = pointer_q.write;
-      pointer_next.pop     = pop_ptr_next;
-      pointer_next.ready   = fill_next < ptr_t'(DEPTH);
-      pointer_next.grant   = ta_br_grant ? grant_ptr_next : pointer_q.grant;
+      pointer_next.write = write_ptr_next;
+      pointer_next.pop   = pop_ptr_next;
+      // the pop only selects between two compares
+      pointer_next.ready = pk_br_pop ? fill_next <= ptr_t'(DEPTH) : fill_next < ptr_t'(DEPTH);
+      pointer_next.grant = ta_br_grant ? grant_ptr_next : pointer_q.grant;
     end
   end
 
@@ -338,54 +337,100 @@ module ptd_axis_tx
   assign br_reg_uncorrectable = ecc_event_q.uncorrectable;
   assign br_fsm_loss          = ecc_event_q.uncorrectable;
 
-  // offer window
-  assign offer_avail          = pointer_q.visible - pointer_q.grant;
+  // offer, formed one cycle ahead into u_offer_reg
+  // Without a grant the window starts at the grant pointer. A grant of every held beat moves it to
+  // the first beat past the offer, which is known before the grant, and a shorter grant keeps the
+  // end mark and only shortens the held count. The grant therefore only selects among three values
+  // formed from flops. The write pointer stands for the visible one, so the offer still trails the
+  // write pointer by one cycle.
+  assign window_base[0]       = pointer_q.grant;
+  assign window_base[1]       = pointer_q.grant + ptr_t'(offer_q.held);
 
-  always_comb begin
-    for (int i = 0; i < WINDOW; i++) begin
-      offer_last[i] = (ptr_t'(i) < offer_avail) &&
-          beat_last_q[ADDR_W'(pointer_q.grant[ADDR_W-1:0] + ADDR_W'(i))];
-    end
-    offer_found = |offer_last;
-    offer_pos   = '0;
-    for (int i = WINDOW - 1; i >= 0; i--) begin
-      if (offer_last[i]) begin
-        offer_pos = WINDOW_W'(i);
+  for (genvar w = 0; w < 2; w++) begin : g_window
+    ptr_t                avail;
+    logic [  WINDOW-1:0] last;
+    logic                found;
+    logic [WINDOW_W-1:0] pos;
+    logic [  ADDR_W-1:0] eop_addr;
+
+    assign avail = pointer_q.write - window_base[w];
+
+    always_comb begin
+      for (int i = 0; i < WINDOW; i++) begin
+        last[i] = (ptr_t'(i) < avail) &&
+            beat_last_q[ADDR_W'(window_base[w][ADDR_W-1:0] + ADDR_W'(i))];
+      end
+      found = |last;
+      pos   = '0;
+      for (int i = WINDOW - 1; i >= 0; i--) begin
+        if (last[i]) begin
+          pos = WINDOW_W'(i);
+        end
       end
     end
-  end
 
-  assign offer_eop_addr = pointer_q.grant[ADDR_W-1:0] + ADDR_W'(offer_pos);
+    assign eop_addr = window_base[w][ADDR_W-1:0] + ADDR_W'(pos);
+
+    always_comb begin
+      window_offer[w] = '0;
+      if (found) begin
+        window_offer[w].held = SEG_LEN_W'(pos) + 1'b1;
+      end else if (avail >= ptr_t'(WINDOW)) begin
+        window_offer[w].held = SEG_LEN_W'(WINDOW);
+      end else begin
+        window_offer[w].held = SEG_LEN_W'(avail);
+      end
+      window_offer[w].eop_held   = found;
+      window_offer[w].last_bytes = found ? beat_bytes_q[eop_addr] : '0;
+    end
+  end
 
   always_comb begin
-    br_ta_offer = '0;
-    if (offer_found) begin
-      br_ta_offer.held = SEG_LEN_W'(offer_pos) + 1'b1;
-    end else if (offer_avail >= ptr_t'(WINDOW)) begin
-      br_ta_offer.held = SEG_LEN_W'(WINDOW);
-    end else begin
-      br_ta_offer.held = SEG_LEN_W'(offer_avail);
+    offer_d = window_offer[0];
+    if (fsm_cut) begin
+      offer_d = '0;
+    end else if (ta_br_grant) begin
+      if (ta_br_grant_len == offer_q.held) begin
+        offer_d = window_offer[1];
+      end else begin
+        offer_d = offer_q;
+        offer_d.held = offer_q.held - ta_br_grant_len;
+      end
     end
-    br_ta_offer.eop_held   = offer_found;
-    br_ta_offer.sop        = !offer_mid_q;
-    br_ta_offer.last_bytes = offer_found ? beat_bytes_q[offer_eop_addr] : '0;
+    offer_d.sop = 1'b0;
   end
 
+  ptd_tmr_reg #(
+      .WIDTH($bits(txc_offer_t))
+  ) u_offer_reg (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (1'b1),
+      .d       (offer_d),
+      .q       (offer_q),
+      .mismatch(offer_mismatch)
+  );
+
   // packet position of the next grant
-  assign grant_ends_packet = offer_found && (ta_br_grant_len == br_ta_offer.held);
+  assign grant_ends_packet = offer_q.eop_held && (ta_br_grant_len == offer_q.held);
 
   ptd_tmr_reg #(
       .WIDTH(1)
-  ) u_offer_reg (
+  ) u_mid_reg (
       .clk     (clk),
       .rst_n   (rst_n),
       .en      (fsm_cut || ta_br_grant),
       .d       (!fsm_cut && !grant_ends_packet),
       .q       (offer_mid_q),
-      .mismatch(offer_mismatch)
+      .mismatch(mid_mismatch)
   );
 
+  always_comb begin
+    br_ta_offer     = offer_q;
+    br_ta_offer.sop = !offer_mid_q;
+  end
+
   assign br_reg_mismatch = |{input_mismatch, pointer_mismatch, last_mismatch, bytes_mismatch,
-      fetch_mismatch, event_mismatch, offer_mismatch};
+      fetch_mismatch, event_mismatch, offer_mismatch, mid_mismatch};
 
 endmodule

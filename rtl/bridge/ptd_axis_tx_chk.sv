@@ -20,7 +20,6 @@ module ptd_axis_tx_chk
     input logic                              br_reg_uncorrectable,
     input logic                              br_fsm_loss,
     input logic        [          PTR_W-1:0] write_ptr_q,
-    input logic        [          PTR_W-1:0] visible_ptr_q,
     input logic        [          PTR_W-1:0] grant_ptr_q,
     input logic        [          PTR_W-1:0] fetch_ptr_q,
     input logic        [          PTR_W-1:0] pop_ptr_q,
@@ -114,10 +113,12 @@ module ptd_axis_tx_chk
   else $error("ptd_axis_tx: committed beat not ready in the output stage");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      fill <= PTR_W'(DEPTH) && committed <= fill &&
-      (visible_ptr_q - grant_ptr_q) <= (write_ptr_q - grant_ptr_q) &&
-      (fetch_ptr_q - pop_ptr_q) <= fill)
+      fill <= PTR_W'(DEPTH) && committed <= fill && (fetch_ptr_q - pop_ptr_q) <= fill)
   else $error("ptd_axis_tx: buffer pointers out of order");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      PTR_W'(br_ta_offer.held) <= write_ptr_q - grant_ptr_q)
+  else $error("ptd_axis_tx: offer holds beats that were not written");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       (fetch_ptr_q - pop_ptr_q) == PTR_W'(stage_count_q) + PTR_W'(ram_rd_valid_q))
@@ -184,7 +185,6 @@ bind ptd_axis_tx ptd_axis_tx_chk #(
     .br_reg_uncorrectable(br_reg_uncorrectable),
     .br_fsm_loss         (br_fsm_loss),
     .write_ptr_q         (pointer_q.write),
-    .visible_ptr_q       (pointer_q.visible),
     .grant_ptr_q         (pointer_q.grant),
     .fetch_ptr_q         (fetch_q.fetch),
     .pop_ptr_q           (pointer_q.pop),
