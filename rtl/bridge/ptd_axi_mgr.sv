@@ -72,7 +72,6 @@ module ptd_axi_mgr
   localparam int unsigned TRACK_W = $clog2(AXI_OUTSTANDING + 1);
   localparam int unsigned BURST_W = 9;
   localparam int unsigned RSP_DEPTH = INGRESS_DEPTH;
-  localparam int unsigned RSP_USED_W = $clog2(RSP_DEPTH + 1);
   localparam int unsigned HDR_WORDS = 2;
   localparam int unsigned FLAG_USED_W = AXI_STRB_W + 3;
   localparam int unsigned DATA_CODE_W = QWORDS_PER_BEAT * CODE_W;
@@ -152,7 +151,7 @@ module ptd_axi_mgr
   logic ar_load, aw_load, w_load, fill_load;
   logic r_take, b_take, r_orphan, b_orphan, r_done;
   rsp_port_t rsp_port_q, rsp_port_d;
-  logic [RSP_USED_W-1:0] rsp_used_next;
+  logic rsp_room_next;
 
   // upset reports
   logic [2:0] ar_valid_mismatch, aw_valid_mismatch, w_port_mismatch;
@@ -416,7 +415,7 @@ module ptd_axi_mgr
     end
     rsp_port_d.rready = 1'b0;
     rsp_port_d.bready = 1'b0;
-    if (rsp_used_next < RSP_USED_W'(RSP_DEPTH)) begin
+    if (rsp_room_next) begin
       if (rsp_port_q.select_r) begin
         rsp_port_d.rready = !((r_take || !m_axi_rvalid) && m_axi_bvalid);
         rsp_port_d.bready = (r_take || !m_axi_rvalid) && m_axi_bvalid;
@@ -453,7 +452,7 @@ module ptd_axi_mgr
       .push_data        (m_axi_rdata),
       .push_resp        (b_take ? m_axi_bresp : m_axi_rresp),
       .push_last        (m_axi_rlast),
-      .used_next        (rsp_used_next),
+      .room_next        (rsp_room_next),
       .br_ta_offer      (br_ta_offer),
       .br_pk_beat       (br_pk_beat),
       .ta_br_grant      (ta_br_grant),

@@ -3,32 +3,33 @@ module ptd_axi_mgr_rsp
 #(
     parameter int unsigned DEPTH = INGRESS_DEPTH
 ) (
-    input  logic                                     clk,
-    input  ptd_pkg::rst_tree_t                       rst_n,
+    input  logic                                clk,
+    input  ptd_pkg::rst_tree_t                  rst_n,
     // fabric responses
-    input  logic                                     push_valid,
-    input  logic                                     push_b,
-    input  logic               [       AXI_ID_W-1:0] push_id,
-    input  logic               [     AXI_DATA_W-1:0] push_data,
-    input  logic               [                1:0] push_resp,
-    input  logic                                     push_last,
-    output logic               [$clog2(DEPTH+1)-1:0] used_next,
+    input  logic                                push_valid,
+    input  logic                                push_b,
+    input  logic               [  AXI_ID_W-1:0] push_id,
+    input  logic               [AXI_DATA_W-1:0] push_data,
+    input  logic               [           1:0] push_resp,
+    input  logic                                push_last,
+    output logic                                room_next,
     // outgoing channel port
-    output txc_offer_t                               br_ta_offer,
-    output txc_beat_t                                br_pk_beat,
-    input  logic                                     ta_br_grant,
-    input  logic               [      SEG_LEN_W-1:0] ta_br_grant_len,
-    input  logic                                     pk_br_pop,
+    output txc_offer_t                          br_ta_offer,
+    output txc_beat_t                           br_pk_beat,
+    input  logic                                ta_br_grant,
+    input  logic               [ SEG_LEN_W-1:0] ta_br_grant_len,
+    input  logic                                pk_br_pop,
     // control
-    input  logic                                     fsm_cut,
-    output logic                                     reg_corrected,
-    output logic                                     reg_uncorrectable,
-    output logic                                     reg_loss,
-    output logic                                     reg_mismatch
+    input  logic                                fsm_cut,
+    output logic                                reg_corrected,
+    output logic                                reg_uncorrectable,
+    output logic                                reg_loss,
+    output logic                                reg_mismatch
 );
 
   localparam int unsigned IDX_W = $clog2(DEPTH);
   localparam int unsigned LOOK = MAX_SEG_BEATS + 1;
+  localparam int unsigned IDS = 1 << AXI_ID_W;
   localparam logic [BYTE_CNT_W-1:0] FULL_BEAT = '1;
   localparam int unsigned RESP_W = 2;
   localparam int unsigned DATA_CODE_W = QWORDS_PER_BEAT * CODE_W;
@@ -49,7 +50,6 @@ module ptd_axi_mgr_rsp
 
   typedef struct packed {
     logic [IDX_W:0] wr;
-    logic [IDX_W:0] visible;
     logic [IDX_W:0] commit;
     logic [IDX_W:0] rd;
   } queue_t;
@@ -74,27 +74,21 @@ module ptd_axi_mgr_rsp
     beat_code_t             data;
   } stage_t;
 
-  typedef struct packed {
-    logic                open;
-    logic [AXI_ID_W-1:0] id;
-  } packet_t;
-
   meta_t [DEPTH-1:0] meta_q, meta_d;
   queue_t queue_q, queue_d;
-  packet_t packet_q, packet_d;
+  logic [IDS-1:0] open_q, open_d;
+  txc_offer_t offer_q, offer_d;
   fetch_t fetch_q, fetch_d;
   ecc_t ecc_q, ecc_d;
-  logic queue_en, packet_en, meta_en;
-  logic [2:0] queue_mismatch, packet_mismatch, meta_mismatch, fetch_mismatch, ecc_mismatch;
-  logic  [  IDX_W:0] avail;
+  logic queue_en, open_en, meta_en;
+  logic [2:0] queue_mismatch, open_mismatch, offer_mismatch, meta_mismatch, fetch_mismatch;
+  logic [2:0] ecc_mismatch;
+  logic [IDX_W:0] used_base;
 
-  meta_t [DEPTH-1:0] ahead;
-  logic [LOOK-1:0] avail_above, in_run;
-  logic [MAX_SEG_BEATS-1:0] held_mask, held_edge, run_stop, run_break;
-  logic [SEG_LEN_W-1:0] held;
-  logic run_end;
+  logic [1:0][IDX_W:0] window_base;
+  txc_offer_t [1:0] window_offer;
   /* verilator lint_off UNUSEDSIGNAL */  // the chain mark is used only by run detection
-  meta_t head_meta, tail_meta;
+  meta_t tail_meta;
   /* verilator lint_on UNUSEDSIGNAL */
   logic push_chained;
 
@@ -117,81 +111,129 @@ module ptd_axi_mgr_rsp
 
   assign grant_take = ta_br_grant && !fsm_cut;
   assign pop_take = pk_br_pop && !fsm_cut;
-  assign avail = queue_q.visible - queue_q.commit;
 
-  // Rotate the entries by the bits of the commit pointer rather than index them with commit+j, so
-  // no adder sits ahead of the lookup.
-  always_comb begin
-    meta_t [DEPTH-1:0] turned;
-    ahead = meta_q;
-    for (int b = 0; b < IDX_W; b++) begin
-      for (int i = 0; i < DEPTH; i++) begin
-        turned[i] = ahead[(i+(1<<b))%DEPTH];
+  // offer, formed one cycle ahead into u_offer
+  // Without a grant the window starts at the commit pointer. A grant of every held beat moves it
+  // to the first beat past the offer, which is known before the grant, and a shorter grant only
+  // shortens the held count. The grant therefore selects among three values formed from flops.
+  // The write pointer stands for the visible one, so the offer still trails it by one cycle.
+  assign window_base[0] = queue_q.commit;
+  assign window_base[1] = queue_q.commit + (IDX_W + 1)'(offer_q.held);
+
+  for (genvar w = 0; w < 2; w++) begin : g_window
+    logic  [  IDX_W:0] avail;
+    meta_t [DEPTH-1:0] ahead;
+    logic [LOOK-1:0] avail_above, in_run;
+    logic [MAX_SEG_BEATS-1:0] held_edge, run_stop, run_break;
+    logic [SEG_LEN_W-1:0] held;
+    logic run_end, open;
+
+    assign avail = queue_q.wr - window_base[w];
+
+    // Rotate the entries by the bits of the base rather than index them with base+j, so no adder
+    // sits ahead of the lookup.
+    always_comb begin
+      meta_t [DEPTH-1:0] turned;
+      ahead = meta_q;
+      for (int b = 0; b < IDX_W; b++) begin
+        for (int i = 0; i < DEPTH; i++) begin
+          turned[i] = ahead[(i+(1<<b))%DEPTH];
+        end
+        if (window_base[w][b]) ahead = turned;
       end
-      if (queue_q.commit[b]) ahead = turned;
     end
-  end
 
-  assign head_meta = ahead[0];
+    // run detection over the uncommitted head
+    always_comb begin
+      logic start, chain;
+      for (int j = 0; j < LOOK; j++) begin
+        avail_above[j] = avail > (IDX_W + 1)'(j);
+      end
+      start = avail_above[0] && !ahead[0].is_b;
+      chain = 1'b1;
+      in_run[0] = start;
+      for (int j = 1; j < LOOK; j++) begin
+        chain = chain && ahead[j].chained;
+        in_run[j] = start && avail_above[j] && chain;
+      end
+    end
 
-  // run detection over the uncommitted head
-  always_comb begin
-    logic start, chain;
-    for (int j = 0; j < LOOK; j++) begin
-      avail_above[j] = avail > (IDX_W + 1)'(j);
-    end
-    start = avail_above[0] && !head_meta.is_b;
-    chain = 1'b1;
-    in_run[0] = start;
-    for (int j = 1; j < LOOK; j++) begin
-      chain = chain && ahead[j].chained;
-      in_run[j] = start && avail_above[j] && chain;
-    end
-  end
-
-  // A run ends at RLAST or where the next held beat belongs to another burst. Held beats are
-  // formed as a mask and counted, which keeps the run length out of the offer path.
-  always_comb begin
-    for (int j = 0; j < MAX_SEG_BEATS; j++) begin
-      run_stop[j]  = in_run[j] && !in_run[j+1] && ahead[j].last;
-      run_break[j] = in_run[j] && avail_above[j+1] && !ahead[j+1].chained;
-      // Keep back the newest beat of a run that can still grow. A grant of every held beat would
-      // leave the end mark without a beat to go on if the run then stops.
-      held_mask[j] = in_run[j+1] || run_stop[j] || run_break[j];
-    end
-    run_end = |{run_stop, run_break};
-    held_edge = held_mask & ~(held_mask >> 1);
-    held = '0;
-    for (int j = 0; j < MAX_SEG_BEATS; j++) begin
-      held = held | ({SEG_LEN_W{held_edge[j]}} & SEG_LEN_W'(j + 1));
-    end
-  end
-
-  always_comb begin
-    br_ta_offer = '0;
-    br_ta_offer.last_bytes = FULL_BEAT;
-    br_ta_offer.id = head_meta.id;
-    if (ecc_q.lost) begin
-      br_ta_offer.held = '0;
-    end else if (avail != '0 && head_meta.is_b) begin
-      br_ta_offer.held = SEG_LEN_W'(1);
-      br_ta_offer.eop_held = 1'b1;
-      br_ta_offer.sop = 1'b1;
-      br_ta_offer.kind = KIND_WRITE;
-    end else if (avail != '0) begin
-      br_ta_offer.held = held;
-      br_ta_offer.eop_held = run_end;
-      br_ta_offer.sop = !(packet_q.open && packet_q.id == head_meta.id);
-      br_ta_offer.kind = KIND_READ;
-      // a run broken before RLAST carries last=0 in an explicit flag
+    // Every beat of the run is held, the newest included. A run ends at RLAST or where the next
+    // held beat belongs to another burst, and the held count is taken from the edge of the mask.
+    always_comb begin
       for (int j = 0; j < MAX_SEG_BEATS; j++) begin
-        br_ta_offer.flag_mask[j] = (held_mask[j] && ahead[j].flagged) ||
-            (run_break[j] && !ahead[j].last);
+        run_stop[j]  = in_run[j] && ahead[j].last;
+        run_break[j] = in_run[j] && avail_above[j+1] && !ahead[j+1].chained;
+      end
+      run_end = |{run_stop, run_break};
+      held_edge = in_run[MAX_SEG_BEATS-1:0] & ~(in_run[MAX_SEG_BEATS:1]);
+      held = in_run[MAX_SEG_BEATS-1] ? SEG_LEN_W'(MAX_SEG_BEATS) : '0;
+      for (int j = 0; j < MAX_SEG_BEATS - 1; j++) begin
+        held = held | ({SEG_LEN_W{held_edge[j]}} & SEG_LEN_W'(j + 1));
+      end
+    end
+
+    // the packet of the id is still open, counting the whole grant of this cycle for the second
+    always_comb begin
+      open = open_q[ahead[0].id];
+      if (w == 1 && offer_q.kind == KIND_READ && offer_q.id == ahead[0].id) begin
+        open = !offer_q.eop_held;
+      end
+    end
+
+    always_comb begin
+      window_offer[w] = '0;
+      window_offer[w].last_bytes = FULL_BEAT;
+      window_offer[w].id = ahead[0].id;
+      if (avail_above[0] && ahead[0].is_b) begin
+        window_offer[w].held = SEG_LEN_W'(1);
+        window_offer[w].eop_held = 1'b1;
+        window_offer[w].sop = 1'b1;
+        window_offer[w].kind = KIND_WRITE;
+      end else if (avail_above[0]) begin
+        window_offer[w].held = held;
+        window_offer[w].eop_held = run_end;
+        window_offer[w].sop = !open;
+        window_offer[w].kind = KIND_READ;
+        // a run broken before RLAST carries last=0 in an explicit flag
+        for (int j = 0; j < MAX_SEG_BEATS; j++) begin
+          window_offer[w].flag_mask[j] = in_run[j] && (ahead[j].flagged ||
+              (run_break[j] && !ahead[j].last));
+        end
       end
     end
   end
 
-  assign seg_eop = br_ta_offer.eop_held && ta_br_grant_len == br_ta_offer.held;
+  // an uncorrectable word stops the offer until the cut
+  always_comb begin
+    offer_d = window_offer[0];
+    if (fsm_cut || ecc_d.lost) begin
+      offer_d = '0;
+    end else if (ta_br_grant) begin
+      if (ta_br_grant_len == offer_q.held) begin
+        offer_d = window_offer[1];
+      end else begin
+        offer_d = offer_q;
+        offer_d.held = offer_q.held - ta_br_grant_len;
+        offer_d.flag_mask = offer_q.flag_mask >> ta_br_grant_len;
+        offer_d.sop = 1'b0;
+      end
+    end
+  end
+
+  ptd_tmr_reg #(
+      .WIDTH($bits(txc_offer_t))
+  ) u_offer (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (1'b1),
+      .d       (offer_d),
+      .q       (offer_q),
+      .mismatch(offer_mismatch)
+  );
+
+  assign br_ta_offer = offer_q;
+  assign seg_eop = offer_q.eop_held && ta_br_grant_len == offer_q.held;
 
   // the flag gets back its known bits
   always_comb begin
@@ -202,35 +244,35 @@ module ptd_axi_mgr_rsp
     br_pk_beat.flag = {stage_head_q.flag_check, QWORD_W'(pop_flag)};
   end
 
+  // room for a push in the next cycle, the pop only selects between two compares
   always_comb begin
-    used_next = queue_q.wr - queue_q.rd;
-    if (push_valid) used_next = used_next + 1'b1;
-    if (pop_take) used_next = used_next - 1'b1;
-    if (fsm_cut) used_next = '0;
+    used_base = queue_q.wr - queue_q.rd;
+    if (push_valid) used_base = used_base + 1'b1;
+    room_next = pop_take ? used_base <= (IDX_W + 1)'(DEPTH) : used_base < (IDX_W + 1)'(DEPTH);
+    if (fsm_cut) room_next = 1'b1;
   end
 
-  // queue pointers and open packet
+  // queue pointers and open packets
   always_comb begin
-    queue_d  = queue_q;
-    packet_d = packet_q;
+    queue_d = queue_q;
+    open_d  = open_q;
     if (fsm_cut) begin
       queue_d = '0;
-      packet_d.open = 1'b0;
+      open_d  = '0;
     end else begin
       if (push_valid) queue_d.wr = queue_q.wr + 1'b1;
-      queue_d.visible = queue_q.wr;
       if (pop_take) queue_d.rd = queue_q.rd + 1'b1;
       if (grant_take) begin
         queue_d.commit = queue_q.commit + (IDX_W + 1)'(ta_br_grant_len);
-        packet_d.open = !head_meta.is_b && !seg_eop;
-        packet_d.id = head_meta.id;
+      end
+      if (grant_take && offer_q.kind == KIND_READ) begin
+        open_d[offer_q.id] = !seg_eop;
       end
     end
   end
 
-  assign queue_en = fsm_cut || push_valid || pop_take || grant_take ||
-      queue_q.visible != queue_q.wr;
-  assign packet_en = fsm_cut || grant_take;
+  assign queue_en = fsm_cut || push_valid || pop_take || grant_take;
+  assign open_en  = fsm_cut || grant_take;
 
   ptd_tmr_reg #(
       .WIDTH($bits(queue_t))
@@ -244,16 +286,15 @@ module ptd_axi_mgr_rsp
   );
 
   ptd_tmr_reg #(
-      .WIDTH($bits(packet_t))
-  ) u_packet (
+      .WIDTH(IDS)
+  ) u_open (
       .clk     (clk),
       .rst_n   (rst_n),
-      .en      (packet_en),
-      .d       (packet_d),
-      .q       (packet_q),
-      .mismatch(packet_mismatch)
+      .en      (open_en),
+      .d       (open_d),
+      .q       (open_q),
+      .mismatch(open_mismatch)
   );
-
 
   // An R beat that continues the run of the entry before it is marked when it is written, which
   // keeps the id compares out of the offer path. The mark of the first entry after a cut is never
@@ -413,7 +454,7 @@ module ptd_axi_mgr_rsp
   assign reg_corrected = ecc_q.corrected;
   assign reg_uncorrectable = ecc_q.uncorrectable;
   assign reg_loss = ecc_q.loss;
-  assign reg_mismatch = |{queue_mismatch, packet_mismatch, meta_mismatch, fetch_mismatch,
-      ecc_mismatch};
+  assign reg_mismatch = |{queue_mismatch, open_mismatch, offer_mismatch, meta_mismatch,
+      fetch_mismatch, ecc_mismatch};
 
 endmodule

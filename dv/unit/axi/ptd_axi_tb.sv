@@ -1264,6 +1264,7 @@ module ptd_axi_tb;
         "o": run_order();
         "t": run_rate();
         "e": run_mgr_runs();
+        "g": run_mgr_ingress();
         "m": run_mgr_upset();
         "x": run_mgr_ecc(1'b0);
         "y": run_mgr_ecc(1'b1);

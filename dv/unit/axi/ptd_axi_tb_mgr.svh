@@ -111,44 +111,70 @@
     end
   end
 
-  // response packets offered by the manager
+  // response packets offered by the manager, against the runs the fabric model sent
+  // A packet is open from its sop to its eop, per id. An eop must fall on the end of a run, which
+  // is RLAST or the last beat before the fabric switched to another id, and the segment that holds
+  // RLAST must end with it and carry eop. A run end that no eop marks leaves the packet open, and
+  // the next segment of that id continues it.
   bit run_open[IDS];
-  int unsigned run_seg_beats[IDS];
+  int unsigned run_pos[IDS];
+  int unsigned run_last_pos[IDS];
+  int unsigned run_ends[IDS][$];
   int unsigned run_beats = 0;
   int unsigned rsp_packets = 0, rsp_segments = 0, run_packets = 0;
+  int unsigned run_late_ends = 0, run_held_breaks = 0, run_eighth_last = 0;
 
   always @(posedge clk) begin
     if (fsm_cut) begin
-      for (int i = 0; i < id_count; i++) begin
+      for (int i = 0; i < IDS; i++) begin
         run_open[i] = 1'b0;
-        run_seg_beats[i] = 0;
+        run_pos[i] = 0;
+        run_last_pos[i] = 0;
+        run_ends[i].delete();
       end
     end else if (rst_n && rsp_grant && rsp_offer.kind == KIND_READ) begin
-      bit eop;
+      bit eop, at_end;
+      int unsigned id, after;
+      id = rsp_offer.id;
       eop = rsp_offer.eop_held && rsp_grant_len == rsp_offer.held;
-      if (rsp_offer.sop == run_open[rsp_offer.id])
+      if (rsp_offer.sop == run_open[id])
         fail($sformatf(
              "R segment of id %0d has sop %0d while its packet is %s",
-             rsp_offer.id,
+             id,
              rsp_offer.sop,
-             run_open[rsp_offer.id] ? "open" : "closed"
+             run_open[id] ? "open" : "closed"
              ));
-      run_seg_beats[rsp_offer.id] += rsp_grant_len;
-      run_open[rsp_offer.id] = !eop;
+      after = run_pos[id] + rsp_grant_len;
+      at_end = 1'b0;
+      foreach (run_ends[id][k]) if (run_ends[id][k] == after) at_end = 1'b1;
+      if (run_beats != 0) begin
+        if (run_last_pos[id] != 0 && after >= run_last_pos[id] &&
+            (after != run_last_pos[id] || !eop))
+          fail($sformatf(
+               "R segment of id %0d ends at beat %0d with eop %0d, RLAST is beat %0d",
+               id,
+               after,
+               eop,
+               run_last_pos[id]
+               ));
+        if (eop && after != run_last_pos[id] && !at_end)
+          fail($sformatf("R packet of id %0d ends at beat %0d, inside a run", id, after));
+        if (at_end && !eop) run_late_ends++;
+        if (at_end && eop) run_held_breaks++;
+        if (eop && after == run_last_pos[id] && rsp_grant_len == SEG_LEN_W'(MAX_SEG_BEATS))
+          run_eighth_last++;
+      end
+      run_open[id] = !eop;
+      if (run_beats != 0) run_pos[id] = after;
       rsp_segments++;
       if (eop) begin
-        if (run_beats != 0) begin
-          if (run_seg_beats[rsp_offer.id] != run_beats)
-            fail($sformatf(
-                 "R packet of id %0d has %0d beats, the run had %0d",
-                 rsp_offer.id,
-                 run_seg_beats[rsp_offer.id],
-                 run_beats
-                 ));
-          run_packets++;
-        end
-        run_seg_beats[rsp_offer.id] = 0;
         rsp_packets++;
+        if (run_beats != 0) run_packets++;
+      end
+      if (run_last_pos[id] != 0 && after == run_last_pos[id]) begin
+        run_pos[id] = 0;
+        run_last_pos[id] = 0;
+        run_ends[id].delete();
       end
     end
   end
@@ -190,7 +216,10 @@
           found = run_ready(other);
         end
         if (found) begin
-          if (mem_r[run_id].size() > 0 && mem_r[run_id][0].beat != 0) run_stops++;
+          if (mem_r[run_id].size() > 0 && mem_r[run_id][0].beat != 0) begin
+            run_stops++;
+            run_ends[run_id].push_back(mem_r[run_id][0].beat);
+          end
           run_id = other;
           run_count = 0;
         end else if (run_ready(run_id) && mem_r[run_id][0].beat == 0) begin
@@ -205,6 +234,7 @@
         run_data = r.data[r.beat];
         run_resp = page_resp(r.page, 1'b0, r.beat);
         run_last = r.beat == r.shape.len;
+        if (run_last) run_last_pos[run_id] = r.shape.len + 1;
       end
     end
   end
@@ -228,9 +258,37 @@
     return t;
   endfunction
 
-  // R runs that stop after a multiple of the segment
-  task automatic run_mgr_runs();
-    int unsigned lengths[6] = '{8, 16, 24, 32, 40, 64};
+  // two bursts of beats_each, sent in runs of run_length that alternate between their ids
+  task automatic run_pair(int unsigned run_length, int unsigned beats_each, int unsigned page);
+    int unsigned runs, packets_before, stops_before;
+    runs = (beats_each + run_length - 1) / run_length;
+    for (int i = 0; i < IDS; i++) begin
+      run_pos[i] = 0;
+      run_last_pos[i] = 0;
+      run_ends[i].delete();
+    end
+    run_beats = run_length;
+    run_id = 0;
+    run_count = 0;
+    packets_before = run_packets;
+    stops_before = run_stops;
+    issue(make_run_read(1, page, beats_each));
+    issue(make_run_read(2, page + 1, beats_each));
+    wait_quiet();
+    if (run_stops - stops_before != 2 * runs - 2 || run_packets - packets_before < 2 ||
+        run_packets - packets_before > 2 * runs) begin
+      fail($sformatf(
+           "runs of %0d: %0d packets and %0d stops, expected 2 to %0d packets and %0d stops",
+           run_length,
+           run_packets - packets_before,
+           run_stops - stops_before,
+           2 * runs,
+           2 * runs - 2
+           ));
+    end
+  endtask
+
+  task automatic run_force_fabric();
     grant_rate = 100;
     pop_rate   = 100;
     force m_rvalid = run_valid;
@@ -238,27 +296,25 @@
     force m_rdata = run_data;
     force m_rresp = run_resp;
     force m_rlast = run_last;
+  endtask
+
+  task automatic run_release_fabric();
+    run_beats = 0;
+    release m_rvalid;
+    release m_rid;
+    release m_rdata;
+    release m_rresp;
+    release m_rlast;
+    grant_rate = 70;
+    pop_rate   = 80;
+  endtask
+
+  // R runs that stop after a multiple of the segment
+  task automatic run_mgr_runs();
+    int unsigned lengths[6] = '{8, 16, 24, 32, 40, 64};
+    run_force_fabric();
     foreach (lengths[k]) begin
-      int unsigned runs, packets_before, stops_before;
-      runs = 128 / lengths[k] < 3 ? 128 / lengths[k] : 3;
-      run_beats = lengths[k];
-      run_id = 0;
-      run_count = 0;
-      packets_before = run_packets;
-      stops_before = run_stops;
-      issue(make_run_read(1, 5, runs * lengths[k]));
-      issue(make_run_read(2, 6, runs * lengths[k]));
-      wait_quiet();
-      if (run_packets - packets_before != 2 * runs || run_stops - stops_before != 2 * runs - 2) begin
-        fail($sformatf(
-             "runs of %0d: %0d packets and %0d stops, expected %0d and %0d",
-             lengths[k],
-             run_packets - packets_before,
-             run_stops - stops_before,
-             2 * runs,
-             2 * runs - 2
-             ));
-      end
+      run_pair(lengths[k], (128 / lengths[k] < 3 ? 128 / lengths[k] : 3) * lengths[k], 5);
     end
 
     // one burst at full rate leaves the bridge without a gap
@@ -275,20 +331,32 @@
       fail($sformatf(
            "64 beats popped as %0d in %0d cycles", run_pops, run_last_pop - run_first_pop + 1));
     end
-    run_beats = 0;
-    release m_rvalid;
-    release m_rid;
-    release m_rdata;
-    release m_rresp;
-    release m_rlast;
-    grant_rate = 70;
-    pop_rate   = 80;
+    run_release_fabric();
     $display("run case done at cycle %0d, %0d run packets, %0d stops", cycle, run_packets,
              run_stops);
   endtask
 
+  // Ingress runs: ends that arrive after the last beat of their run was granted, runs broken by
+  // the other id while their beats are still held, and RLAST on the eighth beat of a segment.
+  task automatic run_mgr_ingress();
+    int unsigned lengths[8] = '{8, 5, 16, 3, 12, 1, 9, 24};
+    int unsigned rates[2] = '{100, 40};
+    foreach (rates[r]) begin
+      run_force_fabric();
+      grant_rate = rates[r];
+      foreach (lengths[k]) run_pair(lengths[k], 48, 8);
+      run_release_fabric();
+    end
+    $display("ingress case done at cycle %0d: %0d late run ends, %0d breaks closed while held, ",
+             cycle, run_late_ends, run_held_breaks, "%0d RLAST on an eighth beat, %0d packets",
+             run_eighth_last, run_packets);
+    if (run_late_ends == 0) fail("no run ended after its last beat was granted");
+    if (run_held_breaks == 0) fail("no run broken by another id was closed while held");
+    if (run_eighth_last == 0) fail("no segment of eight beats ended at RLAST");
+  endtask
+
   // upsets of the manager's voted registers
-  localparam int unsigned MGR_VOTED = 25;
+  localparam int unsigned MGR_VOTED = 26;
 
   logic [`TB_UPSET_MAX_W-1:0] tb_upset_word;
   bit mgr_upset_enable = 1'b0, mgr_upset_now = 1'b0;
@@ -314,7 +382,7 @@
       13: `TB_UPSET(u_mgr.u_read_track, copy, bit_index)
       14: `TB_UPSET(u_mgr.u_write_track, copy, bit_index)
       15: `TB_UPSET(u_mgr.u_rsp.u_queue, copy, bit_index)
-      16: `TB_UPSET(u_mgr.u_rsp.u_packet, copy, bit_index)
+      16: `TB_UPSET(u_mgr.u_rsp.u_open, copy, bit_index)
       17: `TB_UPSET(u_mgr.u_req.u_in_meta, copy, bit_index)
       18: `TB_UPSET(u_mgr.u_req.u_in_bypass, copy, bit_index)
       19: `TB_UPSET(u_mgr.u_ar_id, copy, bit_index)
@@ -322,6 +390,7 @@
       21: `TB_UPSET(u_mgr.u_ecc, copy, bit_index)
       22: `TB_UPSET(u_mgr.u_rsp.u_meta, copy, bit_index)
       23: `TB_UPSET(u_mgr.u_rsp.u_fetch, copy, bit_index)
+      24: `TB_UPSET(u_mgr.u_rsp.u_offer, copy, bit_index)
       default: `TB_UPSET(u_mgr.u_rsp.u_ecc, copy, bit_index)
     endcase
   endtask
