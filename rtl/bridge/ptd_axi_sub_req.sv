@@ -163,7 +163,6 @@ module ptd_axi_sub_req
   logic [2:0] aw_queue_mismatch, ar_queue_mismatch, w_queue_mismatch;
   logic [2:0] write_head_mismatch, read_head_mismatch, offer_mismatch;
   offer_state_t offer_q, offer_d;
-  txc_offer_t offer_next;
   logic [W_CODE_W-1:0] beat_code;
   logic aw_corrected, ar_corrected, w_corrected;
   logic aw_uncorrectable, ar_uncorrectable, w_uncorrectable;
@@ -175,7 +174,7 @@ module ptd_axi_sub_req
   seg_entry_t seg_head;
   logic [W_IDX_W:0] w_uncommitted, w_used_next;
   logic w_ready_keep, w_ready_free;
-  logic write_exists, write_header, write_eop, write_whole, read_exists, offer_read;
+  logic write_exists, write_header, write_eop, write_whole, read_next_valid;
   logic [BURST_W-1:0] write_remaining, write_avail, open_left_base;
   logic [SEG_LEN_W-1:0] write_held;
   logic [MAX_SEG_BEATS-1:0] write_flags;
@@ -211,7 +210,7 @@ module ptd_axi_sub_req
       write_header = 1'b1;
       write_remaining = write_head_q.beats;
     end
-    if (dropping || seg_full) write_exists = 1'b0;
+    if (dropping) write_exists = 1'b0;
   end
 
   // The burst length is clipped to a segment before it meets the buffer count. The one-segment flag
@@ -244,40 +243,58 @@ module ptd_axi_sub_req
   end
 
   // read offer, preferred after a write segment or while the write waits for data
-  assign read_exists = read_head_q.valid && !seg_full;
-  assign offer_read  = read_exists && (!write_exists || prefer_read_q || !write_whole);
-
-  always_comb begin
-    offer_next = '0;
-    offer_next.last_bytes = FULL_BEAT;
-    if (offer_read) begin
-      offer_next.held = SEG_LEN_W'(1);
-      offer_next.eop_held = 1'b1;
-      offer_next.sop = 1'b1;
-      offer_next.id = read_head_q.id;
-      offer_next.kind = KIND_READ;
-    end else if (write_exists) begin
-      offer_next.held = write_held;
-      offer_next.eop_held = write_eop;
-      offer_next.sop = write_header;
-      offer_next.flag_mask = write_flags;
-      offer_next.id = write_header ? write_head_q.id : open_id_q;
-      offer_next.kind = KIND_WRITE;
+  function automatic offer_state_t offer_pick(logic read_valid, logic [AXI_ID_W-1:0] read_id,
+                                              logic prefer_read, logic full);
+    offer_state_t pick;
+    logic read, write;
+    write = write_exists && !full;
+    read = read_valid && !full && (!write || prefer_read || !write_whole);
+    pick = '0;
+    pick.port.last_bytes = FULL_BEAT;
+    if (read) begin
+      pick.read = 1'b1;
+      pick.port.held = SEG_LEN_W'(1);
+      pick.port.eop_held = 1'b1;
+      pick.port.sop = 1'b1;
+      pick.port.id = read_id;
+      pick.port.kind = KIND_READ;
+    end else if (write) begin
+      pick.header = write_header;
+      pick.left_base = write_remaining + BURST_W'(write_header);
+      pick.port.held = write_held;
+      pick.port.eop_held = write_eop;
+      pick.port.sop = write_header;
+      pick.port.flag_mask = write_flags;
+      pick.port.id = write_header ? write_head_q.id : open_id_q;
+      pick.port.kind = KIND_WRITE;
     end
-  end
+    return pick;
+  endfunction
 
   // registered offer
-  // The offer is formed from this cycle's state and shown in the next one. A grant or a cut empties
-  // it for one cycle, in which it is formed again from the state that the grant left, so the grant
-  // steers only flops. Until then a push only adds beats and a pop frees only room, so a registered
-  // offer never claims more than is held.
+  // The offer is formed from this cycle's state and shown in the next one. After the grant of a
+  // read it is formed from the next AR and the state that this grant leaves. Any other grant, or a
+  // cut, empties it for one cycle, in which it is formed again from the state that the grant left.
+  // The grant therefore steers only flops. Until a grant a push only adds beats and a pop only frees
+  // room, so a registered offer never claims more than is held. Pushes of this cycle are left out,
+  // because a word reaches its output stage three cycles after its push.
+  assign seg_count = seg_wr_q - seg_rd_q;
+  assign read_next_valid = ar_commit_q + 1'b1 != ar_wr_q;
+
   always_comb begin
-    offer_d = '0;
-    if (!(grant_take || fsm_cut)) begin
-      offer_d.port = offer_next;
-      offer_d.read = offer_read;
-      offer_d.header = !offer_read && write_header;
-      offer_d.left_base = write_remaining + BURST_W'(write_header);
+    offer_d = offer_pick(read_head_q.valid, read_head_q.id, prefer_read_q, seg_full);
+    if (fsm_cut) begin
+      offer_d = '0;
+    end else if (grant_take) begin
+      offer_d = '0;
+      if (offer_q.read) begin
+        offer_d = offer_pick(
+          read_next_valid,
+          ar_id_q[ar_move_index],
+          1'b0,
+          seg_count == (SEG_IDX_W + 1)'(SEG_DEPTH - 1)
+        );
+      end
     end
   end
 
@@ -639,7 +656,6 @@ module ptd_axi_sub_req
   );
 
   // segment order queue full after this cycle
-  assign seg_count   = seg_wr_q - seg_rd_q;
   assign segment_end = pop_take && seg_beat_q + 1'b1 == seg_head.len;
 
   // open packet and segment position

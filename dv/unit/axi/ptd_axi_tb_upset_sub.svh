@@ -1,7 +1,7 @@
 `include "tb_upset.svh"
 
 // never-upset subordinate bridge in lockstep
-localparam int unsigned SUB_UPSET_REGS = 45;
+localparam int unsigned SUB_UPSET_REGS = 46;
 localparam int unsigned SUB_UPSET_ROUNDS = 50;
 
 logic [AXI_ID_W-1:0] sub_ref_bid, sub_ref_rid;
@@ -214,6 +214,7 @@ task sub_upset_apply(input int unsigned target, input int unsigned copy,
     41: `TB_UPSET(u_sub.u_req.u_w_queue.u_fetch, copy, bit_index)
     42: `TB_UPSET(u_sub.u_req.u_write_head, copy, bit_index)
     43: `TB_UPSET(u_sub.u_req.u_read_head, copy, bit_index)
+    44: `TB_UPSET(u_sub.u_req.u_offer, copy, bit_index)
     default: `TB_UPSET(u_sub.u_rsp.u_write_tracker.u_drain, copy, bit_index)
   endcase
 endtask

@@ -13,7 +13,7 @@ module tb_stream;
   localparam int unsigned NCH = 2;
   localparam int unsigned FIFO_DEPTH = RX_DEPTH;
   localparam int unsigned CYCLE_LIMIT = 3_000_000;
-  localparam int unsigned TX_TARGETS = 7;
+  localparam int unsigned TX_TARGETS = 8;
   localparam int unsigned RX_TARGETS = 4;
   localparam int unsigned UPSET_TARGETS = NCH * (TX_TARGETS + RX_TARGETS);
   localparam int unsigned PAYLOAD_TARGETS = 6;
@@ -869,7 +869,9 @@ module tb_stream;
         18: `TB_UPSET(g_ch[1].u_rx.u_valid_reg, copy, position)
         19: `TB_UPSET(g_ch[1].u_rx.u_out_side_reg, copy, position)
         20: `TB_UPSET(g_ch[1].u_rx.u_skid_side_reg, copy, position)
-        default: `TB_UPSET(g_ch[1].u_rx.u_packet_reg, copy, position)
+        21: `TB_UPSET(g_ch[1].u_rx.u_packet_reg, copy, position)
+        22: `TB_UPSET(g_ch[0].u_tx.u_mid_reg, copy, position)
+        default: `TB_UPSET(g_ch[1].u_tx.u_mid_reg, copy, position)
       endcase
       upsets++;
       upset_hits[target]++;
