@@ -77,9 +77,18 @@ whether the packet's last beat is the last of them, whether the first of them st
 a flag qword, and the packet's ID, kind and last-beat byte count. The arbiter grants a segment of ``L`` beats
 with a one-cycle ``grant``. Every port has its own ``grant_len``, which shows in every cycle the ``L`` of that
 port's offer and counts only with ``grant``, so the length seen by one bridge never depends on the offers of
-the others. The bridge moves the granted beats from held to committed in that cycle, so its offer of the next
-cycle can already be granted again. The packer takes the committed beats one per
-cycle with ``pop``, and the bridge shows the head committed beat (``txc_beat_t``) from flops.
+the others. The bridge moves the granted beats from held to committed in that cycle. The packer takes the
+committed beats one per cycle with ``pop``, and the bridge shows the head committed beat (``txc_beat_t``) from
+flops.
+
+Every bridge shows its offer from a voted register, whose held count and end mark change only on a push or a
+grant. The offer of the next cycle is formed from the bridge's own flops before the grant arrives, so the grant
+and the pop steer only flops of the bridge and no path runs from one unit through the arbiter or the packer into
+another in one cycle. A stream bridge and the AXI4 manager form two offers, one for no grant and one for a grant
+of every held beat, and a shorter grant only shortens the held count, so they can be granted in consecutive
+cycles. The AXI4 subordinate forms the offer that follows the grant of a read, and after any other grant its
+offer is empty for one cycle. The ready, room and read enable of an ingress buffer are formed as two values, one
+for a pop in the cycle and one without, between which the pop selects.
 
 A receive channel port is the first-word-fall-through output of a receive buffer (``rx_entry_t`` with valid and
 ready). An entry leaves the buffer, and its credit is released, when valid and ready are both high.
@@ -365,6 +374,13 @@ cycle in each direction.
      - a received beat reaches the receive-buffer write port three cycles after ``rr_up_payload`` instead of
        two, and ``up_reg_corrected`` and ``up_fsm_loss`` follow the parse one cycle later. The credit round
        trip grows by the same cycle.
+   * - registered offer of the AXI4 subordinate
+     - 1
+     - a request is offered from the second cycle after its handshake instead of the first, and its W beats and
+       headers reach the output stage one cycle later, three cycles after their write. After the grant of a
+       write segment the offer is empty for one cycle. The stream bridges and the AXI4 manager keep their
+       latency, because their windows are decoded from the write pointer into the offer register in place of
+       the delayed copy that the offer used before.
    * - link state machine, mismatch of a core
      - 1
      - a transient in one core is reported in ``fsm_reg_tmr_mismatch`` two cycles after it, once the register

@@ -42,9 +42,9 @@ reserved bits are zero.
    * - Read data
      - 1
      - read
-     - one run of R beats of one ID, see below
-     - on beats whose RRESP is not OKAY, and on the last beat of a run that ends
-       before RLAST
+     - the R beats of one burst, in segments of one ID, see below
+     - on beats whose RRESP is not OKAY, and on the last beat of a packet that
+       ends before RLAST
 
 A flag qword for a W beat holds WSTRB in ``strb`` and WLAST in ``last``. A flag
 qword for an R beat holds RRESP in ``resp``, RLAST in ``last`` and all ones in
@@ -52,15 +52,23 @@ qword for an R beat holds RRESP in ``resp``, RLAST in ``last`` and all ones in
 that needs flags for one beat carries correct flags on all of its beats. The
 ``last_bytes`` field is always 31 because memory beats are full beats.
 
-Read data is cut into packets at run boundaries. A run is a sequence of R beats
-of one ID that arrived back to back from the fabric. A run ends at RLAST or where
-the next beat in the response ingress belongs to another ID or is a B. A run that
-ends at RLAST has eop set and may use implied flags. A run that ends before RLAST
-also has eop set, and its last beat is given an explicit flag qword with
-``last`` = 0, so the subordinate never takes RLAST from eop alone. While a run
-can still grow, its newest beat is not offered, so every packet keeps a beat
-that can carry its end mark. A run that stops right after a granted segment is
-therefore closed by a segment that holds its last beat.
+Read data leaves in runs. A run is a sequence of R beats of one ID that arrived
+back to back from the fabric, and it ends at RLAST or where the next beat in
+the response ingress belongs to another ID or is a B. A segment holds beats of
+one run. Every beat of a run is offered as soon as it is held, the newest one
+included, so a segment of eight beats can be granted once eight beats are
+waiting.
+
+A packet is open from its sop to its eop, and the bridge keeps one open bit per
+ID. A run that ends at RLAST closes the packet with eop and may use implied
+flags. A run that is broken by another ID while its last beat is still held also
+gets eop, and that beat is given an explicit flag qword with ``last`` = 0, so the
+subordinate never takes RLAST from eop alone. A run whose end arrives after its
+last beat was granted leaves its packet open without a beat or mark being added.
+The segments of other IDs then come in between, as the R packets of different
+IDs may interleave at segment boundaries, and the next segment of the open ID
+continues its packet with sop clear. The burst's RLAST beat closes it in every
+case. The segment format is unchanged.
 
 Subordinate bridge
 ------------------
@@ -88,14 +96,18 @@ beat is popped or dropped. The offer always describes one packet:
 The read is offered when no write can be offered, when the last grant was a
 write segment, or when the write does not hold a whole segment (eight beats or
 its end). The last case lets a read pass a write burst whose remaining data
-depends on that read. The offer can switch between the write and a read in a cycle
-without a grant, so a grant always refers to the offer of the same cycle. On a grant, the commit pointers of the offered packet move
+depends on that read. The offer is formed from the state of one cycle and shown
+from a voted register (``u_offer``) in the next. A grant or a cut empties it for
+one cycle, in which it is formed again from the state that the grant left. Until
+then a push only adds beats and a pop only frees room, so the registered offer
+never claims more than the bridge holds. On a grant, the commit pointers of the offered packet move
 by the granted length and a segment record (read or write, header present,
 length) is written into an eight-entry segment order queue. The offer is empty
 while that queue is full. A pop takes the head beat of the head segment from the
 AR queue, the AW queue or the write data buffer.
 
-The offer is formed from registers. The AWID, AWLEN and ARID of the oldest
+The offer is formed from registers, and the grant and the pop steer only
+registers of the bridge. The AWID, AWLEN and ARID of the oldest
 ungranted request of each queue are looked up one cycle ahead, at the commit
 pointer and one past it, and the grant only selects which of the two is loaded
 into ``u_write_head`` or ``u_read_head``. The AW entry also carries its burst
@@ -105,20 +117,22 @@ of the segment order queue are kept in voted registers beside the pointers, so
 the offer starts from compares of small registers rather than from pointer
 differences.
 
-Each queue is a ``ptd_axi_sub_stage``, which holds a ``ptd_axi_sub_queue`` and
-a one-word output stage. The queue is a ``ptd_ram_2p`` whose read register holds
-the word at the fetch pointer. It is read one cycle ahead, from the pointer
-that the fetch will have after the current cycle. A word written where the
-fetch will be is kept in a bypass register instead, because the RAM returns the
-old word when the address being written is read, and a voted bit selects the
-bypass register or the RAM output. The word at the fetch pointer is corrected
-and loaded into the stage when the stage is empty or popped in the same cycle,
-so one word per cycle comes out. The fetch pointer and the stage valid bit are
-voted (``u_fetch``). ``br_pk_beat`` is a multiplexer over the three stages,
-selected by the head segment record. A word written in one cycle is in its
-stage two cycles later, which is the first cycle in which a grant can have
-committed it and the packer can pop it. A W beat of a doomed write is dropped
-from the stage in the same way as it is popped.
+Each queue is a ``ptd_axi_sub_stage``, which holds a ``ptd_ram_2p``, its read
+register and a two-entry output stage. The RAM is read at the fetch pointer
+while the read register is free or the stage has a free entry, and the word in
+the read register is corrected and moved into the stage while the stage has a
+free entry. Both conditions count the stage without this cycle's pop, so the
+RAM's read enable and address come from flops only and the pop steers only the
+stage. The read register and two stage entries still give one word per cycle.
+The fetch pointer and the read register's valid bit are voted (``u_fetch``), and
+so is the stage count (``u_count``). A word is read at the earliest in the cycle
+after its write, so no read meets a write of its own address.
+``br_pk_beat`` is a multiplexer over the three stages, selected by the head
+segment record. A word written in one cycle is in its stage three cycles later.
+It is counted in the offer from the cycle after its write and shown in the offer
+one cycle later again, so its grant and the first cycle in which the packer can
+pop it come no earlier than that. A W beat of a doomed write is dropped from the
+stage in the same way as it is popped.
 
 Outstanding tracker
 ~~~~~~~~~~~~~~~~~~~
@@ -252,12 +266,16 @@ from its vote. Related fields share one register, and a table of the tracker
    * -
      - ``u_aw_queue.u_fetch``, ``u_ar_queue.u_fetch``, ``u_w_queue.u_fetch``
      - 7, 7, 6
-     - fetch pointer and output stage valid
+     - fetch pointer and read register valid
    * -
-     - ``u_aw_queue.u_queue.u_bypass``, ``u_ar_queue.u_queue.u_bypass``,
-       ``u_w_queue.u_queue.u_bypass``
-     - 1 each
-     - fetched word taken from the bypass register
+     - ``u_aw_queue.u_count``, ``u_ar_queue.u_count``, ``u_w_queue.u_count``
+     - 2 each
+     - output stage count
+   * -
+     - ``u_offer``
+     - 37
+     - registered offer, its read or write choice, header flag and the beats
+       left of the packet before the grant
    * - ``ptd_axi_sub``
      - ``u_loss``
      - 2
@@ -419,12 +437,12 @@ of its word.
      - Contents
    * - ``u_aw_queue``, ``u_ar_queue``
      - 32 x 144 each
-     - AW and AR header code words, RAM output, bypass register and output
-       stage (``head_code_q``)
+     - AW and AR header code words, RAM output and the two-entry output
+       stage (``head_code_q``, ``stage_tail_q``)
    * - ``u_w_queue``
      - 16 x 360
-     - W data and flag code words, RAM output, bypass register and output
-       stage (``head_code_q``)
+     - W data and flag code words, RAM output and the two-entry output
+       stage (``head_code_q``, ``stage_tail_q``)
    * - ``u_rsp.u_in_queue``
      - 2 x 360
      - response ingress data and flag code words, RAM output and bypass
@@ -462,8 +480,8 @@ The upset paths, relative to the subordinate bridge, are:
 * ``u_req.u_aw_ptr``, ``u_req.u_ar_ptr``, ``u_req.u_aw_ctrl``,
   ``u_req.u_ar_id``, ``u_req.u_w_state``, ``u_req.u_w_side``,
   ``u_req.u_burst_count``, ``u_req.u_seg_mem``, ``u_req.u_seg_state``,
-  ``u_req.u_open_state``, ``u_req.u_write_head``, ``u_req.u_read_head``, and
-  ``u_fetch`` and ``u_queue.u_bypass`` of ``u_req.u_aw_queue``,
+  ``u_req.u_open_state``, ``u_req.u_write_head``, ``u_req.u_read_head``, ``u_req.u_offer``, and
+  ``u_fetch`` and ``u_count`` of ``u_req.u_aw_queue``,
   ``u_req.u_ar_queue`` and ``u_req.u_w_queue``
 * ``u_loss``
 * ``u_rsp.u_in_state``, ``u_rsp.u_in_meta``, ``u_rsp.u_in_queue.u_bypass``, ``u_rsp.u_write_seq``, ``u_rsp.u_write_blocked``,
@@ -520,10 +538,9 @@ Forced payload paths
 RAM words are changed by assignment and registers with ``force`` and
 ``release``. The paths, relative to the subordinate bridge, are:
 
-* ``u_req.u_aw_queue.u_queue``, ``u_req.u_ar_queue.u_queue`` and
-  ``u_req.u_w_queue.u_queue``, each with ``u_ram.g_model.memory_q[i]`` (a live
-  word behind the fetch pointer), ``u_ram.g_model.rd_data_q`` and
-  ``bypass_code_q`` (the fetched word, before it enters the stage)
+* ``u_req.u_aw_queue``, ``u_req.u_ar_queue`` and ``u_req.u_w_queue``, each
+  with ``u_ram.g_model.memory_q[i]`` (a live word behind the fetch pointer) and
+  ``u_ram.g_model.rd_data_q`` (the read word, before it enters the stage)
 * ``u_rsp.u_in_queue``, with ``u_ram.g_model.memory_q[i]`` (a live word
   behind the head), ``u_ram.g_model.rd_data_q`` and ``bypass_code_q`` (the head)
 * ``u_rsp.r_code_q``, while RVALID is high and RREADY low
@@ -584,20 +601,26 @@ R beat of the same ID without RLAST. Run detection follows the chain marks of
 the nine entries after the commit pointer. The offer is the B at the commit
 pointer as a one-beat packet, or the run starting there.
 
-A run whose end is not yet known (all of its beats held, the last one without
-RLAST, and no later entry) is offered one beat short. Because the arbiter grants
-a segment of eight beats only when eight are offered, a burst at full rate is
-first offered in the cycle after the one in which its ninth beat arrives, and it
-then leaves without a gap.
+The offer is formed one cycle ahead into a voted register (``u_offer``), from
+two windows of the ingress. One starts at the commit pointer and gives the
+offer of the next cycle when there is no grant. The other starts past the beats
+of the current offer and gives the offer after a grant of all of them. A
+shorter grant keeps the end mark and flags of the current offer and only
+shortens its held count. The grant therefore selects among three values that
+were formed from flops, and a burst at full rate is first offered in the cycle
+after the one in which its eighth beat is counted. An uncorrectable word in the
+output stage empties the offer until the cut.
 
-The offer counts an entry from the second cycle after it is written, one cycle
-later than the write pointer. Its RAM read has then been issued, and the beat
+The offer counts an entry from the second cycle after it is written, because
+the windows are formed from the write pointer of the cycle before. Its RAM read has then been issued, and the beat
 is in the output stage by the first cycle in which it can be popped. The
 output stage holds two entries as code words. A read is issued while the stage,
 counting the read in flight and this cycle's pop, has room, so one beat per
 cycle keeps flowing. A 64-beat burst at full rate is popped in 64 consecutive
-cycles, and its first beat is popped 11 cycles after the fabric delivers it
-(10 cycles before the RAM was added).
+cycles, and its first beat is popped 10 cycles after the fabric delivers it.
+The room for the next response is formed from the pointers with two compares,
+one for a pop in this cycle and one without, and the pop only selects between
+them.
 
 Memories and ECC
 ~~~~~~~~~~~~~~~~
@@ -840,19 +863,22 @@ The control state of the manager bridge is held in voted registers
      - 768 + 768
      - outstanding and orphan count of every ID (64 x 12 bits each)
    * - ``u_rsp.u_queue``
-     - 20
-     - response ingress write, visible, commit and read pointers
+     - 15
+     - response ingress write, commit and read pointers
    * - ``u_rsp.u_meta``
      - 16 x 10
      - B or R, ID, not-OKAY flag, RLAST and chain mark of each entry
    * - ``u_rsp.u_fetch``
      - 8
      - prefetch read pointer, read in flight and stage count
-   * - ``u_rsp.u_packet``
-     - 7
-     - open response packet and its ID
+   * - ``u_rsp.u_open``
+     - 64
+     - open response packet of every ID
+   * - ``u_rsp.u_offer``
+     - 26
+     - registered offer
 
-The voted registers hold 1,815 bits, or 5,445 flops with their three copies.
+The voted registers hold 1,893 bits, or 5,679 flops with their three copies.
 The arrays and code registers listed under memories and ECC stay plain
 (6,994 bits), because every bit of them belongs to a SECDED code word.
 
@@ -861,12 +887,22 @@ Manager tests
 
 The testbench follows every granted R segment of the manager bridge.
 A segment must have sop set exactly when no packet of its ID is open, in every
-test of the bench. The ``e`` phase sends read data from the memory model at
-full rate in runs of 8, 16, 24, 32, 40 and 64 beats, alternating between two
-IDs, so that most runs stop without RLAST right after a whole number of
-segments. Every R packet must be exactly one run long, and the number of
-packets and of stops is checked. The phase ends with one 64-beat burst, whose
-beats must be popped in 64 consecutive cycles.
+test of the bench. The testbench also records, from its own model of the
+fabric, where every run of the two IDs ended and which beat carries RLAST. An
+eop must fall on the end of a run, the segment that holds RLAST must end with it
+and carry eop, and the beats of every burst must add up to its length. The
+``e`` phase sends read data from the memory model at full rate in runs of 8, 16,
+24, 32, 40 and 64 beats, alternating between two IDs, so that most runs stop
+without RLAST right after a whole number of segments. The number of stops, and
+a number of packets between one per burst and one per run, are checked. The
+phase ends with one 64-beat burst, whose beats must be popped in 64 consecutive
+cycles.
+
+The ``g`` phase sends two 48-beat bursts in runs of 8, 5, 16, 3, 12, 1, 9 and 24
+beats, at a grant rate of 100% and of 40%, with the same checks. It must see at
+least one run whose end arrived after its last beat was granted (a run end with
+no eop), one run broken by the other ID and closed with eop while its last beat
+was held, and one segment of eight beats that ends at RLAST.
 
 The ``m`` phase runs random traffic, a cut and more random traffic while a
 second ``ptd_axi_mgr``, which is never upset, runs in lockstep on the same
@@ -895,7 +931,7 @@ voted register must have been upset. The upset paths are the following.
    ptd_axi_tb.u_mgr.u_read_track
    ptd_axi_tb.u_mgr.u_write_track
    ptd_axi_tb.u_mgr.u_rsp.u_queue
-   ptd_axi_tb.u_mgr.u_rsp.u_packet
+   ptd_axi_tb.u_mgr.u_rsp.u_open
    ptd_axi_tb.u_mgr.u_req.u_in_meta
    ptd_axi_tb.u_mgr.u_req.u_in_bypass
    ptd_axi_tb.u_mgr.u_ar_id
@@ -903,6 +939,7 @@ voted register must have been upset. The upset paths are the following.
    ptd_axi_tb.u_mgr.u_ecc
    ptd_axi_tb.u_mgr.u_rsp.u_meta
    ptd_axi_tb.u_mgr.u_rsp.u_fetch
+   ptd_axi_tb.u_mgr.u_rsp.u_offer
    ptd_axi_tb.u_mgr.u_rsp.u_ecc
 
 The ``x`` and ``y`` phases run random traffic while bits of payload code words
@@ -970,7 +1007,11 @@ cycle.
      - Result
    * - ``axi_mgr_runs``
      - runs, random traffic, copying DMA, runs (seed 3)
-     - passes on both simulators, 70 run packets and 44 stops
+     - passes in the simulator of record, 26 run packets and 44 stops
+   * - ``axi_mgr_ingress``
+     - ingress runs, random traffic, runs (seed 21)
+     - passes in the simulator of record, 21 late run ends, 323 breaks closed
+       while held, 12 segments of eight beats ending at RLAST
    * - ``axi_mgr_upset``
      - random traffic, upsets (seed 5)
      - passes on both simulators
@@ -1041,24 +1082,23 @@ Reset and timing
 
 Every ready output (AWREADY, WREADY, ARREADY, RREADY, BREADY and
 ``br_vb_ready``) is a flop, low during reset and in the first cycle after it. A
-request can be offered in the cycle after its address or data is accepted. The
+request is offered from the second cycle after its address or data is accepted. The
 subordinate issues an R or B one cycle after the entry reaches the head of its
 ingress. The longest paths are the tracker lookup (ID to head slot to slot
-information), the offer of the manager (nine-entry run detection) and the flag
-mask of the subordinate (eight write data entries). On an error completion the
+information), the two offer windows of the manager (nine-entry run detection
+into ``u_offer``) and the flag mask of the subordinate (eight write data
+entries into ``u_offer``). On an error completion the
 tracker reads the counts and head of the registered drain candidate and of the
 ingress head ID in parallel, and the late choice between the two only selects.
 
-In the subordinate, the request corrections lie between the queue RAM output
-(or bypass register) and the output stages, and ``br_pk_beat`` reaches the
-packer from the stages through the three-way head select. The offer of the
-subordinate starts from voted registers (request heads, uncommitted W count and
-segment queue full flag), and after the grant only selects between values formed
-beforehand, except for the W commit pointer and count, which add the grant
-length. In synthesis of MS at the slow corner (``make synth-ms``), the longest
-path of the subordinate is this loop, from the beats left of the open write
-packet through the offer, the arbiter and the grant length into the W commit
-pointer. It misses 15.625 ns by 0.64 ns in netlist timing with an ideal clock.
+In the subordinate, the request corrections lie between the queue RAM's read
+register and the output stages, and ``br_pk_beat`` reaches the packer from the
+stages through the three-way head select. Both bridges show their offer from a
+voted register, so the arbiter starts from flops. After the grant the bridges
+only select between values formed beforehand, except for the commit pointers and
+the W count, which add the grant length. The packer's pop only steers the output
+stages, the stage counts and the read pointers, and the RAM read enables and
+addresses come from flops.
 
 Assertions
 ----------

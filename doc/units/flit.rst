@@ -50,10 +50,10 @@ with the grant. The bridge commits the granted beats in the same cycle and
 offers the rest from the next cycle, so one channel can be granted in
 consecutive cycles.
 
-The offer comes from the bridge late in the cycle, and the grant length goes
-back into the bridge's grant pointer in the same cycle. The arbiter therefore
-forms the credit limit ``min(available, max)`` from its own registers alone,
-in parallel with the bridge's offer logic. The offer then meets one 4-bit
+Every bridge shows its offer from a voted register, and the grant length goes
+back into the bridge's grant pointer in the same cycle. The arbiter forms the
+credit limit ``min(available, max)`` from its own registers alone. The offer
+then meets one 4-bit
 comparison per channel (``held`` against the limit), which gives both ``L``
 and readiness:
 
@@ -97,10 +97,13 @@ lower ``MAX_SEGMENT`` written in the middle of a turn, and is raised to -7.
 ``fsm_cut`` clears every deficit and ``live``, and the turn order then
 starts after ``last_vc``, which keeps its value.
 
-The offer is not registered in the arbiter. A registered offer would show
-the packet behind a granted one a cycle late, so a channel of one-beat
-segments (B responses and short R runs) could be granted only every second
-cycle.
+The offer is not registered again in the arbiter. Each bridge forms the
+offer that follows a grant of all its held beats before the grant arrives, so
+the stream bridges and the AXI4 manager can be granted in consecutive cycles,
+one-beat segments (B responses and short R runs) included. The AXI4
+subordinate empties its offer for one cycle after every grant, so it is
+granted at most every second cycle. Its segments of a single beat are AR and
+one-beat write requests.
 
 The descriptor built at the grant takes ``sop``, ``kind``, ``id`` and
 ``last_bytes`` from the offer. Its ``eop`` is ``eop_held`` and ``L == held``,

@@ -117,8 +117,8 @@ rule, ``br_reg_keep_error`` is high in the cycle after the handshake, which sets
 Offer
 ~~~~~
 
-The offer is decoded each cycle from flops. It looks at a window of the eight held beats that follow the grant
-pointer and finds the first one that ends a packet.
+The offer is shown from a voted register (``u_offer_reg``) and formed one cycle ahead. A window of the eight
+beats that follow a start pointer is decoded for the first one that ends a packet.
 
 .. list-table::
    :header-rows: 1
@@ -137,9 +137,14 @@ pointer and finds the first one that ends a packet.
    * - ``flag_mask``, ``id``, ``kind``
      - zero
 
-A grant commits the first ``ta_br_grant_len`` held beats at the clock edge, and the offer shows the next
-beats from the following cycle. Because the offer only counts beats that are already in the buffer, the
-arbiter never starts a segment that waits for input, and a slow or paused source does not hold up the link.
+Two windows are decoded in every cycle. One starts at the grant pointer and gives the offer of the next cycle
+when there is no grant. The other starts past the beats of the current offer and gives the offer after a grant
+of all of them. A shorter grant keeps the end mark and byte count and only shortens ``held``. A grant commits
+the first ``ta_br_grant_len`` held beats at the clock edge, and the offer shows the next beats from the
+following cycle, so the grant only selects among three values formed from flops and a channel can be granted in
+consecutive cycles. ``sop`` comes from ``u_mid_reg``, which a grant loads. Because the offer only counts beats
+that are already in the buffer, the arbiter never starts a segment that waits for input, and a slow or paused
+source does not hold up the link.
 
 Output stage
 ~~~~~~~~~~~~
@@ -147,10 +152,12 @@ Output stage
 A two-entry stage of flops holds the head of the buffer as code words, and ``br_pk_beat.data`` is its first
 entry. The bridge reads the RAM at the fetch pointer whenever the stage, counting a read in flight and the pop of
 the current cycle, has room. Read data passes the read check and is written into the stage at the next edge.
-With two entries the stage supplies one beat per cycle for pops on consecutive cycles.
+With two entries the stage supplies one beat per cycle for pops on consecutive cycles. The pop only selects
+the read enable and the stage loads, and TREADY is formed from two compares of the pointers, one for a pop in
+the cycle and one without, between which the pop selects.
 
-A new beat is shown to the offer one cycle after it is written (the offer uses a delayed copy of the write
-pointer), so that the stage holds a beat by the first cycle in which it can be popped.
+A new beat is shown in the offer two cycles after it is written (the windows are decoded from the write pointer
+into the offer register), so that the stage holds a beat by the first cycle in which it can be popped.
 
 .. list-table::
    :header-rows: 1
@@ -216,8 +223,8 @@ cycle.
      - 3
      - input packet open, drop after a cut, TKEEP error pulse
    * - ``u_pointer_reg``
-     - ``4 * PTR_W + 1``
-     - write, visible, grant and pop pointers, TREADY
+     - ``3 * PTR_W + 1``
+     - write, grant and pop pointers, TREADY
    * - ``u_fetch_reg``
      - ``PTR_W + 3``
      - fetch pointer, read in flight, output stage count
@@ -228,6 +235,9 @@ cycle.
      - ``5 * DEPTH``
      - index of the highest kept byte of every buffered beat
    * - ``u_offer_reg``
+     - 26
+     - the offer (``txc_offer_t``), ``sop`` unused
+   * - ``u_mid_reg``
      - 1
      - packet open at the grant pointer (``sop`` of the offer)
    * - ``u_event_reg``
