@@ -302,6 +302,15 @@ function automatic int sub_behind_head(int unsigned rd, int unsigned wr, int uns
   return (rd + 1 + choice % (used - 1)) % depth;
 endfunction
 
+// a ram word not yet read, at or behind the fetch pointer of an output stage, or -1
+function automatic int sub_unread(int unsigned fetch, int unsigned wr, int unsigned depth,
+                                  int unsigned choice);
+  int unsigned used;
+  used = (wr - fetch) % (2 * depth);
+  if (used < 1) return -1;
+  return (fetch + choice % used) % depth;
+endfunction
+
 // FLIPS bits of one qword code, chosen in a word of WIDTH bits
 task automatic sub_pick_bits(int unsigned width, int unsigned flips);
   int unsigned qword, first;
@@ -344,8 +353,8 @@ task automatic sub_payload_flip(input int unsigned target, input int unsigned fl
   case (target)
     0: begin
       sub_pick_bits(SUB_HDR_W, flips);
-      index = sub_behind_head(u_sub.u_req.u_aw_queue.fetch_q.ptr, u_sub.u_req.aw_wr_q,
-                              AXI_OUTSTANDING, xorshift(rng_upset));
+      index = sub_unread(u_sub.u_req.u_aw_queue.fetch_q.ptr, u_sub.u_req.aw_wr_q,
+                         AXI_OUTSTANDING, xorshift(rng_upset));
       `SUB_FLIP_RAM(u_sub.u_req.u_aw_queue, u_sub_ref.u_req.u_aw_queue, sub_hdr_word, index)
     end
     1: begin
@@ -356,8 +365,8 @@ task automatic sub_payload_flip(input int unsigned target, input int unsigned fl
     end
     2: begin
       sub_pick_bits(SUB_HDR_W, flips);
-      index = sub_behind_head(u_sub.u_req.u_ar_queue.fetch_q.ptr, u_sub.u_req.ar_wr_q,
-                              AXI_OUTSTANDING, xorshift(rng_upset));
+      index = sub_unread(u_sub.u_req.u_ar_queue.fetch_q.ptr, u_sub.u_req.ar_wr_q,
+                         AXI_OUTSTANDING, xorshift(rng_upset));
       `SUB_FLIP_RAM(u_sub.u_req.u_ar_queue, u_sub_ref.u_req.u_ar_queue, sub_hdr_word, index)
     end
     3: begin
@@ -368,8 +377,8 @@ task automatic sub_payload_flip(input int unsigned target, input int unsigned fl
     end
     4: begin
       sub_pick_bits(SUB_W_W, flips);
-      index = sub_behind_head(u_sub.u_req.u_w_queue.fetch_q.ptr, u_sub.u_req.w_wr_q,
-                              INGRESS_DEPTH, xorshift(rng_upset));
+      index = sub_unread(u_sub.u_req.u_w_queue.fetch_q.ptr, u_sub.u_req.w_wr_q,
+                         INGRESS_DEPTH, xorshift(rng_upset));
       `SUB_FLIP_RAM(u_sub.u_req.u_w_queue, u_sub_ref.u_req.u_w_queue, sub_w_word, index)
     end
     5: begin
