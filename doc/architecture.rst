@@ -90,6 +90,13 @@ cycles. The AXI4 subordinate forms the offer that follows the grant of a read, a
 offer is empty for one cycle. The ready, room and read enable of an ingress buffer are formed as two values, one
 for a pop in the cycle and one without, between which the pop selects.
 
+The registered offers add one cycle in the AXI4 subordinate only. A request there is offered from the second
+cycle after its handshake instead of the first, and its header and W beats reach the output stage three cycles
+after their write instead of two, because the RAM is read from the fetch pointer alone. The stream bridges and
+the AXI4 manager keep their latency, because their windows are decoded from the write pointer into the offer
+register in place of the delayed copy of it that the offer used before. The credit round trip is unchanged at
+57 cycles on average and 66 at worst (``make test``, test ``top_credit_rtt_s4``).
+
 A receive channel port is the first-word-fall-through output of a receive buffer (``rx_entry_t`` with valid and
 ready). An entry leaves the buffer, and its credit is released, when valid and ready are both high.
 
@@ -374,13 +381,6 @@ cycle in each direction.
      - a received beat reaches the receive-buffer write port three cycles after ``rr_up_payload`` instead of
        two, and ``up_reg_corrected`` and ``up_fsm_loss`` follow the parse one cycle later. The credit round
        trip grows by the same cycle.
-   * - registered offer of the AXI4 subordinate
-     - 1
-     - a request is offered from the second cycle after its handshake instead of the first, and its W beats and
-       headers reach the output stage one cycle later, three cycles after their write. After the grant of a
-       write segment the offer is empty for one cycle. The stream bridges and the AXI4 manager keep their
-       latency, because their windows are decoded from the write pointer into the offer register in place of
-       the delayed copy that the offer used before.
    * - link state machine, mismatch of a core
      - 1
      - a transient in one core is reported in ``fsm_reg_tmr_mismatch`` two cycles after it, once the register
