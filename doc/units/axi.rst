@@ -605,15 +605,16 @@ The offer is formed one cycle ahead into a voted register (``u_offer``), from
 two windows of the ingress. One starts at the commit pointer and gives the
 offer of the next cycle when there is no grant. The other starts past the beats
 of the current offer and gives the offer after a grant of all of them. A
-shorter grant keeps the end mark and flags of the current offer and only
-shortens its held count. The grant therefore selects among three values that
-were formed from flops, and a burst at full rate is first offered in the cycle
-after the one in which its eighth beat is counted. An uncorrectable word in the
-output stage empties the offer until the cut.
+shorter grant keeps the end mark of the current offer, shortens its held count
+and shifts its flag mask. The grant therefore selects among three values that
+were formed from flops, and a burst at full rate shows a whole segment of eight
+beats in the cycle after its eighth beat is counted. An uncorrectable word in
+the output stage empties the offer until the cut.
 
 The offer counts an entry from the second cycle after it is written, because
-the windows are formed from the write pointer of the cycle before. Its RAM read has then been issued, and the beat
-is in the output stage by the first cycle in which it can be popped. The
+the windows are formed from the write pointer of the cycle before. Its RAM read
+has then been issued, and the beat is in the output stage by the first cycle in
+which it can be popped. The
 output stage holds two entries as code words. A read is issued while the stage,
 counting the read in flight and this cycle's pop, has room, so one beat per
 cycle keeps flowing. A 64-beat burst at full rate is popped in 64 consecutive
