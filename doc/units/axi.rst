@@ -1008,11 +1008,11 @@ cycle.
      - Result
    * - ``axi_mgr_runs``
      - runs, random traffic, copying DMA, runs (seed 3)
-     - passes in the simulator of record, 26 run packets and 44 stops
+     - passes on both simulators, 26 run packets and 44 stops
    * - ``axi_mgr_ingress``
      - ingress runs, random traffic, runs (seed 21)
-     - passes in the simulator of record, 21 late run ends, 323 breaks closed
-       while held, 12 segments of eight beats ending at RLAST
+     - passes on both simulators, 21 late run ends, 325 breaks closed while
+       held, 12 segments of eight beats ending at RLAST
    * - ``axi_mgr_upset``
      - random traffic, upsets (seed 5)
      - passes on both simulators
