@@ -470,7 +470,7 @@ and popped request beats wherever their valid qualifies them. The
 second bridge's ``br_reg_mismatch`` must stay low. During the run the test
 flips one random bit of one random copy of a voted register, at a random
 cycle 1 to 24 cycles after the previous upset. Every register is hit once
-per round, in a new order, for 50 rounds (45 registers). The number of cycles in which
+per round, in a new order, for 50 rounds (46 registers). The number of cycles in which
 ``br_reg_mismatch`` is high must equal the number of upsets, every register and
 every copy index must have been used, and the campaign must finish before the
 test ends.
@@ -539,7 +539,8 @@ RAM words are changed by assignment and registers with ``force`` and
 ``release``. The paths, relative to the subordinate bridge, are:
 
 * ``u_req.u_aw_queue``, ``u_req.u_ar_queue`` and ``u_req.u_w_queue``, each
-  with ``u_ram.g_model.memory_q[i]`` (a live word behind the fetch pointer) and
+  with ``u_ram.g_model.memory_q[i]`` (a word not yet read, at or behind the
+  fetch pointer) and
   ``u_ram.g_model.rd_data_q`` (the read word, before it enters the stage)
 * ``u_rsp.u_in_queue``, with ``u_ram.g_model.memory_q[i]`` (a live word
   behind the head), ``u_ram.g_model.rd_data_q`` and ``bypass_code_q`` (the head)
@@ -554,14 +555,14 @@ RAM words are changed by assignment and registers with ``force`` and
      - Flipped request words
      - Result
    * - simulator of record
-     - 94
-     - 94
-     - 62
+     - 80
+     - 80
+     - 48
      - pass
    * - Verilator
-     - 94
-     - 94
-     - 62
+     - 80
+     - 80
+     - 48
      - pass
 
 Manager bridge
