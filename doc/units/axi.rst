@@ -518,7 +518,7 @@ one bit of one qword code in one payload word at a time. The word must hold an
 entry that is still to be consumed and must equal the same word of the lockstep
 bridge. The next flip waits until the flip before it has been counted. Each
 flip must give exactly one ``br_reg_corrected`` pulse within 30,000 cycles. The
-thirteen targets are hit in a new order in each of eight rounds, and each must
+ten targets are hit in a new order in each of eight rounds, and each must
 be hit at least once. Every popped request beat must equal the lockstep beat
 exactly, because a flipped word is corrected on its way into the output stage,
 and the check bits of every lockstep beat must match an encoder written in the
