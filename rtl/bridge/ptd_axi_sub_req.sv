@@ -60,6 +60,13 @@ module ptd_axi_sub_req
   } aw_ctrl_t;
 
   typedef struct packed {
+    txc_offer_t         port;
+    logic               read;
+    logic               header;
+    logic [BURST_W-1:0] left_base;
+  } offer_state_t;
+
+  typedef struct packed {
     logic                 valid;
     logic [AXI_ID_W-1:0]  id;
     logic [BURST_W-1:0]   beats;
@@ -154,7 +161,8 @@ module ptd_axi_sub_req
   logic [2:0] w_state_mismatch, w_side_mismatch, seg_mem_mismatch, seg_state_mismatch;
   logic [2:0] open_state_mismatch, burst_count_mismatch;
   logic [2:0] aw_queue_mismatch, ar_queue_mismatch, w_queue_mismatch;
-  logic [2:0] write_head_mismatch, read_head_mismatch;
+  logic [2:0] write_head_mismatch, read_head_mismatch, offer_mismatch;
+  offer_state_t offer_q, offer_d;
   logic [W_CODE_W-1:0] beat_code;
   logic aw_corrected, ar_corrected, w_corrected;
   logic aw_uncorrectable, ar_uncorrectable, w_uncorrectable;
@@ -165,7 +173,8 @@ module ptd_axi_sub_req
   logic seg_full;
   seg_entry_t seg_head;
   logic [W_IDX_W:0] w_uncommitted, w_used_next;
-  logic write_exists, write_header, write_eop, write_whole, read_exists, offer_read;
+  logic w_ready_keep, w_ready_free;
+  logic write_exists, write_header, write_eop, write_whole, read_next_valid;
   logic [BURST_W-1:0] write_remaining, write_avail, open_left_base;
   logic [SEG_LEN_W-1:0] write_held;
   logic [MAX_SEG_BEATS-1:0] write_flags;
@@ -201,7 +210,7 @@ module ptd_axi_sub_req
       write_header = 1'b1;
       write_remaining = write_head_q.beats;
     end
-    if (dropping || seg_full) write_exists = 1'b0;
+    if (dropping) write_exists = 1'b0;
   end
 
   // The burst length is clipped to a segment before it meets the buffer count. The one-segment flag
@@ -234,38 +243,85 @@ module ptd_axi_sub_req
   end
 
   // read offer, preferred after a write segment or while the write waits for data
-  assign read_exists = read_head_q.valid && !seg_full;
-  assign offer_read  = read_exists && (!write_exists || prefer_read_q || !write_whole);
+  function automatic offer_state_t offer_pick(logic read_valid, logic [AXI_ID_W-1:0] read_id,
+                                              logic prefer_read, logic full);
+    offer_state_t pick;
+    logic read, write;
+    write = write_exists && !full;
+    read = read_valid && !full && (!write || prefer_read || !write_whole);
+    pick = '0;
+    pick.port.last_bytes = FULL_BEAT;
+    if (read) begin
+      pick.read = 1'b1;
+      pick.port.held = SEG_LEN_W'(1);
+      pick.port.eop_held = 1'b1;
+      pick.port.sop = 1'b1;
+      pick.port.id = read_id;
+      pick.port.kind = KIND_READ;
+    end else if (write) begin
+      pick.header = write_header;
+      pick.left_base = write_remaining + BURST_W'(write_header);
+      pick.port.held = write_held;
+      pick.port.eop_held = write_eop;
+      pick.port.sop = write_header;
+      pick.port.flag_mask = write_flags;
+      pick.port.id = write_header ? write_head_q.id : open_id_q;
+      pick.port.kind = KIND_WRITE;
+    end
+    return pick;
+  endfunction
+
+  // registered offer
+  // The offer is formed from this cycle's state and shown in the next one. After the grant of a
+  // read it is formed from the next AR and the state that this grant leaves. Any other grant, or a
+  // cut, empties it for one cycle, in which it is formed again from the state that the grant left.
+  // The grant therefore steers only flops. Until a grant a push only adds beats and a pop only frees
+  // room, so a registered offer never claims more than is held. Pushes of this cycle are left out,
+  // because a word reaches its output stage three cycles after its push.
+  assign seg_count = seg_wr_q - seg_rd_q;
+  assign read_next_valid = ar_commit_q + 1'b1 != ar_wr_q;
 
   always_comb begin
-    br_ta_offer = '0;
-    br_ta_offer.last_bytes = FULL_BEAT;
-    if (offer_read) begin
-      br_ta_offer.held = SEG_LEN_W'(1);
-      br_ta_offer.eop_held = 1'b1;
-      br_ta_offer.sop = 1'b1;
-      br_ta_offer.id = read_head_q.id;
-      br_ta_offer.kind = KIND_READ;
-    end else if (write_exists) begin
-      br_ta_offer.held = write_held;
-      br_ta_offer.eop_held = write_eop;
-      br_ta_offer.sop = write_header;
-      br_ta_offer.flag_mask = write_flags;
-      br_ta_offer.id = write_header ? write_head_q.id : open_id_q;
-      br_ta_offer.kind = KIND_WRITE;
+    offer_d = offer_pick(read_head_q.valid, read_head_q.id, prefer_read_q, seg_full);
+    if (fsm_cut) begin
+      offer_d = '0;
+    end else if (grant_take) begin
+      offer_d = '0;
+      if (offer_q.read) begin
+        offer_d = offer_pick(
+          read_next_valid,
+          ar_id_q[ar_move_index],
+          1'b0,
+          seg_count == (SEG_IDX_W + 1)'(SEG_DEPTH - 1)
+        );
+      end
     end
   end
+
+  ptd_tmr_reg #(
+      .WIDTH($bits(offer_state_t))
+  ) u_offer (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (1'b1),
+      .d       (offer_d),
+      .q       (offer_q),
+      .mismatch(offer_mismatch)
+  );
+
+  assign br_ta_offer = offer_q.port;
 
   assign grant_take = ta_br_grant && !fsm_cut;
   assign pop_take = pk_br_pop && !fsm_cut;
 
-  // Bases that do not depend on the grant are formed first, so the late grant length meets one
-  // subtraction. The packet closes exactly when all held beats of its end are granted.
-  assign open_left_base = write_remaining + BURST_W'(write_header);
+  // Bases that do not depend on the grant come from the registered offer, so the late grant length
+  // meets one subtraction. The packet closes exactly when all held beats of its end are granted.
+  assign open_left_base = offer_q.left_base;
   assign open_left_next = open_left_base - BURST_W'(ta_br_grant_len);
-  assign segment_closed = write_eop && ta_br_grant_len == write_held;
-  assign w_commit_base = w_commit_q - (W_IDX_W + 1)'(write_header);
-  assign w_uncommitted_base = w_uncommitted + (W_IDX_W + 1)'(w_push) + (W_IDX_W + 1)'(write_header);
+  assign segment_closed = offer_q.port.eop_held && ta_br_grant_len == offer_q.port.held;
+  assign w_commit_base = w_commit_q - (W_IDX_W + 1)'(offer_q.header);
+  assign w_uncommitted_base = w_uncommitted + (W_IDX_W + 1)'(w_push) +
+      (W_IDX_W + 1)'(offer_q.header);
 
   // head committed beat
   assign pop_w = pop_take && !seg_head.read && !(seg_head.header && seg_beat_q == '0);
@@ -291,8 +347,8 @@ module ptd_axi_sub_req
   assign reg_uncorrectable = aw_uncorrectable || ar_uncorrectable || w_uncorrectable;
 
   // address queue pointers
-  assign aw_commit_move = grant_take && !offer_read && write_header;
-  assign ar_commit_move = grant_take && offer_read;
+  assign aw_commit_move = grant_take && offer_q.header;
+  assign ar_commit_move = grant_take && offer_q.read;
   assign aw_wr_next = aw_wr_q + (ADDR_IDX_W + 1)'(aw_push);
   assign ar_wr_next = ar_wr_q + (ADDR_IDX_W + 1)'(ar_push);
 
@@ -467,24 +523,26 @@ module ptd_axi_sub_req
   );
 
   // write data queue
+  // the pop only selects between two compares
   always_comb begin
     w_used_next = w_wr_q - w_rd_q;
     if (w_push) w_used_next = w_used_next + 1'b1;
-    if (pop_w || drop_w) w_used_next = w_used_next - 1'b1;
+    w_ready_keep = w_used_next < (W_IDX_W + 1)'(W_DEPTH);
+    w_ready_free = w_used_next <= (W_IDX_W + 1)'(W_DEPTH);
   end
 
   always_comb begin
     w_state_d = w_state_q;
-    w_state_d.ready = w_used_next < (W_IDX_W + 1)'(W_DEPTH);
+    w_state_d.ready = (pop_w || drop_w) ? w_ready_free : w_ready_keep;
     if (w_push) w_state_d.wr = w_wr_q + 1'b1;
     w_state_d.uncommitted = w_uncommitted + (W_IDX_W + 1)'(w_push);
     if (fsm_cut) begin
       w_state_d.commit = w_rd_q + (W_IDX_W + 1)'(drop_w);
-      w_state_d.uncommitted = w_used_next;
+      w_state_d.uncommitted = w_used_next - (W_IDX_W + 1)'(drop_w);
     end else if (drop_w) begin
       w_state_d.commit = w_commit_q + 1'b1;
       w_state_d.uncommitted = w_uncommitted + (W_IDX_W + 1)'(w_push) - 1'b1;
-    end else if (grant_take && !offer_read) begin
+    end else if (grant_take && !offer_q.read) begin
       w_state_d.commit = w_commit_base + (W_IDX_W + 1)'(ta_br_grant_len);
       w_state_d.uncommitted = w_uncommitted_base - (W_IDX_W + 1)'(ta_br_grant_len);
     end
@@ -580,8 +638,8 @@ module ptd_axi_sub_req
   always_comb begin
     seg_mem_d = seg_mem_q;
     seg_mem_d[seg_wr_q[SEG_IDX_W-1:0]] = '{
-        read: offer_read,
-        header: !offer_read && write_header,
+        read: offer_q.read,
+        header: offer_q.header,
         len: ta_br_grant_len
     };
   end
@@ -598,7 +656,6 @@ module ptd_axi_sub_req
   );
 
   // segment order queue full after this cycle
-  assign seg_count   = seg_wr_q - seg_rd_q;
   assign segment_end = pop_take && seg_beat_q + 1'b1 == seg_head.len;
 
   // open packet and segment position
@@ -611,7 +668,7 @@ module ptd_axi_sub_req
       seg_state_d = '0;
     end else begin
       if (grant_take) begin
-        open_state_d.prefer_read = !offer_read;
+        open_state_d.prefer_read = !offer_q.read;
         seg_state_d.wr = seg_wr_q + 1'b1;
       end
       if (grant_take && !segment_end) begin
@@ -619,10 +676,10 @@ module ptd_axi_sub_req
       end else if (grant_take || segment_end) begin
         seg_state_d.full = 1'b0;
       end
-      if (grant_take && !offer_read) begin
+      if (grant_take && !offer_q.read) begin
         open_state_d.open = !segment_closed;
         open_state_d.left = open_left_next;
-        if (write_header) open_state_d.id = write_head_q.id;
+        if (offer_q.header) open_state_d.id = offer_q.port.id;
       end
       if (pop_take) begin
         if (segment_end) begin
@@ -680,7 +737,8 @@ module ptd_axi_sub_req
       ar_queue_mismatch,
       w_queue_mismatch,
       write_head_mismatch,
-      read_head_mismatch
+      read_head_mismatch,
+      offer_mismatch
   };
 
 endmodule
