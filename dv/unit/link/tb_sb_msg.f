@@ -1,0 +1,5 @@
+-f rtl/common/common.f
+-f rtl/sideband/sideband.f
+-f rtl/common/chk.f
+-f rtl/sideband/chk.f
+dv/unit/link/tb_sb_msg.sv
