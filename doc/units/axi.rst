@@ -97,8 +97,10 @@ The read is offered when no write can be offered, when the last grant was a
 write segment, or when the write does not hold a whole segment (eight beats or
 its end). The last case lets a read pass a write burst whose remaining data
 depends on that read. The offer is formed from the state of one cycle and shown
-from a voted register (``u_offer``) in the next. A grant or a cut empties it for
-one cycle, in which it is formed again from the state that the grant left. Until
+from a voted register (``u_offer``) in the next. After a read grant the offer
+of the next AR is formed ahead of the grant, so reads can be granted in
+consecutive cycles. A write grant or a cut empties the offer for one cycle, in
+which it is formed again from the state that the grant left. Until
 then a push only adds beats and a pop only frees room, so the registered offer
 never claims more than the bridge holds. On a grant, the commit pointers of the offered packet move
 by the granted length and a segment record (read or write, header present,

@@ -101,9 +101,9 @@ The offer is not registered again in the arbiter. Each bridge forms the
 offer that follows a grant of all its held beats before the grant arrives, so
 the stream bridges and the AXI4 manager can be granted in consecutive cycles,
 one-beat segments (B responses and short R runs) included. The AXI4
-subordinate empties its offer for one cycle after every grant, so it is
-granted at most every second cycle. Its segments of a single beat are AR and
-one-beat write requests.
+subordinate does the same after a read grant, but empties its offer for one
+cycle after a write grant, so a write segment is followed by a cycle without
+its offer. Its segments of a single beat are AR and one-beat write requests.
 
 The descriptor built at the grant takes ``sop``, ``kind``, ``id`` and
 ``last_bytes`` from the offer. Its ``eop`` is ``eop_held`` and ``L == held``,
