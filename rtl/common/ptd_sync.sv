@@ -8,16 +8,48 @@ module ptd_sync #(
     output logic               [WIDTH-1:0] sync_out
 );
 
-  (* async_reg = "true" *) logic [STAGES-1:0][WIDTH-1:0] stage_q;
+  // three whole chains, each on its own copy net, voted after the last stage
+  (* keep = "true", async_reg = "true" *) logic [STAGES-1:0][WIDTH-1:0] copy0_q;
+  (* keep = "true", async_reg = "true" *) logic [STAGES-1:0][WIDTH-1:0] copy1_q;
+  (* keep = "true", async_reg = "true" *) logic [STAGES-1:0][WIDTH-1:0] copy2_q;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [2:0] mismatch;  // chains may differ for a cycle after an input change
+  // verilator lint_on UNUSEDSIGNAL
 
-  always_ff @(posedge clk or negedge rst_n.voted_n) begin
-    if (!rst_n.voted_n) begin
-      stage_q <= '0;
+  always_ff @(posedge clk or negedge rst_n.copy_n[0]) begin
+    if (!rst_n.copy_n[0]) begin
+      copy0_q <= '0;
     end else begin
-      stage_q <= {stage_q[STAGES-2:0], async_in};
+      copy0_q <= {copy0_q[STAGES-2:0], async_in};
     end
   end
 
-  assign sync_out = stage_q[STAGES-1];
+  always_ff @(posedge clk or negedge rst_n.copy_n[1]) begin
+    if (!rst_n.copy_n[1]) begin
+      copy1_q <= '0;
+    end else begin
+      copy1_q <= {copy1_q[STAGES-2:0], async_in};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n.copy_n[2]) begin
+    if (!rst_n.copy_n[2]) begin
+      copy2_q <= '0;
+    end else begin
+      copy2_q <= {copy2_q[STAGES-2:0], async_in};
+    end
+  end
+
+  // The chains may resolve one input change in different cycles, so they report no mismatch. The vote of
+  // a single change is still monotonic.
+  ptd_tmr_voter #(
+      .WIDTH(WIDTH)
+  ) u_voter (
+      .copy0   (copy0_q[STAGES-1]),
+      .copy1   (copy1_q[STAGES-1]),
+      .copy2   (copy2_q[STAGES-1]),
+      .voted   (sync_out),
+      .mismatch(mismatch)
+  );
 
 endmodule

@@ -44,13 +44,13 @@ module ptd_sb_phy
     logic                  busy;
     logic [GAP_W-1:0]      gap;
     logic                  pin_clk;
+    logic                  pin_data;
   } tx_state_t;
 
   tx_state_t tx_q;
   tx_state_t tx_d;
   logic [2:0] tx_mismatch;
   logic [SB_MSG_W-1:0] tx_shift_q;
-  logic tx_data_q;
   logic tx_start;
   logic tx_shift;
 
@@ -61,6 +61,7 @@ module ptd_sb_phy
   always_comb begin
     tx_d = tx_q;
     tx_d.pin_clk = tx_q.busy && tx_q.count[1];
+    tx_d.pin_data = tx_q.busy && tx_shift_q[0];
     if (tx_start) begin
       tx_d.count = '0;
       tx_d.busy  = 1'b1;
@@ -86,25 +87,18 @@ module ptd_sb_phy
       .mismatch(tx_mismatch)
   );
 
-  // the message bits are under the crc, so an upset is seen by the far receiver
-  always_ff @(posedge clk or negedge rst_n.voted_n) begin
-    if (!rst_n.voted_n) begin
-      tx_shift_q <= '0;
-    end else if (tx_start) begin
+  // message bits, read only while busy
+  always_ff @(posedge clk) begin
+    if (tx_start) begin
       tx_shift_q <= {sb_crc(eng_phy_msg[FIELD_W-1:0]), eng_phy_msg[FIELD_W-1:0]};
     end else if (tx_shift) begin
       tx_shift_q <= tx_shift_q >> 1;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n.voted_n) begin
-    if (!rst_n.voted_n) tx_data_q <= 1'b0;
-    else tx_data_q <= tx_q.busy && tx_shift_q[0];
-  end
-
-  // a majority gate holds its output while one input changes, so the voted clock pin cannot glitch
+  // a majority gate holds its output while one input changes, so the voted pins cannot glitch
   assign sb_tx_clk  = tx_q.pin_clk;
-  assign sb_tx_data = tx_data_q;
+  assign sb_tx_data = tx_q.pin_data;
 
   // receive
   typedef struct packed {
@@ -174,12 +168,9 @@ module ptd_sb_phy
       .mismatch(rx_mismatch)
   );
 
-  // message bits, under the crc
-  always_ff @(posedge clk or negedge rst_n.voted_n) begin
-    if (!rst_n.voted_n) begin
-      rx_shift_q <= '0;
-      phy_eng_rx_msg <= '0;
-    end else if (rx_rise) begin
+  // message bits, read only under the voted check and valid strobes
+  always_ff @(posedge clk) begin
+    if (rx_rise) begin
       rx_shift_q <= rx_word[SB_MSG_W-1:1];
       if (rx_q.bit_count == '1) phy_eng_rx_msg <= rx_word;
     end
