@@ -32,20 +32,28 @@ module ptd_lane_align
   align_state_t st_d;
   logic st_en;
   logic [2:0] st_mismatch;
+  logic primed_q;
+  logic [2:0] primed_mismatch;
   logic [LANE_W-1:0] al_word_q;
 
   // input register and window
-  // the window is compared in the first cycles after reset, so it is cleared to keep unknown words out of the
-  // alignment state
-  always_ff @(posedge clk or negedge rst_n.voted_n) begin
-    if (!rst_n.voted_n) begin
-      word_s1_q   <= '0;
-      word_prev_q <= '0;
-    end else begin
-      if (phy_valid) word_s1_q <= phy_word;
-      if (window_valid) word_prev_q <= word_s1_q;
-    end
+  always_ff @(posedge clk) begin
+    if (phy_valid) word_s1_q <= phy_word;
+    if (window_valid) word_prev_q <= word_s1_q;
   end
+
+  // The window words have no reset, so no match is taken before the first window has been loaded. That
+  // keeps unknown words out of the alignment state after reset.
+  ptd_tmr_reg #(
+      .WIDTH(1)
+  ) u_primed (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (window_valid),
+      .d       (1'b1),
+      .q       (primed_q),
+      .mismatch(primed_mismatch)
+  );
 
   assign window = {word_s1_q, word_prev_q};
 
@@ -70,7 +78,7 @@ module ptd_lane_align
     if (clear) begin
       st_d.run = '0;
       st_d.locked = 1'b0;
-    end else if (!match_any) begin
+    end else if (!match_any || !primed_q) begin
       st_d.run = '0;
     end else if (match_offset != st_q.offset || st_q.run == '0) begin
       st_d.offset = match_offset;
@@ -93,7 +101,7 @@ module ptd_lane_align
       .mismatch(st_mismatch)
   );
 
-  assign mismatch = |st_mismatch;
+  assign mismatch = (|st_mismatch) || (|primed_mismatch);
 
   // aligned word
   always_ff @(posedge clk) begin

@@ -177,10 +177,11 @@ module ptd_lane_tx
     end
   end
 
-  // phy outputs, the lane words under the flit crc
-  always_ff @(posedge clk or negedge rst_n.voted_n) begin
-    if (!rst_n.voted_n) phy_data_q <= '0;
-    else phy_data_q <= phy_data_next;
+  // phy outputs
+  // The lane words have no reset, so a transient on voted_n leaves a lane test or a flit in flight alone.
+  // They load in every cycle, so they are known from the first clock edge of a reset.
+  always_ff @(posedge clk) begin
+    phy_data_q <= phy_data_next;
   end
 
   assign phy_tx_data = phy_data_q;
