@@ -7,4 +7,5 @@
 -f rtl/link/chk.f
 dv/unit/link/link_lane_model.sv
 dv/unit/link/link_sb_wire.sv
+dv/unit/link/link_sb_monitor.sv
 dv/unit/link/tb_link.sv

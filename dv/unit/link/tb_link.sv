@@ -133,9 +133,20 @@ module tb_link;
   logic s_sb_crc_error;
   logic s_sb_mismatch;
 
+  // voted_n of each die's engine can be pulsed alone, its shadow keeps a clean reset
+  logic voted_pulse_a = 1'b0;
+  logic voted_pulse_b = 1'b0;
+  rst_tree_t sb_rst_a;
+  rst_tree_t sb_rst_b;
+
+  assign sb_rst_a.copy_n  = {3{rst_a_n}};
+  assign sb_rst_a.voted_n = rst_a_n && !voted_pulse_a;
+  assign sb_rst_b.copy_n  = {3{rst_b_n}};
+  assign sb_rst_b.voted_n = rst_b_n && !voted_pulse_b;
+
   ptd_sb_engine u_sb_a (
       .clk            (clk_a),
-      .rst_n          ({4{rst_a_n}}),
+      .rst_n          (sb_rst_a),
       .sb_tx_clk      (a_sb_tx_clk),
       .sb_tx_data     (a_sb_tx_data),
       .sb_rx_clk      (a_sb_rx_clk),
@@ -278,7 +289,7 @@ module tb_link;
 
   ptd_sb_engine u_sb_b (
       .clk            (clk_b),
-      .rst_n          ({4{rst_b_n}}),
+      .rst_n          (sb_rst_b),
       .sb_tx_clk      (b_sb_tx_clk),
       .sb_tx_data     (b_sb_tx_data),
       .sb_rx_clk      (b_sb_rx_clk),
@@ -390,6 +401,49 @@ module tb_link;
       .flips          (ba_flips)
   );
 
+  // messages on each wire against what the far engine delivers
+  logic monitor_en = 1'b0;
+  int unsigned ab_bits, ab_sent, ab_bad_crc, ab_delivered, ab_dropped, ab_corrupt;
+  int unsigned ba_bits, ba_sent, ba_bad_crc, ba_delivered, ba_dropped, ba_corrupt;
+
+  link_sb_monitor u_monitor_ab (
+      .enable      (monitor_en),
+      .tx_clk      (clk_a),
+      .tx_rst_n    (rst_a_n),
+      .pin_clk     (a_sb_tx_clk),
+      .pin_data    (a_sb_tx_data),
+      .rx_clk      (clk_b),
+      .rx_rst_n    (rst_b_n),
+      .rx_valid    (b_rx_valid),
+      .rx_msg      (b_rx_msg),
+      .rx_crc_error(b_crc_error),
+      .bits        (ab_bits),
+      .sent        (ab_sent),
+      .bad_crc_sent(ab_bad_crc),
+      .delivered   (ab_delivered),
+      .dropped     (ab_dropped),
+      .corrupt     (ab_corrupt)
+  );
+
+  link_sb_monitor u_monitor_ba (
+      .enable      (monitor_en),
+      .tx_clk      (clk_b),
+      .tx_rst_n    (rst_b_n),
+      .pin_clk     (b_sb_tx_clk),
+      .pin_data    (b_sb_tx_data),
+      .rx_clk      (clk_a),
+      .rx_rst_n    (rst_a_n),
+      .rx_valid    (a_rx_valid),
+      .rx_msg      (a_rx_msg),
+      .rx_crc_error(a_crc_error),
+      .bits        (ba_bits),
+      .sent        (ba_sent),
+      .bad_crc_sent(ba_bad_crc),
+      .delivered   (ba_delivered),
+      .dropped     (ba_dropped),
+      .corrupt     (ba_corrupt)
+  );
+
   // event counts
   int unsigned cycle_a = 0;
   int unsigned n_cut_a, n_cut_b, n_up_a, n_up_b, n_resume_a, n_resume_b;
@@ -488,9 +542,12 @@ module tb_link;
         errors++;
         $error("die a differs from its shadow at cycle %0d", cycle_a);
       end
+      // the received message has no reset and counts only under its strobe
       checks++;
-      if ({a_sb_tx_clk, a_sb_tx_data, a_rx_valid, a_rx_msg, a_crc_error, s_sb_mismatch} !==
-          {s_sb_tx_clk, s_sb_tx_data, s_sb_rx_valid, s_sb_rx_msg, s_sb_crc_error, 1'b0}) begin
+      if ({a_sb_tx_clk, a_sb_tx_data, a_rx_valid, a_rx_valid ? a_rx_msg : '0, a_crc_error,
+           s_sb_mismatch} !==
+          {s_sb_tx_clk, s_sb_tx_data, s_sb_rx_valid, s_sb_rx_valid ? s_sb_rx_msg : '0,
+           s_sb_crc_error, 1'b0}) begin
         errors++;
         $error("sideband engine of die a differs from its shadow at cycle %0d", cycle_a);
       end
@@ -1004,6 +1061,78 @@ module tb_link;
     check(n_sb_mismatch_a == injected, "one mismatch pulse per upset");
   endtask
 
+  // pulse one die's voted_n once the given wire is in the middle of a message
+  task automatic voted_pulse_mid(input bit on_b, input bit watch_ba, output bit hit);
+    int unsigned target;
+    int unsigned length;
+    int unsigned cycles;
+    target = 8 + $urandom % 48;
+    length = 1 + $urandom % 4;
+    cycles = 0;
+    hit = 1'b0;
+    while (cycles < 4 * TRAIN_BUDGET) begin
+      @(posedge clk_a);
+      cycles++;
+      if ((watch_ba ? ba_bits : ab_bits) == target) begin
+        hit = 1'b1;
+        break;
+      end
+    end
+    if (!hit) return;
+    if (on_b) begin
+      @(negedge clk_b) voted_pulse_b = 1'b1;
+      repeat (length) @(negedge clk_b);
+      voted_pulse_b = 1'b0;
+    end else begin
+      @(negedge clk_a) voted_pulse_a = 1'b1;
+      repeat (length) @(negedge clk_a);
+      voted_pulse_a = 1'b0;
+    end
+    $display("%0d: voted_n of die %s pulsed for %0d cycles at bit %0d of a message from die %s",
+             cycle_a, on_b ? "b" : "a", length, target, watch_ba ? "b" : "a");
+  endtask
+
+  task automatic run_sb_voted();
+    int unsigned cycles;
+    int unsigned pulses[4];
+    bit hit;
+    pulses = '{default: 0};
+    monitor_en = 1'b1;
+    reset_both();
+    clear_counts();
+
+    // kind 0 die a sending, 1 die b receiving, 2 die b sending, 3 die a receiving
+    for (int round = 0; round < 3; round++) begin
+      for (int kind = 0; kind < 4; kind++) begin
+        voted_pulse_mid(kind == 1 || kind == 2, kind >= 2, hit);
+        pulses[kind] += int'(hit);
+      end
+      wait_both_active(2 * TRAIN_BUDGET, cycles);
+      check(a_link_up && b_link_up, "ACTIVE with voted_n pulses in the sideband");
+      if (round < 2) pulse_retrain_a();
+    end
+
+    // the last messages reach the far receiver
+    wait_a(2 * SB_MSG_W * SB_CLK_DIV);
+    $display("sb_voted: pulses %0d %0d %0d %0d", pulses[0], pulses[1], pulses[2], pulses[3]);
+    $display("sb_voted: a to b sent %0d delivered %0d dropped %0d corrupt %0d bad crc %0d",
+             ab_sent, ab_delivered, ab_dropped, ab_corrupt, ab_bad_crc);
+    $display("sb_voted: b to a sent %0d delivered %0d dropped %0d corrupt %0d bad crc %0d",
+             ba_sent, ba_delivered, ba_dropped, ba_corrupt, ba_bad_crc);
+    for (int k = 0; k < 4; k++) check(pulses[k] >= 2, "every kind of pulse placed in a message");
+    check(ab_corrupt == 0 && ba_corrupt == 0, "no sideband message delivered corrupt");
+    check(ab_bad_crc == 0 && ba_bad_crc == 0, "every message leaves with its own crc");
+    check(ab_sent == ab_delivered + ab_dropped && ba_sent == ba_delivered + ba_dropped,
+          "every message delivered or dropped");
+    check(ab_dropped == n_crc_error_b && ba_dropped == n_crc_error_a,
+          "every dropped message counted as a crc error");
+    check(ab_dropped == 0 && ba_dropped == 0, "a voted_n pulse drops no message");
+    check(ab_sent > 20 && ba_sent > 20, "messages sent in both directions");
+    check(n_sberr_a == 0 && n_sberr_b == 0, "no sideband errors counted");
+    check(n_cut_a == 0 && n_cut_b == 0, "no session cut");
+    check(n_retrain_a == 2, "two retrains of die a");
+  endtask
+
   // clear the enable bit of die a once it is in a state, and set it again
   task automatic disable_in(input link_state_e state);
     int unsigned cycles;
@@ -1081,6 +1210,7 @@ module tb_link;
       "sberr": run_sberr();
       "tmr": run_tmr();
       "sb_upset": run_sb_upset();
+      "sb_voted": run_sb_voted();
       "disable": run_disable();
       default: check(0, "unknown scenario");
     endcase
