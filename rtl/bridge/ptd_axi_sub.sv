@@ -59,8 +59,8 @@ module ptd_axi_sub
     input logic fsm_link_up,  // requests wait in the queues while the link is down
     // verilator lint_on UNUSEDSIGNAL
     input logic fsm_failed,
-    output logic br_reg_corrected,
-    output logic br_reg_uncorrectable,
+    output logic [1:0] br_reg_corrected,
+    output logic [1:0] br_reg_uncorrectable,
     output logic br_fsm_loss,
     output logic br_reg_mismatch
 );
@@ -78,7 +78,7 @@ module ptd_axi_sub
   logic req_reg_mismatch, rsp_reg_mismatch;
   logic [2:0] loss_mismatch;
   logic req_corrected, req_uncorrectable, rsp_corrected, rsp_uncorrectable, rsp_loss;
-  logic corrected_q, uncorrectable_q;
+  logic [1:0] corrected_q, uncorrectable_q;
 
   typedef struct packed {
     logic held;
@@ -222,13 +222,14 @@ module ptd_axi_sub
 
   assign br_fsm_loss = loss_q.pulse;
 
+  // one decoder event per side, request in bit 0
   always_ff @(posedge clk or negedge rst_n.voted_n) begin
     if (!rst_n.voted_n) begin
-      corrected_q <= 1'b0;
-      uncorrectable_q <= 1'b0;
+      corrected_q <= '0;
+      uncorrectable_q <= '0;
     end else begin
-      corrected_q <= req_corrected || rsp_corrected;
-      uncorrectable_q <= loss_d.pulse;
+      corrected_q <= {rsp_corrected, req_corrected};
+      uncorrectable_q <= {rsp_uncorrectable || (rsp_loss && !loss_q.held), req_uncorrectable};
     end
   end
 

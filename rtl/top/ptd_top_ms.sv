@@ -145,8 +145,8 @@ module ptd_top_ms (
   logic                                                              fsm_link_up;
   logic                                                              fsm_failed;
   logic                [        STREAMS-1:0]                         keep_error;
-  logic                [          BRIDGES:0]                         bridge_corrected;
-  logic                [          BRIDGES:0]                         bridge_uncorrectable;
+  logic                [        BRIDGES+1:0]                         bridge_corrected;
+  logic                [        BRIDGES+1:0]                         bridge_uncorrectable;
   logic                [        BRIDGES-1:0]                         bridge_loss;
 
   ptd_reset_sync u_reset_sync (
@@ -262,8 +262,8 @@ module ptd_top_ms (
       .fsm_cut             (fsm_cut),
       .fsm_link_up         (fsm_link_up),
       .fsm_failed          (fsm_failed),
-      .br_reg_corrected    (bridge_corrected[0]),
-      .br_reg_uncorrectable(bridge_uncorrectable[0]),
+      .br_reg_corrected    ({bridge_corrected[BRIDGES+1], bridge_corrected[0]}),
+      .br_reg_uncorrectable({bridge_uncorrectable[BRIDGES+1], bridge_uncorrectable[0]}),
       .br_fsm_loss         (bridge_loss[0]),
       .br_reg_mismatch     (bridge_mismatch[0])
   );

@@ -79,7 +79,8 @@ module ptd_axi_tb;
   bit req_grant_stop = 1'b0;
   logic [1:0] mgr_corrected, mgr_uncorrectable;
   logic mgr_loss;
-  logic sub_corrected, sub_uncorrectable, sub_loss;
+  logic [1:0] sub_corrected, sub_uncorrectable;
+  logic sub_loss;
 
   ptd_axi_sub u_sub (
       .clk                 (clk),

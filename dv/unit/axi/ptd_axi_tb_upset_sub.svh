@@ -8,7 +8,8 @@ logic [AXI_ID_W-1:0] sub_ref_bid, sub_ref_rid;
 logic [1:0] sub_ref_bresp, sub_ref_rresp;
 logic sub_ref_awready, sub_ref_wready, sub_ref_arready, sub_ref_bvalid, sub_ref_rvalid;
 logic sub_ref_rlast, sub_ref_vb_ready, sub_ref_mismatch;
-logic sub_ref_corrected, sub_ref_uncorrectable, sub_ref_loss;
+logic [1:0] sub_ref_corrected, sub_ref_uncorrectable;
+logic sub_ref_loss;
 logic [AXI_DATA_W-1:0] sub_ref_rdata;
 txc_offer_t sub_ref_offer;
 txc_beat_t sub_ref_beat;
@@ -288,8 +289,8 @@ bit [BEAT_CODE_W-1:0] sub_r_word;
 int unsigned sub_flip_bits[2];
 
 always @(posedge clk) begin
-  if (rst_n && sub_corrected) sub_corrected_count++;
-  if (rst_n && sub_uncorrectable) sub_uncorrectable_count++;
+  if (rst_n) sub_corrected_count += $countones(sub_corrected);
+  if (rst_n) sub_uncorrectable_count += $countones(sub_uncorrectable);
 end
 
 // a live ram word behind the head, or -1
