@@ -266,10 +266,9 @@ module ptd_retry_rx
   );
 
   // running crc, an upset fails the flit's check and is replayed
-  always_ff @(posedge clk or negedge rst_n.voted_n) begin
-    if (!rst_n.voted_n) begin
-      crc_q <= '0;
-    end else if (beat_take) begin
+  // It has no reset, because a flit's first beat starts from CRC_INIT and only an in-order beat reads it.
+  always_ff @(posedge clk) begin
+    if (beat_take) begin
       crc_q <= crc_beat;
     end
   end
