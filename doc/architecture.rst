@@ -108,12 +108,14 @@ reset for one more cycle.
 
    * - flops
      - reset
-   * - copy ``k`` of every voted register and of the link state machine
+   * - copy ``k`` of every voted register, of the link state machine and of each sideband synchronizer chain
      - ``copy_n[k]``
    * - statistics counters, event pulses that only feed counters, the mismatch flops of the link state
-       machine, sideband synchronizers, and plain data flops covered by the flit or sideband CRC
+       machine, and the exceptions listed under Flops on the voted net
      - ``voted_n``
-   * - registers and arrays that hold only payload code words qualified by a voted valid, count or pointer
+   * - registers and arrays that hold only payload code words qualified by a voted valid, count or pointer,
+       and data flops that are read only under a voted valid or count (sideband message registers, lane
+       words, the retry receiver's running CRC)
      - none
    * - the three synchronizers of ``ptd_reset_sync``
      - ``rst_n``
@@ -121,16 +123,16 @@ reset for one more cycle.
 Payload registers have no reset, because a code word cleared to zero by a transient on its reset net is a
 valid word and would be delivered silently. Their contents are unknown after reset, so every decoder qualifies
 its correction and uncorrectable events with the voted valid, count or pointer of the word that it checks, and
-the payload pins may carry any value while their valid is low. The plain data flops covered by a CRC stay on
-``voted_n``, because a cleared flit beat or sideband message fails its CRC and the reset value keeps the
-running CRC of the first flit consistent. That reset value is also the CRC of a zero beat 0, so a transient
-that clears the retry transmitter's output beat and running CRC in the middle of a DATA flit would leave that
-flit consistent. A plain flag on ``voted_n`` therefore marks the two as cleared until the next flit starts,
-and a DATA flit that ends while it is set is sent with a bad CRC and replayed (review row W1).
+the payload pins may carry any value while their valid is low. The data flops under the flit and sideband CRCs
+have no reset either, because a cleared message tail keeps a CRC-8 consistent often enough to matter (see
+Flops on the voted net). Only the retry transmitter's output beat and running CRC stay on ``voted_n``, with a
+flag that turns a clear into a bad flit CRC (review row W1).
 
-The synthesis summary of ``make synth`` lists the flops on each net. For the S4 build it reports 6 flops on
-``rst_n``, 3,974 on each of ``copy_n[0]`` to ``copy_n[2]``, 1,531 on ``voted_n`` and 35,296 without reset. The MS
-build has not been synthesized with the reset nets.
+The synthesis summary of ``make synth`` lists the flops on each net. For the S4 build it reported 6 flops on
+``rst_n``, 3,974 on each of ``copy_n[0]`` to ``copy_n[2]``, 1,531 on ``voted_n`` and 35,296 without reset, before
+the lane words, the sideband message registers and the retry receiver's running CRC left ``voted_n``. The
+design has not been synthesized since that change, and the MS build has not been synthesized with the reset
+nets.
 
 Memories
 --------
@@ -173,9 +175,49 @@ Each copy of a voted register has its own reset net (see Clocks and resets). A t
 or an upset of one synchronizer copy, clears one copy of the registers behind it for at most the length of the
 transient plus one cycle. The other two copies outvote it, no output changes, and the copy reloads the vote.
 The mismatch counters record it as the interface specification defines. A transient on ``voted_n`` clears the
-statistics counters and the CRC-covered data flops, which costs counts and at most a replay. A transient on
+statistics counters, the event pulses and the exceptions listed below, which costs counts and at most one
+replay, and never changes what is delivered. A transient on
 ``rst_n`` before it branches to the three synchronizers clears all of them. That is a reset of the die, which
 the far die sees as a peer reset and signals as a loss, and it is not masked.
+
+Flops on the voted net
+~~~~~~~~~~~~~~~~~~~~~~
+
+``voted_n`` is the vote of the three synchronizers, so a transient on it alone clears every flop behind it while
+the voted registers hold. Only statistics counters, single-cycle event flops that feed the counters and sticky
+bits, and the mismatch flops of the link state machine are placed on it, because a clear of those changes
+counts and nothing else. A clear in the cycle of an event loses that event's count, and a clear of a decoder
+event also loses its sticky bit. The loss action of an uncorrectable word is taken from voted state, so it is
+never lost.
+
+Data flops that are read only under a voted valid or count have no reset. The sideband shift registers and
+received message are examples. Before they left ``voted_n``, a clear in the middle of a message sent the rest
+of the message and its CRC as zeros. The CRC-8 passes such a message about once in 256, so the far die would
+have acted on a corrupt message. The sideband's transmit data pin is now voted with its clock pin, and each
+receive pin passes through three synchronizer chains on the copy nets whose last stages are voted.
+
+The following flops stay on ``voted_n`` although they are neither counters, event flops nor mismatch flops.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - flops
+     - what a clear does
+     - how it is detected
+   * - retry transmitter output beat ``out_q`` and running CRC ``crc_q``
+     - The beat on its way to the lanes becomes zero and the running CRC becomes the CRC of a zero beat 0,
+       while the voted flit position goes on. A flit in flight would leave with a consistent CRC over the
+       wrong beats.
+     - The cleared flag below inverts the CRC of a DATA flit that ends while it is set, so the far receiver
+       fails the flit's CRC, sends a NAK and the flit is replayed from the replay buffer. The payload beats of
+       an IDLE flit are zero, so a clear before its last beat leaves it as sent or fails its CRC, and a clear
+       of its last beat zeroes the header and CRC, which fails the CRC. The reset values are needed because
+       the first flit after reset starts from them.
+   * - retry transmitter cleared flag ``cleared_q``
+     - The flag is set until a flit starts afresh at beat 0, so the DATA flit in flight is sent with an
+       inverted CRC even when the clear did not reach its beats.
+     - The far receiver fails that flit's CRC and it is replayed. The cost is one NAK and replay.
 
 Cost
 ~~~~
@@ -230,14 +272,14 @@ The following flops are left plain, each for the reason given.
      - an upset changes a count, never data or the protocol
    * - event pulses that only feed the counters
      - as above
-   * - lane data on the way to the retry receiver, deskew FIFO words, sideband message shift registers
-     - an upset fails the flit CRC or the sideband CRC, and the flit is replayed or the message repeated
+   * - lane words at the transmit pins and in the alignment window, lane data on the way to the retry receiver,
+       deskew FIFO words, the retry receiver's running CRC, sideband message shift registers and the received
+       message
+     - an upset fails the flit CRC or the sideband CRC, and the flit is replayed or the message repeated (these
+       have no reset, see Flops on the voted net)
    * - payload registers and arrays of the bridges, the packer, the replay read queue, the unpacker and the
        receive buffers
      - they hold (72,64) code words, see End-to-end code below
-   * - the two flops of each sideband synchronizer (``ptd_sync``)
-     - a standard synchronizer cell pattern, and an upset there only corrupts one sideband bit, which the
-       sideband CRC catches
 
 End-to-end code on payload
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

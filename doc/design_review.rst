@@ -444,3 +444,53 @@ reviewer also worked the reset trees once more and found the fault below.
        is replayed from the replay buffer. An IDLE flit, whose payload is zero, is left alone.
      - ``top_voted_pulse_ms``, ``top_voted_pulse_s4`` (their own checks pass in the simulator of record; both
        are known failures because the bound checkers take ``voted_n`` as their reset)
+
+Flops on the voted net
+----------------------
+
+Every flop on ``voted_n`` was checked against the rule that a transient on that net alone must never change what
+is delivered, and that only statistics counters, single-cycle event flops and mismatch flops may sit on it. The
+faults found are kept below. The exceptions that remain are listed in the architecture description (Upset
+protection, Flops on the voted net).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - W2
+     - A transient on ``voted_n`` alone in the middle of a sideband message clears the transmitter's shift
+       register and data pin flop while the voted busy flag and bit-time count go on. The rest of the message
+       and its CRC-8 leave as zeros, and the far receiver passes such a message about once in 256, so the far
+       state machine acts on a corrupt message (a wrong lane mask in LANE_REPORT, for one).
+     - serious
+     - The shift registers and the received message have no reset and are read only under voted state. The
+       data pin is a voted register beside the clock pin.
+     - ``link_sb_voted`` (passes its own checks in the simulator of record, a known failure while the bound
+       checker of the sideband engine takes ``voted_n`` as its reset), ``top_voted_sideband_ms``,
+       ``top_voted_sideband_s4``
+   * - W3
+     - The same transient on the receiving die clears the receive shift register and both pin synchronizers.
+       The synchronized clock falls and rises again under the voted last-clock flop, so the receiver counts an
+       extra bit and frames the message one bit off. Most such messages fail the CRC-8 and are repeated, about
+       one in 256 is delivered corrupt, and one cut short is abandoned without a count.
+     - serious
+     - Each receive pin passes through three synchronizer chains, one on each copy net, whose last stages are
+       voted. The receive registers have no reset.
+     - ``link_sb_voted``, ``top_voted_sideband_ms``, ``top_voted_sideband_s4``
+   * - W4
+     - A transient on ``voted_n`` during the lane test or alignment clears the transmit lane words of every
+       lane for a cycle and the alignment windows of the receiving die. The far PRBS checkers count errors on
+       every lane at once, and an alignment run restarts. On an active link the cleared lane words fail one
+       flit's CRC. A clear of the unpacker's last loss request counts a held uncorrectable header twice, and a
+       clear of the retry receiver's running CRC fails the flit under check.
+     - minor
+     - The lane words, the alignment windows and the retry receiver's running CRC have no reset. A voted flag
+       holds off alignment matches until the window has been loaded once. The unpacker's last loss request is
+       a voted register.
+     - ``lane_rx`` tests, ``top_train_ms``, ``top_train_s4``, ``top_voted_pulse_ms``, ``top_voted_pulse_s4``;
+       no test pulses ``voted_n`` during a lane test

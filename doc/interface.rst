@@ -165,8 +165,8 @@ is held in three copies, and each copy is cleared by its own net.
    * - ``copy_n[2]``
      - copy 2 of every voted register and of the link state machine
    * - ``voted_n``
-     - the statistics counters, the sideband input synchronizers and the registered event outputs that feed
-       the counters
+     - the statistics counters, the registered event outputs that feed the counters and status bits, and the
+       retry transmitter's output beat and running CRC
 
 The three copy nets release at the same clock edge. Registers that hold only payload code words have no reset
 and start with unknown contents. Their contents are used only while a voted valid flag is set, and the
@@ -193,9 +193,11 @@ the link is active.
 Every count has been made 8 cycles after the net rises. A transient of ``n`` clock periods gives ``n + 1``
 counts in each of the two counters, under the same conditions.
 
-A transient on ``voted_n`` clears the statistics counters. A transient on ``rst_n`` itself, before it branches
-to the three synchronizers, is a reset of the die: the other die sees it as a peer reset and signals a loss, as
-described above. Neither is masked.
+A transient on ``voted_n`` clears the statistics counters, and an event in the cycles of the transient can go
+uncounted and leave its ``ERR_STATUS`` bit clear. It changes no delivered data and no sideband message, and
+it costs at most one NAK and replay of the flit that the retry transmitter is sending. A transient on ``rst_n``
+itself, before it branches to the three synchronizers, is a reset of the die: the other die sees it as a peer
+reset and signals a loss, as described above. Neither is masked.
 
 PHY lanes
 ---------
@@ -849,8 +851,9 @@ Link states: 0 disabled, 1 HELLO, 2 LANE_TEST, 3 LANE_REPORT, 4 DESKEW, 5 LINK_U
 
 Each counter has one event. The decoder counters 7 and 20 add the events of every decoder in a cycle, so two
 words corrected in one cycle by different decoders count two. A decoder is one receive buffer, the unpacker,
-the retry transmitter (counter 7 only), one side of the AXI4 manager bridge or one other bridge, and gives at
-most one event per cycle. The AXI4 subordinate bridge reports its request and response sides as one decoder.
+the retry transmitter (counter 7 only), the request or the response side of an AXI4 bridge, or one stream
+bridge, and gives at most one event per cycle. Words corrected in one cycle on the two sides of one AXI4 bridge
+therefore count two.
 The unpacker gives one event for an uncorrectable segment header, in the cycle its loss request rises, and none
 while the request is held until the cut.
 The mismatch counters 8 to 10 and 21 count cycles in which a copy differed from the vote, so a transient on one

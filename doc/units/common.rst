@@ -178,12 +178,15 @@ FIFO at present.
 Synchronizers
 -------------
 
-``ptd_sync`` passes each bit of ``async_in`` through ``STAGES`` flops (at
-least two) that reset to zero. They are cleared by ``voted_n`` and are not
-voted, because a voter between the stages would take part of the cycle that
-metastability needs to settle, and three copies could resolve one change in
-different cycles. An upset of a stage is a one-cycle glitch of the input, which
-the user of the synchronized bit must tolerate in any case. The bits are synchronized independently, so a
+``ptd_sync`` passes each bit of ``async_in`` through three chains of
+``STAGES`` flops (at least two) that reset to zero, and votes the last stages
+into ``sync_out``. Chain ``k`` is cleared by ``copy_n[k]``, so a transient on
+one copy net or an upset in one chain is outvoted, and ``voted_n`` is not used.
+No logic sits between the stages of a chain, because a voter there would take
+part of the cycle that metastability needs to settle. The chains can resolve
+one input change in different cycles, so they report no mismatch. The vote of
+a single change still moves once, one or two cycles after the first chain.
+The bits are synchronized independently, so a
 multi-bit value is only safe when at most one bit changes at a time, or when
 it is held stable for longer than the synchronizer delay and qualified by a
 synchronized flag.

@@ -370,9 +370,12 @@ needs and nothing else.
 The lane words stay in plain flops, because they are covered by the flit CRC.
 An upset in one of them fails the CRC of its flit, which is then replayed.
 During training the same upset looks like a bit error on one lane, which the
-aligner and the lane test already tolerate. ``phy_data_q`` drives the pins and
-is cleared by ``voted_n``, so ``phy_tx_data`` is zero in reset. The other lane
-words have no reset.
+aligner and the lane test already tolerate. The lane words have no reset, so a
+transient on ``voted_n`` leaves a lane test or a flit alone. ``phy_data_q``
+drives the pins and loads in every cycle, so ``phy_tx_data`` is zero from the
+first clock edge in reset. The alignment window (``word_s1_q`` and
+``word_prev_q``) is unknown until it has been loaded, so a voted flag
+(``u_primed``) holds off every match until the first valid window word.
 
 .. list-table:: Plain flops
    :header-rows: 1

@@ -64,43 +64,56 @@ high in the cycle between an upset and its repair at the next clock edge.
      - 65
      - repeat count (9) and fields of the last request sent (56)
    * - ``u_phy.u_tx_state``
-     - 16
-     - bit-time counter (8), busy, gap count (6), ``sb_tx_clk``
+     - 17
+     - bit-time counter (8), busy, gap count (6), ``sb_tx_clk``, ``sb_tx_data``
    * - ``u_phy.u_rx_state``
      - 15
      - last synchronised clock, bit count (6), idle count (5), check strobe,
        ``phy_eng_rx_valid``, ``phy_eng_crc_error``
 
 The queued answers are voted because the phy computes the CRC-8 from them when
-it loads a message, so an upset there would leave with a good CRC. The voter on
-``sb_tx_clk`` cannot glitch, because a majority gate holds its output while one
-input changes and the three copies change together only at a clock edge.
+it loads a message, so an upset there would leave with a good CRC. The voters on
+``sb_tx_clk`` and ``sb_tx_data`` cannot glitch, because a majority gate holds
+its output while one input changes and the three copies change together only
+at a clock edge.
 
-The message bits stay in plain flops, because the CRC-8 covers them. An upset
-in ``tx_shift_q``, the ``sb_tx_data`` flop, ``rx_shift_q`` or
-``phy_eng_rx_msg`` before its check gives a CRC error, and the message is
-dropped and repeated. The state machine reads ``sb_lf_rx_msg`` only with
-``sb_lf_rx_valid``. These flops are cleared by ``voted_n``, so a transient on
-one copy net leaves a message in flight alone. A message cleared by
-``voted_n`` fails its CRC, because the CRC-8 starts from all ones. The two
-flops of each pin in ``ptd_sync`` also stay plain and are cleared by
-``voted_n``.
-A two-flop synchronizer is a standard cell pattern whose flops must sit next to
-each other without logic between them, so that metastability has the whole
-cycle to settle, and a voter would take part of that time. An upset in one of
-them is a one-cycle glitch on the pin, the same as noise on the wire, which the
-CRC-8 covers.
+The message bits stay in plain flops without reset, because the CRC-8 covers
+them and they are read only under voted state. ``tx_shift_q`` is loaded when a
+message starts and read only while the voted busy flag is set, and
+``rx_shift_q`` and ``phy_eng_rx_msg`` are read only under the voted check and
+valid strobes. An upset in one of them gives a CRC error, and the message is
+dropped and repeated. A transient on ``voted_n`` leaves them alone. A reset
+would be a hazard here, because a clear in the middle of a message sends the
+rest of it and its CRC as zeros, which the CRC-8 passes about once in 256.
+
+Each receive pin passes through ``ptd_sync``, which holds three two-flop
+chains, each cleared by one copy net, and votes their last stages. No logic
+sits between the two flops of a chain, so metastability has the whole cycle to
+settle. The chains can resolve one change of the pin in different cycles, but
+the vote of a single change moves once, so the receiver sees one rising edge
+per bit. An upset in one chain is outvoted.
+
+The test ``link_sb_voted`` holds ``voted_n`` of one engine low for one to four
+cycles at a random bit in the middle of a message, twelve times, on the sending
+die and on the receiving die in each direction, during three trainings. A
+monitor on each wire decodes every message at the transmitter's pins and checks
+its CRC-8 against its own implementation of the specification's code, and
+checks that the far engine delivers each message as sent or drops it with a CRC
+error. Every message must be delivered, and die A's engine must match an
+engine with a clean reset in every cycle.
 
 .. list-table:: Flop count of ``ptd_sb_engine``
    :header-rows: 1
 
    * - Voted bits
+     - Synchronizer flops
      - Plain flops
      - Flops
      - Flops before voting
-   * - 226
-     - 196
-     - 874
+   * - 227
+     - 12
+     - 191
+     - 884
      - 422
 
 The upset test ``link_sb_upset`` flips one bit of one copy (``copy0_q`` to

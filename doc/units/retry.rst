@@ -613,8 +613,10 @@ The following flops stay plain.
      - statistics pulses that feed only counters
 
 The code word flops have no reset and are read only under a voted valid or
-pointer. The output beat, the CRC states and the statistics pulses are cleared
-by ``voted_n``. The reset value of the transmitter's beat and CRC state is the
+pointer. The receiver's running CRC has no reset either, because the first
+beat of a flit starts from ``CRC_INIT`` and only a beat taken in order reads
+it. The transmitter's output beat and CRC state and the statistics pulses are
+cleared by ``voted_n``. The reset value of the transmitter's beat and CRC state is the
 first beat of an IDLE flit with its CRC, so the first flit after reset needs no
 special case, and a transient on one copy net does not touch them.
 
