@@ -370,8 +370,8 @@ port registers from the corrected flag qword and header, the R code register
 is loaded with the corrected data codes, and RDATA is decoded from that
 register.
 
-A single error is counted once, on ``br_reg_corrected``, by the first decoder
-that finds it: when a request word enters its output stage, when a response entry is written
+A single error is counted once, on the bit of ``br_reg_corrected`` of its
+side, by the first decoder that finds it: when a request word enters its output stage, when a response entry is written
 (tag) or popped (every qword), and when an R beat is taken at the port (an
 upset of the R code register). A double error is a loss, and the word goes on
 as it was read. In a request word entering its output stage it raises
@@ -393,12 +393,16 @@ beat is taken and raises the loss in the next cycle.
      - Description
    * - ``br_reg_corrected``
      - out
-     - 1
-     - a single error was corrected in the cycle before
+     - 2
+     - a single error was corrected in the cycle before, bit 0 on the request
+       side (AW, AR and W queues), bit 1 on the response side (tag, response
+       entry and R register)
    * - ``br_reg_uncorrectable``
      - out
-     - 1
-     - an uncorrectable word was found in the cycle before
+     - 2
+     - an uncorrectable word was found in the cycle before, bit 0 on the
+       request side, bit 1 on the response side (a held response entry
+       included)
    * - ``br_fsm_loss``
      - out
      - 1
@@ -754,13 +758,15 @@ Only the first uncorrectable word before a cut raises ``br_fsm_loss``.
      - Description
    * - ``br_reg_corrected``
      - out
-     - 1
+     - 2
      - a corrected word was seen in the cycle before, at one of the points
-       listed above
+       listed above, bit 0 on the request side (tag, ingress head, AR, AW and
+       W registers), bit 1 on the response side
    * - ``br_reg_uncorrectable``
      - out
-     - 1
-     - an uncorrectable word was found in the cycle before
+     - 2
+     - an uncorrectable word was found in the cycle before, bit 0 on the
+       request side, bit 1 on the response side
    * - ``br_fsm_loss``
      - out
      - 1
@@ -768,7 +774,9 @@ Only the first uncorrectable word before a cut raises ``br_fsm_loss``.
        machine
 
 All three outputs are registered and are high for one cycle per event. Events
-of the request and the response side in the same cycle give one pulse.
+of the request and the response side in the same cycle set both bits of
+``br_reg_corrected`` or ``br_reg_uncorrectable`` and give one ``br_fsm_loss``
+pulse.
 
 Orphan handling
 ~~~~~~~~~~~~~~~
