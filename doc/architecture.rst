@@ -124,9 +124,8 @@ Payload registers have no reset, because a code word cleared to zero by a transi
 valid word and would be delivered silently. Their contents are unknown after reset, so every decoder qualifies
 its correction and uncorrectable events with the voted valid, count or pointer of the word that it checks, and
 the payload pins may carry any value while their valid is low. The data flops under the flit and sideband CRCs
-have no reset either, because a cleared message tail keeps a CRC-8 consistent often enough to matter (see
-Flops on the voted net). Only the retry transmitter's output beat and running CRC stay on ``voted_n``, with a
-flag that turns a clear into a bad flit CRC (review row W1).
+have no reset either (see Flops on the voted net). Only the retry transmitter's output beat and running CRC
+stay on ``voted_n``, with a flag that turns a clear into a bad flit CRC (review row W1).
 
 The synthesis summary of ``make synth`` lists the flops on each net. For the S4 build it reported 6 flops on
 ``rst_n``, 3,974 on each of ``copy_n[0]`` to ``copy_n[2]``, 1,531 on ``voted_n`` and 35,296 without reset, before
@@ -176,9 +175,9 @@ or an upset of one synchronizer copy, clears one copy of the registers behind it
 transient plus one cycle. The other two copies outvote it, no output changes, and the copy reloads the vote.
 The mismatch counters record it as the interface specification defines. A transient on ``voted_n`` clears the
 statistics counters, the event pulses and the exceptions listed below, which costs counts and at most one
-replay, and never changes what is delivered. A transient on
-``rst_n`` before it branches to the three synchronizers clears all of them. That is a reset of the die, which
-the far die sees as a peer reset and signals as a loss, and it is not masked.
+replay, and never changes what is delivered. A transient on ``rst_n`` before it branches to the three
+synchronizers clears all of them. That is a reset of the die, which the far die sees as a peer reset and
+signals as a loss, and it is not masked.
 
 Flops on the voted net
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -191,10 +190,10 @@ event also loses its sticky bit. The loss action of an uncorrectable word is tak
 never lost.
 
 Data flops that are read only under a voted valid or count have no reset. The sideband shift registers and
-received message are examples. Before they left ``voted_n``, a clear in the middle of a message sent the rest
-of the message and its CRC as zeros. The CRC-8 passes such a message about once in 256, so the far die would
-have acted on a corrupt message. The sideband's transmit data pin is now voted with its clock pin, and each
-receive pin passes through three synchronizer chains on the copy nets whose last stages are voted.
+received message are examples, and a reset would be a hazard there. A clear in the middle of a message would
+send the rest of the message and its CRC as zeros, which the CRC-8 passes about once in 256, so the far die
+would act on a corrupt message. The sideband's transmit data pin is voted with its clock pin, and each receive
+pin passes through three synchronizer chains on the copy nets whose last stages are voted.
 
 The following flops stay on ``voted_n`` although they are neither counters, event flops nor mismatch flops.
 
