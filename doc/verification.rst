@@ -68,6 +68,9 @@ Features and tests
      - ``link_reset``, ``top_reset_die_*``, ``top_reset_traffic0_*``, ``top_reset_traffic1_*``
    * - sideband CRC errors
      - ``link_sberr``
+   * - ``voted_n`` held low for one to four cycles in the middle of sideband messages, on the sending and on
+       the receiving die: every message leaves with its own CRC and is delivered as sent
+     - ``link_sb_voted``
    * - TMR upsets in one copy of the link state machine
      - ``link_tmr``, ``top_tmr_*`` (every training step and a retrain, per-copy mismatch counters)
    * - error-free replay path and throughput
