@@ -217,6 +217,11 @@ The following flops stay on ``voted_n`` although they are neither counters, even
      - The flag is set until a flit starts afresh at beat 0, so the DATA flit in flight is sent with an
        inverted CRC even when the clear did not reach its beats.
      - The far receiver fails that flit's CRC and it is replayed. The cost is one NAK and replay.
+   * - the unpacker's last loss request in ``ptd_link_core`` (``up_loss_q``)
+     - The unpacker holds its loss request until the cut, and its uncorrectable header is counted at the rise.
+       A clear while the request is held counts that header once more in counter 7.
+     - Nothing is delivered differently, so the far side sees nothing. The loss itself is taken from the
+       unpacker's voted request.
 
 Cost
 ~~~~

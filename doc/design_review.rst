@@ -486,11 +486,9 @@ protection, Flops on the voted net).
      - A transient on ``voted_n`` during the lane test or alignment clears the transmit lane words of every
        lane for a cycle and the alignment windows of the receiving die. The far PRBS checkers count errors on
        every lane at once, and an alignment run restarts. On an active link the cleared lane words fail one
-       flit's CRC. A clear of the unpacker's last loss request counts a held uncorrectable header twice, and a
-       clear of the retry receiver's running CRC fails the flit under check.
+       flit's CRC, and a clear of the retry receiver's running CRC fails the flit under check.
      - minor
-     - The lane words, the alignment windows and the retry receiver's running CRC have no reset. A voted flag
-       holds off alignment matches until the window has been loaded once. The unpacker's last loss request is
-       a voted register.
+     - The lane words, the alignment windows and the retry receiver's running CRC have no reset. A flag in the
+       voted alignment state holds off alignment matches until the window has been loaded once.
      - ``lane_rx`` tests, ``top_train_ms``, ``top_train_s4``, ``top_voted_pulse_ms``, ``top_voted_pulse_s4``;
        no test pulses ``voted_n`` during a lane test

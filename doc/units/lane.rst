@@ -374,8 +374,9 @@ aligner and the lane test already tolerate. The lane words have no reset, so a
 transient on ``voted_n`` leaves a lane test or a flit alone. ``phy_data_q``
 drives the pins and loads in every cycle, so ``phy_tx_data`` is zero from the
 first clock edge in reset. The alignment window (``word_s1_q`` and
-``word_prev_q``) is unknown until it has been loaded, so a voted flag
-(``u_primed``) holds off every match until the first valid window word.
+``word_prev_q``) is unknown until it has been loaded, so a flag in the voted
+alignment state (``primed``) holds off every match until the first valid window
+word.
 
 .. list-table:: Plain flops
    :header-rows: 1

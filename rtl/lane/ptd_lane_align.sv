@@ -20,6 +20,7 @@ module ptd_lane_align
     logic [OFFSET_W-1:0] offset;
     logic [RUN_W-1:0]    run;
     logic                locked;
+    logic                primed;
   } align_state_t;
 
   logic [LANE_W-1:0] word_s1_q;
@@ -32,8 +33,6 @@ module ptd_lane_align
   align_state_t st_d;
   logic st_en;
   logic [2:0] st_mismatch;
-  logic primed_q;
-  logic [2:0] primed_mismatch;
   logic [LANE_W-1:0] al_word_q;
 
   // input register and window
@@ -41,19 +40,6 @@ module ptd_lane_align
     if (phy_valid) word_s1_q <= phy_word;
     if (window_valid) word_prev_q <= word_s1_q;
   end
-
-  // The window words have no reset, so no match is taken before the first window has been loaded. That
-  // keeps unknown words out of the alignment state after reset.
-  ptd_tmr_reg #(
-      .WIDTH(1)
-  ) u_primed (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .en      (window_valid),
-      .d       (1'b1),
-      .q       (primed_q),
-      .mismatch(primed_mismatch)
-  );
 
   assign window = {word_s1_q, word_prev_q};
 
@@ -71,14 +57,17 @@ module ptd_lane_align
   end
 
   // lock on repeated matches at one offset
-  assign st_en = clear || (window_valid && search && !st_q.locked);
+  // The window words have no reset, so no match is taken before the first window has been loaded. That
+  // keeps unknown words out of the alignment state after reset.
+  assign st_en = clear || (window_valid && ((search && !st_q.locked) || !st_q.primed));
 
   always_comb begin
     st_d = st_q;
+    if (window_valid) st_d.primed = 1'b1;
     if (clear) begin
       st_d.run = '0;
       st_d.locked = 1'b0;
-    end else if (!match_any || !primed_q) begin
+    end else if (!match_any || !st_q.primed) begin
       st_d.run = '0;
     end else if (match_offset != st_q.offset || st_q.run == '0) begin
       st_d.offset = match_offset;
@@ -101,7 +90,7 @@ module ptd_lane_align
       .mismatch(st_mismatch)
   );
 
-  assign mismatch = (|st_mismatch) || (|primed_mismatch);
+  assign mismatch = |st_mismatch;
 
   // aligned word
   always_ff @(posedge clk) begin

@@ -150,7 +150,6 @@ module ptd_link_core
   logic                                           up_reg_corrected;
   logic                                           up_fsm_loss;
   logic                                           up_loss_q;
-  logic          [             2:0]               up_loss_mismatch;
   logic                                           up_uncorrectable;
   logic          [      NUM_VC-1:0]               vb_reg_mismatch;
   logic                                           any_mismatch;
@@ -413,25 +412,15 @@ module ptd_link_core
   // the unpacker holds its loss request until the cut, so its header counts once, at the rise
   assign up_uncorrectable = up_fsm_loss && !up_loss_q;
 
-  // A clear of the last loss request would count a held header again, so it is voted.
-  ptd_tmr_reg #(
-      .WIDTH(1)
-  ) u_up_loss (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .en      (1'b1),
-      .d       (up_fsm_loss),
-      .q       (up_loss_q),
-      .mismatch(up_loss_mismatch)
-  );
-
   // decoder events of a cycle, summed a cycle before the counters add them
   // every bridge side is a decoder of its own
   always_ff @(posedge clk or negedge rst_n.voted_n) begin
     if (!rst_n.voted_n) begin
+      up_loss_q             <= 1'b0;
       corrected_count_q     <= '0;
       uncorrectable_count_q <= '0;
     end else begin
+      up_loss_q <= up_fsm_loss;
       corrected_count_q <= COUNT_STEP_W'($countones(
           {vb_reg_corrected, up_reg_corrected, br_reg_corrected}
       ));
@@ -447,7 +436,7 @@ module ptd_link_core
   // upsets in voted registers outside the link state machine
   assign any_mismatch = lt_reg_mismatch || lr_reg_mismatch || sb_reg_mismatch || rt_reg_mismatch
       || rr_reg_mismatch || ta_reg_mismatch || pk_reg_mismatch || up_reg_mismatch
-      || (|vb_reg_mismatch) || br_reg_mismatch || (|up_loss_mismatch);
+      || (|vb_reg_mismatch) || br_reg_mismatch;
 
   always_comb begin
     ev_reg_count                     = '0;
