@@ -13,7 +13,7 @@ module ptd_sync #(
   (* keep = "true", async_reg = "true" *) logic [STAGES-1:0][WIDTH-1:0] copy1_q;
   (* keep = "true", async_reg = "true" *) logic [STAGES-1:0][WIDTH-1:0] copy2_q;
   // verilator lint_off UNUSEDSIGNAL
-  logic [2:0] mismatch;  // chains may differ for a cycle after an input change
+  logic [2:0] mismatch;
   // verilator lint_on UNUSEDSIGNAL
 
   always_ff @(posedge clk or negedge rst_n.copy_n[0]) begin
