@@ -159,11 +159,11 @@ is held in three copies, and each copy is cleared by its own net.
    * - net
      - clears
    * - ``copy_n[0]``
-     - copy 0 of every voted register and of the link state machine
+     - copy 0 of every voted register, of the link state machine and of the sideband pin synchronizers
    * - ``copy_n[1]``
-     - copy 1 of every voted register and of the link state machine
+     - copy 1 of every voted register, of the link state machine and of the sideband pin synchronizers
    * - ``copy_n[2]``
-     - copy 2 of every voted register and of the link state machine
+     - copy 2 of every voted register, of the link state machine and of the sideband pin synchronizers
    * - ``voted_n``
      - the statistics counters, the registered event outputs that feed the counters and status bits, and the
        retry transmitter's output beat and running CRC

@@ -185,9 +185,8 @@ one copy net or an upset in one chain is outvoted, and ``voted_n`` is not used.
 No logic sits between the stages of a chain, because a voter there would take
 part of the cycle that metastability needs to settle. The chains can resolve
 one input change in different cycles, so they report no mismatch. The vote of
-a single change still moves once, one or two cycles after the first chain.
-The bits are synchronized independently, so a
-multi-bit value is only safe when at most one bit changes at a time, or when
+a single change moves once, when the second chain has resolved it. The bits
+are synchronized independently, so a multi-bit value is only safe when at most one bit changes at a time, or when
 it is held stable for longer than the synchronizer delay and qualified by a
 synchronized flag.
 
