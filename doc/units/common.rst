@@ -186,9 +186,9 @@ No logic sits between the stages of a chain, because a voter there would take
 part of the cycle that metastability needs to settle. The chains can resolve
 one input change in different cycles, so they report no mismatch. The vote of
 a single change moves once, when the second chain has resolved it. The bits
-are synchronized independently, so a multi-bit value is only safe when at most one bit changes at a time, or when
-it is held stable for longer than the synchronizer delay and qualified by a
-synchronized flag.
+are synchronized independently, so a multi-bit value is only safe when at most
+one bit changes at a time, or when it is held stable for longer than the
+synchronizer delay and qualified by a synchronized flag.
 
 ``ptd_reset_sync`` drives the four reset nets of ``rst_tree_n``
 (``ptd_pkg::rst_tree_t``). All four fall as soon as ``rst_n`` falls, and all
