@@ -20,6 +20,7 @@ module ptd_lane_align
     logic [OFFSET_W-1:0] offset;
     logic [RUN_W-1:0]    run;
     logic                locked;
+    logic                primed;
   } align_state_t;
 
   logic [LANE_W-1:0] word_s1_q;
@@ -35,16 +36,9 @@ module ptd_lane_align
   logic [LANE_W-1:0] al_word_q;
 
   // input register and window
-  // the window is compared in the first cycles after reset, so it is cleared to keep unknown words out of the
-  // alignment state
-  always_ff @(posedge clk or negedge rst_n.voted_n) begin
-    if (!rst_n.voted_n) begin
-      word_s1_q   <= '0;
-      word_prev_q <= '0;
-    end else begin
-      if (phy_valid) word_s1_q <= phy_word;
-      if (window_valid) word_prev_q <= word_s1_q;
-    end
+  always_ff @(posedge clk) begin
+    if (phy_valid) word_s1_q <= phy_word;
+    if (window_valid) word_prev_q <= word_s1_q;
   end
 
   assign window = {word_s1_q, word_prev_q};
@@ -63,14 +57,17 @@ module ptd_lane_align
   end
 
   // lock on repeated matches at one offset
-  assign st_en = clear || (window_valid && search && !st_q.locked);
+  // The window words have no reset, so no match is taken before the first window has been loaded. That
+  // keeps unknown words out of the alignment state after reset.
+  assign st_en = clear || (window_valid && ((search && !st_q.locked) || !st_q.primed));
 
   always_comb begin
     st_d = st_q;
+    if (window_valid) st_d.primed = 1'b1;
     if (clear) begin
       st_d.run = '0;
       st_d.locked = 1'b0;
-    end else if (!match_any) begin
+    end else if (!match_any || !st_q.primed) begin
       st_d.run = '0;
     end else if (match_offset != st_q.offset || st_q.run == '0) begin
       st_d.offset = match_offset;

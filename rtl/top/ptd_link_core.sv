@@ -413,6 +413,7 @@ module ptd_link_core
   assign up_uncorrectable = up_fsm_loss && !up_loss_q;
 
   // decoder events of a cycle, summed a cycle before the counters add them
+  // every bridge side is a decoder of its own
   always_ff @(posedge clk or negedge rst_n.voted_n) begin
     if (!rst_n.voted_n) begin
       up_loss_q             <= 1'b0;
