@@ -492,3 +492,61 @@ protection, Flops on the voted net).
        voted alignment state holds off alignment matches until the window has been loaded once.
      - ``lane_rx`` tests, ``top_train_ms``, ``top_train_s4``, ``top_voted_pulse_ms``, ``top_voted_pulse_s4``;
        no test pulses ``voted_n`` during a lane test
+
+Registered offers and the sideband strobe
+-----------------------------------------
+
+The registered channel-port offers, the open packet per ID of the AXI4 manager's response ingress and the moves
+off the voted net were reviewed by a reviewer who had no part in them. Rows X1 and X2 are its findings. Rows O1
+to O4 are cases that the unit tests showed while the offers were built, kept here with their fixes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - X1
+     - A sideband message passes its CRC check in one cycle and was strobed to the link state machine copies
+       in the next. An upset of the received message register, which has no vote, in the strobe cycle is
+       taken by all three copies as a good message. A HELLO whose session bit falls to 0 then cuts the session
+       with signaled loss, and a flipped LANE_REPORT mask bit sets a wrong transmit mask.
+     - serious
+     - The valid and CRC error strobes are taken in the cycle of the check, so the copies read the value that
+       passed the CRC. The bound checker asserts that every strobed message holds a good CRC.
+     - ``link_sb_msg_upset``
+   * - X2
+     - After a read grant the AXI4 subordinate offers the next AR in the following cycle, while the unit
+       documents said its offer is empty for a cycle after every grant.
+     - minor
+     - The unit documents give the offer after a read grant and after a write grant as built.
+     - reading, ``axi_sub_payload``
+   * - O1
+     - A run of the AXI4 manager's response ingress ends after its last beat was granted, without an end of
+       packet, and the next run of that ID starts a packet while the first is still open.
+     - moderate
+     - One open-packet bit per ID. The next segment of that ID continues the packet, and its RLAST beat
+       closes it.
+     - ``axi_mgr_ingress``, ``axi_mgr_runs``
+   * - O2
+     - The registered subordinate offer counts a beat pushed in the same cycle, so that beat is popped before it
+       reaches the output stage.
+     - serious
+     - The offer is formed from state that leaves out the pushes of its own cycle.
+     - ``axi_bridges``, ``axi_sub_payload``
+   * - O3
+     - A grant shorter than a registered offer leaves beats in the offer that were already granted, so they are
+       sent twice.
+     - serious
+     - A shorter grant only subtracts from the held count and keeps the end mark. Only a grant of every held
+       beat takes the window formed for it.
+     - ``stream``, ``top_credit_pair_ms``, ``top_credit_pair_s4``
+   * - O4
+     - A RAM read enable that counts the output stage without the pop halves the subordinate's write rate when
+       one stage entry follows the read.
+     - moderate
+     - A read register and two stage entries.
+     - ``top_axi_rate_ms`` (writes at 89.2% of the beats)

@@ -15,8 +15,21 @@ module ptd_sb_engine_chk
 
   localparam int unsigned GAP_COUNT_W = $clog2(SB_GAP_CYCLES + 1);
 
+  localparam int unsigned FIELD_W = SB_MSG_W - SB_CRC_W;
+
   logic [GAP_COUNT_W-1:0] low_count_q;
   logic [5:0] bit_count_q;
+
+  function automatic logic [SB_CRC_W-1:0] msg_crc(input sb_msg_t msg);
+    logic [SB_CRC_W-1:0] crc;
+    logic [ FIELD_W-1:0] fields;
+    fields = msg[FIELD_W-1:0];
+    crc = SB_CRC_INIT;
+    for (int i = 0; i < FIELD_W; i++) begin
+      crc = {crc[SB_CRC_W-2:0], 1'b0} ^ ((crc[SB_CRC_W-1] ^ fields[i]) ? SB_CRC_POLY : '0);
+    end
+    return crc;
+  endfunction
 
   // sideband clock shape
   a_clk_high_two :
@@ -80,9 +93,12 @@ module ptd_sb_engine_chk
   assert property (@(posedge clk) disable iff (!rst_n) sb_lf_rx_valid |=> !sb_lf_rx_valid)
   else $error("ptd_sb_engine: receive strobe longer than a cycle");
 
-  a_rx_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) sb_lf_rx_valid |-> $stable(sb_lf_rx_msg))
-  else $error("ptd_sb_engine: received message changed under its strobe");
+  // a strobed message holds a good crc in the cycle the state machine copies take it
+  a_rx_crc :
+  assert property (@(posedge clk) disable iff (!rst_n) sb_lf_rx_valid |-> msg_crc(
+      sb_lf_rx_msg
+  ) == sb_lf_rx_msg.crc)
+  else $error("ptd_sb_engine: received message strobed with a bad crc");
 
   a_crc_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) sb_lf_crc_error |=> !sb_lf_crc_error)

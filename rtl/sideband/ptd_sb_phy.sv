@@ -106,8 +106,6 @@ module ptd_sb_phy
     logic [BIT_W-1:0]  bit_count;
     logic [IDLE_W-1:0] idle;
     logic              check;
-    logic              msg_valid;
-    logic              crc_error;
   } rx_state_t;
 
   rx_state_t rx_q;
@@ -135,14 +133,14 @@ module ptd_sb_phy
   assign rx_last_bit = rx_rise && rx_q.bit_count == '1;
 
   // crc check one cycle after the last bit
+  // The strobes are taken in the cycle of the check, because the message register has no vote: the state
+  // machine copies must read the same value that passed the crc.
   assign rx_crc_ok = sb_crc(phy_eng_rx_msg[FIELD_W-1:0]) == phy_eng_rx_msg.crc;
 
   always_comb begin
     rx_d = rx_q;
     rx_d.clk_last = rx_clk_sync;
     rx_d.check = rx_last_bit;
-    rx_d.msg_valid = rx_q.check && rx_crc_ok;
-    rx_d.crc_error = rx_q.check && !rx_crc_ok;
     if (rx_rise) begin
       rx_d.bit_count = rx_q.bit_count + 1'b1;
       rx_d.idle = '0;
@@ -176,8 +174,8 @@ module ptd_sb_phy
     end
   end
 
-  assign phy_eng_rx_valid  = rx_q.msg_valid;
-  assign phy_eng_crc_error = rx_q.crc_error;
+  assign phy_eng_rx_valid  = rx_q.check && rx_crc_ok;
+  assign phy_eng_crc_error = rx_q.check && !rx_crc_ok;
   assign phy_eng_mismatch  = (|tx_mismatch) || (|rx_mismatch);
 
 endmodule

@@ -820,7 +820,9 @@ module tb_link;
     end
     block_a = 1'b0;
     $display("watchdog: flit stop detected after %0d cycles", cycles);
-    check(cycles >= WATCHDOG_DEFAULT && cycles < 2048, "flit stop detected in time");
+    // the period runs from the last good flit, which can end up to one flit before the stop
+    check(cycles + BEATS_PER_FLIT >= WATCHDOG_DEFAULT && cycles < 2048,
+          "flit stop detected in time");
     wait_both_active(TRAIN_BUDGET, cycles);
     $display("watchdog: retrained in %0d cycles", cycles);
     check(a_link_up && b_link_up, "retrained after the flit stop");
