@@ -27,9 +27,11 @@ synchronised clock. Both pins see the same synchronizer delay, and the data is
 stable for two cycles on either side of the edge. After 16 cycles without a
 rising edge the bit count restarts, so a message cut short by a reset of the
 far die is dropped. The CRC is checked in the cycle after the 64th bit, and
-one cycle later either the received-message strobe or the CRC-error strobe is
-asserted. The message output holds its value until the next message has been
-received completely.
+in that same cycle either the received-message strobe or the CRC-error strobe
+is asserted. The strobe is not registered after the check, because the message
+register has no vote and an upset between the check and the strobe would reach
+all three state machine copies as a good message. The message output holds its
+value until the next message has been received completely.
 
 ``ptd_sb_engine`` places the phy and arbitrates between two sources:
 
