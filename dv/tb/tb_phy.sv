@@ -11,7 +11,11 @@ module tb_phy #(
     output logic                                                      rx_valid,
     input  logic        [tb_pkg::PhyLanes-1:0]                        stuck_zero,
     input  logic        [tb_pkg::PhyLanes-1:0]                        stuck_one,
-    input  int unsigned                                               error_ppm
+    input  int unsigned                                               error_ppm,
+    input  logic                                                      sb_tx_clk,
+    input  logic                                                      sb_tx_data,
+    output logic                                                      sb_rx_clk,
+    output logic                                                      sb_rx_data
 );
   import tb_pkg::*;
 
@@ -20,6 +24,12 @@ module tb_phy #(
 
   typedef logic [PhyLanes-1:0][LaneWidth-1:0] lanes_t;
 
+  localparam int HistoryWords = 16;
+  localparam int SidebandBits = 64;
+  localparam int SidebandTypeBits = 4;
+  localparam int SidebandCorruptBit = 58;
+  localparam int SidebandIdleCycles = 12;
+
   int slip[PhyLanes];
   int skew[PhyLanes];
   int latency = 2;
@@ -27,13 +37,20 @@ module tb_phy #(
   int unsigned static_ppm = 0;
   logic [PhyLanes-1:0] static_zero = '0;
   logic [PhyLanes-1:0] static_one = '0;
-  logic [LaneWidth-1:0] history[PhyLanes][4];
+  logic [LaneWidth-1:0] history[PhyLanes][HistoryWords];
   logic [LaneWidth-1:0] previous[PhyLanes];
   lanes_t words[$];
   realtime stamps[$];
   int max_depth = 0;
   longint errors_injected = 0;
   longint gaps_injected = 0;
+
+  // faults set by the tests at run time
+  bit hold_valid = 1'b0;
+  int extra_skew[PhyLanes] = '{default: 0};
+  logic [15:0] sideband_drop_types = '0;
+  logic [15:0] sideband_corrupt_types = '0;
+  longint words_lost = 0;
 
   // knobs
   initial begin
@@ -47,6 +64,7 @@ module tb_phy #(
     void'($value$plusargs("phy_skew=%d", skew_arg));
     void'($value$plusargs("phy_latency=%d", latency));
     void'($value$plusargs("phy_gap_ppm=%d", gap_ppm));
+    sideband_log = $test$plusargs("sideband_log");
     void'($value$plusargs("phy_error_ppm=%d", static_ppm));
     void'($value$plusargs($sformatf("phy%0d_stuck_zero=%%h", Direction), static_zero));
     void'($value$plusargs($sformatf("phy%0d_stuck_one=%%h", Direction), static_one));
@@ -54,7 +72,7 @@ module tb_phy #(
       slip[p] = slip_arg < 0 ? int'(rng.draw() % 16) : slip_arg;
       skew[p] = skew_arg > 0 ? int'(rng.draw() % (skew_arg + 1)) : 0;
       previous[p] = '0;
-      for (int k = 0; k < 4; k++) history[p][k] = '0;
+      for (int k = 0; k < HistoryWords; k++) history[p][k] = '0;
     end
     $write("phy %0d: latency %0d, stuck %05h %05h, slip", Direction, latency, static_zero,
            static_one);
@@ -66,7 +84,11 @@ module tb_phy #(
 
   // transmit side
   always @(posedge tx_clk) begin
-    if (tx_valid === 1'b1) begin
+    if (tx_valid === 1'b1 && hold_valid) begin
+      bit [PhyLanes*LaneWidth-1:0] flip;
+      tbw_tx_word(Direction, tx_data, flip);
+      words_lost++;
+    end else if (tx_valid === 1'b1) begin
       lanes_t out;
       bit [PhyLanes*LaneWidth-1:0] flip;
       // a flit chosen by the test is corrupted before the lane faults
@@ -74,9 +96,12 @@ module tb_phy #(
       for (int p = 0; p < PhyLanes; p++) begin
         logic [LaneWidth-1:0] word, delayed;
         logic [2*LaneWidth-1:0] pair;
+        int lag;
         word = tx_data[p] ^ flip[LaneWidth*p+:LaneWidth];
-        delayed = skew[p] == 0 ? word : history[p][skew[p]-1];
-        for (int k = 3; k > 0; k--) history[p][k] = history[p][k-1];
+        lag  = skew[p] + extra_skew[p];
+        if (lag >= HistoryWords) lag = HistoryWords;
+        delayed = lag == 0 ? word : history[p][lag-1];
+        for (int k = HistoryWords - 1; k > 0; k--) history[p][k] = history[p][k-1];
         history[p][0] = word;
         pair = {delayed, previous[p]} >> (LaneWidth - slip[p]);
         previous[p] = delayed;
@@ -122,13 +147,84 @@ module tb_phy #(
     end
   end
 
+  // sideband
+  // The wire passes through unchanged unless a test drops or corrupts the messages of chosen types. A drop
+  // holds the clock low from the first bit after the type, so the receiver sees a short message and restarts.
+  // Both controls change only while the clock is low.
+  logic sideband_clock_last = 1'b0;
+  logic sideband_gate = 1'b0;
+  logic sideband_flip = 1'b0;
+  logic [SidebandBits-1:0] sideband_message = '0;
+  logic [SidebandBits-1:0] sideband_last[16];
+  int sideband_bits = 0;
+  int sideband_idle = 0;
+  bit sideband_drop = 1'b0;
+  bit sideband_corrupt = 1'b0;
+  localparam int SidebandAnswerBit = 4;
+  bit sideband_log = 1'b0;
+  int sideband_sent[16] = '{default: 0};
+  int sideband_requests[16] = '{default: 0};
+  logic [SidebandBits-1:0] sideband_request_last[16];
+  int sideband_dropped = 0;
+  int sideband_corrupted = 0;
+
+  assign sb_rx_clk  = sb_tx_clk & ~sideband_gate;
+  assign sb_rx_data = sb_tx_data ^ sideband_flip;
+
+  always @(posedge tx_clk) begin
+    if (sb_tx_clk === 1'b1 && sideband_clock_last !== 1'b1) begin
+      if (sideband_bits < SidebandBits) sideband_message[sideband_bits] = sb_tx_data;
+      sideband_bits++;
+      sideband_idle = 0;
+      if (sideband_bits == SidebandTypeBits) begin
+        int kind;
+        kind = int'(sideband_message[SidebandTypeBits-1:0]);
+        sideband_drop = sideband_drop_types[kind];
+        sideband_corrupt = !sideband_drop && sideband_corrupt_types[kind];
+        if (sideband_drop) sideband_dropped++;
+        if (sideband_corrupt) sideband_corrupted++;
+      end
+      if (sideband_bits == SidebandBits) begin
+        int kind;
+        kind = int'(sideband_message[SidebandTypeBits-1:0]);
+        sideband_sent[kind]++;
+        sideband_last[kind] = sideband_message;
+        if (!sideband_message[SidebandAnswerBit]) begin
+          sideband_requests[kind]++;
+          sideband_request_last[kind] = sideband_message;
+        end
+        if (sideband_log)
+          $display(
+              "sideband %0d: message 0x%016h at %0t%s",
+              Direction,
+              sideband_message,
+              $time,
+              sideband_drop ? ", dropped" : sideband_corrupt ? ", corrupted" : ""
+          );
+      end
+    end else if (sb_tx_clk !== 1'b1) begin
+      if (sideband_idle < SidebandIdleCycles) sideband_idle++;
+      if (sideband_idle == SidebandIdleCycles) begin
+        sideband_bits = 0;
+        sideband_drop = 1'b0;
+        sideband_corrupt = 1'b0;
+      end
+      sideband_gate = sideband_drop && sideband_bits >= SidebandTypeBits;
+      sideband_flip = sideband_corrupt && sideband_bits == SidebandCorruptBit;
+    end
+    sideband_clock_last = sb_tx_clk;
+  end
+
   final
     $display(
-        "phy %0d: %0d bit errors injected, %0d gaps, deepest queue %0d",
+        "phy %0d: %0d bit errors injected, %0d gaps, %0d words lost, deepest queue %0d, %0d sideband messages dropped, %0d corrupted",
         Direction,
         errors_injected,
         gaps_injected,
-        max_depth
+        words_lost,
+        max_depth,
+        sideband_dropped,
+        sideband_corrupted
     );
 
 endmodule

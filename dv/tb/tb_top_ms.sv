@@ -40,6 +40,8 @@ module tb_top_ms;
   logic [1:0] phy_rx_valid;
   logic [1:0] sb_tx_clk;
   logic [1:0] sb_tx_data;
+  logic [1:0] sb_rx_clk;
+  logic [1:0] sb_rx_data;
 
   // unused stream slots
   for (genvar d = 0; d < 2; d++) begin : g_unused
@@ -96,7 +98,11 @@ module tb_top_ms;
         .rx_valid  (phy_rx_valid[1-dir]),
         .stuck_zero(stuck_zero[dir]),
         .stuck_one (stuck_one[dir]),
-        .error_ppm (error_ppm[dir])
+        .error_ppm (error_ppm[dir]),
+        .sb_tx_clk (sb_tx_clk[dir]),
+        .sb_tx_data(sb_tx_data[dir]),
+        .sb_rx_clk (sb_rx_clk[1-dir]),
+        .sb_rx_data(sb_rx_data[1-dir])
     );
   end
 
@@ -209,8 +215,8 @@ module tb_top_ms;
         .sb_tx_data    (sb_tx_data[d]),
         .phy_rx_data   (phy_rx_data[d]),
         .phy_rx_valid  (phy_rx_valid[d]),
-        .sb_rx_clk     (sb_tx_clk[1-d]),
-        .sb_rx_data    (sb_tx_data[1-d]),
+        .sb_rx_clk     (sb_rx_clk[d]),
+        .sb_rx_data    (sb_rx_data[d]),
         .apb_psel      (apb_psel[d]),
         .apb_penable   (apb_penable[d]),
         .apb_pwrite    (apb_pwrite[d]),

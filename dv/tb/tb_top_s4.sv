@@ -40,6 +40,8 @@ module tb_top_s4;
   logic [1:0] phy_rx_valid;
   logic [1:0] sb_tx_clk;
   logic [1:0] sb_tx_data;
+  logic [1:0] sb_rx_clk;
+  logic [1:0] sb_rx_data;
 
   tb_test #(
       .Streams(Streams),
@@ -88,7 +90,11 @@ module tb_top_s4;
         .rx_valid  (phy_rx_valid[1-dir]),
         .stuck_zero(stuck_zero[dir]),
         .stuck_one (stuck_one[dir]),
-        .error_ppm (error_ppm[dir])
+        .error_ppm (error_ppm[dir]),
+        .sb_tx_clk (sb_tx_clk[dir]),
+        .sb_tx_data(sb_tx_data[dir]),
+        .sb_rx_clk (sb_rx_clk[1-dir]),
+        .sb_rx_data(sb_rx_data[1-dir])
     );
   end
 
@@ -123,8 +129,8 @@ module tb_top_s4;
         .sb_tx_data    (sb_tx_data[d]),
         .phy_rx_data   (phy_rx_data[d]),
         .phy_rx_valid  (phy_rx_valid[d]),
-        .sb_rx_clk     (sb_tx_clk[1-d]),
-        .sb_rx_data    (sb_tx_data[1-d]),
+        .sb_rx_clk     (sb_rx_clk[d]),
+        .sb_rx_data    (sb_rx_data[d]),
         .apb_psel      (apb_psel[d]),
         .apb_penable   (apb_penable[d]),
         .apb_pwrite    (apb_pwrite[d]),
