@@ -1943,6 +1943,7 @@ module tb_test #(
   `include "tb_test_start.svh"
   `include "tb_test_stall.svh"
   `include "tb_test_tree.svh"
+  `include "tb_test_train_fail.svh"
 
   // ending
   task automatic finish_test();
@@ -2065,6 +2066,7 @@ module tb_test #(
       "stall_losses": test_stall_losses();
       "reset_tree": test_reset_tree();
       "voted_pulse": test_voted_pulse();
+      "train_fail": test_train_fail();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
