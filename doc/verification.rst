@@ -93,6 +93,13 @@ Features and tests
    * - a second lane failing during repair, a third leaving the link failed, SLVERR at once and stream inputs held
        off while failed
      - ``top_repair_second_*``
+   * - a training step failing in every attempt until the link fails, and failing once in a retrain that then
+       recovers without a loss: the lane test, the deskew and the link up, a peer reset in the lane test and
+       in the lane report of a retrain, and a peer held in reset through the lane test
+     - ``top_train_fail_lane_*``, ``top_train_fail_report_*``, ``top_train_fail_link_up_*``
+   * - the cause field of RETRAIN after a register and a watchdog retrain, and LOSS from a die whose link
+       failed (a known failure)
+     - ``top_train_fail_messages_*``
    * - stuck-lane detection within 2,048 cycles and recovery within 20,000, on an idle direction and under full
        traffic
      - ``top_idle_stuck_*``, ``top_stuck_traffic_*``
@@ -402,6 +409,75 @@ flit in slot ``s`` (its sequence number modulo 32) lives in bank ``(k mod 4 + s)
 
 Flits are corrupted on the wire by the PHY model, which inverts one CRC bit of a chosen flit: the first
 transmission of a sequence number, a given flit of the next replay, or the next flit that carries a NAK.
+
+Failed training steps
+---------------------
+
+The tests ``top_train_fail_*`` train the link, start the background traffic of the fault tests and then make a
+training step fail, either in every attempt or once in a retrain. The PHY model adds the faults that the steps
+need, each per direction: it can lose every word while valid stays low, delay one lane by up to 16 words, and
+drop or corrupt the sideband messages of chosen types. A dropped message has its clock held low from the bit
+after its type, so the receiver restarts on a short message. A corrupted one has bit 58 inverted, which its
+CRC-8 catches. The model also decodes every message that a die sends, before the faults.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 42 30
+
+   * - case
+     - fault
+     - transitions reached
+   * - lane test failed once
+     - a retrain from the control register, with the words into each die lost during its first lane test
+     - LANE_TEST to BACKOFF while the session is held
+   * - lane test failed
+     - the words into each die lost during every lane test of a retrain
+     - LANE_TEST to BACKOFF, LANE_TEST to FAILED
+   * - peer reset in the lane test
+     - one die reset while the other is in the lane test of a retrain
+     - LANE_TEST to HELLO
+   * - peer reset in the lane report
+     - one die reset while the other is in the lane report of a retrain
+     - LANE_REPORT to HELLO
+   * - peer held in reset
+     - one die held in reset from the lane test of the other until that die has failed the lane test, backed
+       off and started its next HELLO step
+     - LANE_TEST to BACKOFF while the session is held
+   * - lane skewed
+     - one mapped lane of one direction delayed by 12 words under traffic, with a watchdog period of 400 to
+       799 cycles
+     - ACTIVE to HELLO by the watchdog, DESKEW to BACKOFF, DESKEW to FAILED
+   * - link up failed once
+     - the LINK_UP messages of one direction dropped in the first attempt of a retrain
+     - LINK_UP to BACKOFF while the session is held
+   * - link up failed
+     - the LINK_UP messages of one direction corrupted in every attempt of a retrain
+     - LINK_UP to BACKOFF, LINK_UP to FAILED
+
+The test records every change of the voted link state of both dies and checks it against the training rules
+of the specification. A retrain that fails once must show exactly one failed attempt, in the faulted step, and
+end active with its session held, two training attempts and one retrain counted, the retrain and link-up bits
+set and no loss, cut or TUSER. When the step fails in every attempt, every failed attempt of either die must
+have failed in that step, each stay in the step must last its timeout and each backoff 512 cycles (within 4
+cycles), and the first die to fail must do so at its eighth attempt in a row. The failed die must read the
+failed state with no session in ``STATUS``, the link-failed and session-lost bits in ``ERR_STATUS``, and raise
+the interrupt with only the link-failed bit enabled and drop it once that bit is cleared. Both dies must cut
+the session, with the interrupt, the session-lost bit and a loss counter, and on MS a request to the failed die
+must be answered with SLVERR at once. A peer reset must restart the other die from its step straight to HELLO
+with a cut, after a HELLO without a session from the reset die. A peer held in reset must leave the other die
+holding its session through the failed lane test and its backoff, and cut it only when the first HELLO of the
+released peer arrives. The skewed lane must start the first retrain
+between 8 cycles before and 200 cycles after the watchdog period, and the corrupted messages must be counted
+in ``COUNT[11]`` and the sideband error bit of the receiving die. After every case the faults are removed, both
+dies are told to retrain where the link failed, a new session must start at sequence 0, and the traffic of
+every channel must match the reference model, with SLVERR on every outstanding AXI4 transaction and TUSER on
+the stream packets that the cuts ended.
+
+The tests ``top_train_fail_messages_ms`` and ``top_train_fail_messages_s4`` run the first, second and fifth
+case and also check the cause field of each RETRAIN request and the LOSS message of the failed die. They are
+known failures. A retrain requested through the control register sends cause 3 and one started by the receive
+watchdog cause 2, where the specification gives 2 (register) and 1 (watchdog), and a die whose link fails sends
+no LOSS message, where the specification gives cause 4 (link failed).
 
 Buffer code words
 -----------------
