@@ -1,4 +1,4 @@
-// training steps failed through the PHY and the sideband: lane test, lane report, deskew and link up
+// step timeouts, counters and sideband fields
 localparam int TimeoutLaneTest = 1280;
 localparam int TimeoutDeskew = 1536;
 localparam int TimeoutLinkUp = 1536;
