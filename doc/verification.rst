@@ -481,12 +481,12 @@ no LOSS message, where the specification gives cause 4 (link failed).
 
 The six tests ``top_train_fail_lane_*``, ``top_train_fail_report_*`` and ``top_train_fail_link_up_*`` pass in
 the simulator of record with the seeds of their test files and with a second seed each (``make test``). Their
-state records show every transition named in the table above, which includes the eight transitions of the link
-state machine checker that had no hit before (``c_lane_test_to_failed``, ``c_lane_test_to_hello``,
-``c_lane_report_to_hello``, ``c_deskew_to_failed``, ``c_link_up_to_backoff``, ``c_link_up_to_failed``,
-``c_retrain_fail_lane_test`` and ``c_retrain_fail_link_up``). They have not run on Verilator yet, because the
-coverage build of the S4 testbench was stopped by its one-hour limit on a loaded machine, so the hits of these
-cover points are not yet counted by ``make coverage``.
+state records show every transition named in the table above, among them the transitions named by the eight
+cover points of the link state machine checker that had no hit before (``c_lane_test_to_failed``,
+``c_lane_test_to_hello``, ``c_lane_report_to_hello``, ``c_deskew_to_failed``, ``c_link_up_to_backoff``,
+``c_link_up_to_failed``, ``c_retrain_fail_lane_test`` and ``c_retrain_fail_link_up``). They have not run on
+Verilator yet, because the coverage build of the S4 testbench was stopped by its one-hour limit on a loaded
+machine, so the hits of these cover points are not yet counted by ``make coverage``.
 
 Buffer code words
 -----------------
