@@ -1943,6 +1943,7 @@ module tb_test #(
   `include "tb_test_start.svh"
   `include "tb_test_stall.svh"
   `include "tb_test_tree.svh"
+  `include "tb_test_sideband.svh"
 
   // ending
   task automatic finish_test();
@@ -2030,6 +2031,7 @@ module tb_test #(
     tbw_init();
     if (!$value$plusargs("test=%s", test_name)) test_name = "train";
     if ($test$plusargs("phy_error_ppm=")) allow_bad_flits = 1'b1;
+    if ($test$plusargs("sb_show")) sb_show = 1'b1;
     $display("test %s", test_name);
     case (test_name)
       "train": test_train(0);
@@ -2061,10 +2063,13 @@ module tb_test #(
       "ecc": test_ecc();
       "payload": test_payload();
       "payload_pair": test_payload_pair();
+      "payload_sides": test_payload_sides();
       "start_state": test_start_state();
       "stall_losses": test_stall_losses();
       "reset_tree": test_reset_tree();
       "voted_pulse": test_voted_pulse();
+      "voted_sideband": test_voted_sideband();
+      "sideband_cause": test_sideband_cause();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

@@ -239,3 +239,95 @@ task automatic test_payload_pair();
   drain_background(200000);
   expect_no_loss();
 endtask
+
+// Each AXI4 bridge corrects a word on its request side and one on its response side in the same cycle, and
+// the correction counter adds two, because every side of a bridge is a decoder of its own. A subordinate
+// attempt in which the flipped request word did not enter its stage at the edge of the R beat is repeated.
+task automatic test_payload_sides();
+  int rounds, done;
+  logic [31:0] count_before, count_after, uncorrectable[2];
+  bit ok, aligned;
+  string text;
+  rounds = 4;
+  void'($value$plusargs("sides=%d", rounds));
+  rng_payload = new(13, 5);
+  planned = 6 * rounds + 14;
+  release_resets();
+  check_identity();
+  wait_both_active(40000);
+  for (int d = 0; d < 2; d++) begin
+    enable_loss_irq(d);
+    read_count(d, CountUncorrectable, uncorrectable[d]);
+  end
+  watch_cuts = 1'b1;
+  start_background();
+  tick(0, 2000);
+
+  // the manager's pipeline from a response read and from a port handshake to its corrected pulse
+  for (int d = 0; d < 2; d++) begin
+    read_count(d, CountBufferCorrect, count_before);
+    u_payload.pair(d, u_payload.PairCalibrate, rng_payload.draw(), ok, aligned, text);
+    tick(d, 40);
+    read_count(d, CountBufferCorrect, count_after);
+    $display("die %0d: manager alone, %s, CNT_BUFFER_CORRECT %0d to %0d", d, text, count_before,
+             count_after);
+    checks++;
+    if (!ok || count_after != count_before + 2)
+      fail($sformatf(
+           "die %0d: manager alone, %s, CNT_BUFFER_CORRECT %0d to %0d",
+           d,
+           text,
+           count_before,
+           count_after
+           ));
+  end
+
+  done = 0;
+  for (int round = 0; round < 2 * rounds; round++) begin
+    int die, bridge, attempts, expected;
+    string name;
+    die = round % 2;
+    bridge = round / 2 % 2 == 0 ? u_payload.PairSubordinate : u_payload.PairManager;
+    name = bridge == u_payload.PairSubordinate ? "subordinate" : "manager";
+    aligned = 1'b0;
+    attempts = 0;
+    while (!aligned && attempts < 30) begin
+      read_count(die, CountBufferCorrect, count_before);
+      u_payload.pair(die, bridge, rng_payload.draw(), ok, aligned, text);
+      tick(die, 40);
+      read_count(die, CountBufferCorrect, count_after);
+      attempts++;
+      $display("die %0d: %s, %s, CNT_BUFFER_CORRECT %0d to %0d at cycle %0d", die, name, text,
+               count_before, count_after, cycle);
+      checks++;
+      if (!ok) fail($sformatf("die %0d: %s, %s", die, name, text));
+
+      // a word that missed the R beat may be corrected later or read again clean, so only a pair counts
+      expected = 2;
+      if (!aligned && bridge == u_payload.PairSubordinate) continue;
+      checks++;
+      if (count_after != count_before + 32'(expected))
+        fail($sformatf(
+             "die %0d: %s corrected %0d words, %s in one cycle, CNT_BUFFER_CORRECT went from %0d to %0d",
+             die,
+             name,
+             expected,
+             aligned ? "a request and a response word" : "not",
+             count_before,
+             count_after
+             ));
+      else if (aligned) done++;
+      tick(die, 100);
+    end
+    checks++;
+    if (!aligned)
+      fail($sformatf(
+           "die %0d: %s sides never corrected in one cycle in %0d attempts", die, name, attempts));
+  end
+  $display("%0d of %0d bridge side pairs corrected in one cycle and counted as two", done,
+           2 * rounds);
+  drain_background(200000);
+  expect_no_loss();
+  for (int d = 0; d < 2; d++)
+    expect_reg(d, count_addr(CountUncorrectable), '1, uncorrectable[d], "CNT_UNCORRECTABLE");
+endtask
