@@ -160,12 +160,22 @@ Features and tests
      - ``top_payload_upset_ms``, ``top_payload_upset_s4``
    * - two bridges correcting a word in the same cycle, counted as two
      - ``top_payload_pair_ms``, ``top_payload_pair_s4``, ``regs``
+   * - a word corrected on the request side and one on the response side of each AXI4 bridge in the same cycle,
+       counted as two
+     - ``top_payload_sides_ms``
    * - one-cycle transients on each reset tree copy net of both dies under full traffic, with the mismatch
        counts that the specification gives, exact delivery and no loss
      - ``top_reset_tree_ms``, ``top_reset_tree_s4``
    * - one-cycle transients on ``voted_n`` of the sending die at chosen beats of the first DATA flit after idle,
        of later DATA flits and of IDLE flits, each costing at most one NAK and replay, with exact delivery
      - ``top_voted_pulse_ms``, ``top_voted_pulse_s4``
+   * - one-cycle transients on ``voted_n`` of either die at chosen bits of sideband messages, on the sending and
+       on the receiving die, in the RETRAIN exchange of an active link and in the later training steps: every
+       message that passes the CRC equal to the one the sender sends without a pulse, every other one dropped
+       and counted, exact delivery and no loss
+     - ``top_voted_sideband_ms``, ``top_voted_sideband_s4``
+   * - the cause field of the RETRAIN request that a write of the retrain bit starts
+     - ``top_sideband_cause_ms``, ``top_sideband_cause_s4``
    * - a start from a random register state and from unknown values: nothing corrected, uncorrectable, lost or
        mismatched after reset, and no control output unknown
      - ``top_start_random_ms``, ``top_start_random_s4``, ``top_start_x_ms``, ``top_start_x_s4``
@@ -603,6 +613,33 @@ Both tests pass on both simulators. The cycles are those until the traffic has d
 once, where the table says. The MS figures differ between the simulators because each starts the design from
 its own random state.
 
+Both sides of an AXI4 bridge
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The test ``top_payload_sides_ms`` runs the background traffic and makes each AXI4 bridge of each die correct a
+word on its request side and one on its response side in the same cycle, four times per bridge (``+sides``),
+with the dies and bridges in turn. The paths below are relative to ``g_die[d]``.
+
+In the subordinate, RREADY of the testbench manager (``u_manager.rready``) is held low until an R beat waits at
+the port, and one bit of ``u_dut.u_axi_sub.u_rsp.r_code_q`` is inverted. The test then waits for a cycle in which
+the bridge pops a beat (``pk_br_pop``) and exactly one of its AW, AR and W queues has a fetched word waiting in
+the RAM read register (``fetch_ready`` high, ``u_queue.bypass_q`` low). It inverts one bit of that word
+(``u_queue.u_ram.g_model.rd_data_q``) and raises RREADY for the same cycle. The attempt counts when the queue's
+fetch pointer moved at the edge that took the R beat and the output stage (``head_code_q``) holds the word as it
+was before the flip. Otherwise the word enters its stage later, and the attempt is repeated up to 30 times.
+
+In the manager, the test first measures two delays on each die, from the edge at which the fetch pointer of the
+response RAM passes a word with one inverted bit (qword 1 in ``u_dut.u_axi_mgr.u_rsp.g_half[0]``) to the pulse
+of ``br_reg_corrected``, and from the handshake of an AR, AW or W beat with one inverted bit in its code
+register, held by the testbench memory's ready, to that pulse. Each must add exactly one to ``COUNT[20]``. In a
+pair, the port beat is held, the next unread response word is flipped, and the port's ready is raised so that
+the handshake falls in the cycle of the response correction. Exactly one cycle with ``br_reg_corrected`` high
+must follow in the next 40 cycles.
+
+Every pair must raise ``COUNT[20]`` by exactly two (see the counters of the interface specification). After the
+traffic has drained, delivery must match the reference model exactly, no loss may be seen and
+``CNT_UNCORRECTABLE`` must not have changed.
+
 Coverage
 --------
 
@@ -749,6 +786,53 @@ With the retry transmitter as it was before the clear of its output beat was mad
 test fails. Delivered beats differ from the reference model, both directions retrain, sessions are cut and the
 run ends at the time limit. On Verilator both tests stop at the first pulse, where the first of these bound
 checker errors ends the run, so their own checks have run only in the simulator of record.
+
+Sideband transients
+~~~~~~~~~~~~~~~~~~~
+
+The tests ``top_voted_sideband_ms`` and ``top_voted_sideband_s4`` aim the same one-cycle ``voted_n`` pulse at
+sideband messages. The injector decodes every message from the ``sb_tx_clk`` and ``sb_tx_data`` pins of each
+die, as the message format of the interface specification gives it: a bit is the data at a rising edge of the
+sideband clock, sampled on the falling edge of the die's clock, and 16 cycles without a rising edge end a
+message. Every decoded message has its CRC-8 recomputed by the testbench and its gap to the previous message of
+the die checked against the 32 idle cycles. A pulse is aimed at a message of one die's pins by its bit count:
+it falls in the second low cycle of the sideband clock before bit ``b`` (``b`` from 1 to 63), or in the first
+high cycle of bit ``b``, one pulse in three. The pulsed die is the sender of that message, or its receiver.
+
+The tests run the background traffic of the fault tests. Each round writes the retrain bit of one die, the
+dies in turn, and waits until both are active again, so every round is a retrain under traffic that keeps the
+session. The first two rounds have no pulse and record the message of every type and answer bit that each die
+sends in either role. Each of the 24 further rounds (``+sb_rounds``) then has two pulses, at most one per
+training step:
+
+- one aimed at the RETRAIN exchange, armed before the write, in turn on the requester's RETRAIN as its sender,
+  on the same message as the receiver (which is still in the active state) and on the RETRAIN answer as its
+  sender, and
+- one aimed at a message sent after the sender's first LANE_REPORT of the round, zero to three messages later,
+  on the sender and on the receiver in turn.
+
+The bit positions of each side are drawn in turn from a shuffled list of 1 to 63.
+
+The messages of a retrain are the same in every round, so a transmitter whose shift register a pulse clears
+sends the head of its message and then zeros. The far CRC passes such a message only where the head alone gives
+a zero CRC over the 56 bits, which for these messages is the RETRAIN answer cleared at bits 24 to 28 (the attempt
+field). A pulse at a random bit of a random message of a retrain would find such a bit in about one case in 300.
+Every second RETRAIN answer pulse therefore waits for a bit at which the decoded head has a zero CRC and the data on the
+wire is zero, and pulses there. A transmitter that loses its message then always sends one that the far side
+accepts, and the test fails unless at least one pulse found such a bit.
+
+For a pulse on the sender, a message that fails its CRC must raise ``COUNT[11]`` of the far die, read before the
+pulse and 40 cycles after the message ends. A message that passes must hold the fields that the message format
+defines for its type (type, answer, the session bit of HELLO, the mask of LANE_REPORT, the cause of RETRAIN and
+LOSS, the attempt and the reserved bits) exactly as in the message of the same type and answer bit that the
+sender last sent without a pulse in the same role. For a pulse on the receiver, the message on the wire must
+pass its CRC. Every round must end with both dies active, the session held and every lane in use within two
+training attempts, and the rounds that needed a second attempt are reported. At the end, delivery must match
+the reference model exactly and no cut or loss may be seen. The transmit side of the wire checker is allowed the
+bad and out-of-sequence flits that the pulses added, as in the voted net tests.
+
+The tests ``top_sideband_cause_ms`` and ``top_sideband_cause_s4`` write the retrain bit of each die in turn on an
+active link, and the next message that the die sends must be a RETRAIN request with cause 2 (register).
 
 Start state
 ~~~~~~~~~~~
