@@ -196,10 +196,14 @@ task automatic sb_pulse_check(input int kind, input int die, input bit receive, 
   tx_bad_allowed[die] += tbw_tx_stat(die, TxBad) - tx_bad;
   tx_order_allowed[die] += tbw_tx_stat(die, TxSeqErrors) - tx_order;
 
+  // The pulse clears the counters of the receiving die, so what it counts afterwards is that message.
   if (receive) begin
     checks++;
     if (!good)
       fail($sformatf("%s: the sender was not pulsed, yet its message fails the crc", what));
+    checks++;
+    if (dropped_after != 0)
+      fail($sformatf("%s: the receiver dropped %0d messages after the pulse", what, dropped_after));
     return;
   end
   if (!good) begin
@@ -207,6 +211,7 @@ task automatic sb_pulse_check(input int kind, input int die, input bit receive, 
     checks++;
     if (dropped_after == dropped_before)
       fail($sformatf("%s: a message that fails the crc was not counted as dropped", what));
+    fail($sformatf("%s: the pulse changed the message on the wire", what));
     return;
   end
   checks++;
@@ -324,8 +329,8 @@ task automatic test_voted_sideband();
       if (!hit) fail($sformatf("round %0d: the training pulse found no message to hit", round));
     end
 
-    // The retrain ends with every lane and the session kept. A lost RETRAIN request can cost the first
-    // attempt, so two are allowed.
+    // The retrain ends with every lane and the session kept. A second attempt is allowed here, so that a
+    // round that needs one is reported and the rounds after it still run.
     wait_both_active(2 * TrainLimit);
     $display("round %0d: retrain from die %0d active again after %0d cycles", round, requester,
              cycle - start);
@@ -350,6 +355,8 @@ task automatic test_voted_sideband();
     fail("no answer pulse found a bit at which a cleared register would pass the crc");
   $display("%0d retrains needed a later attempt, %0d sideband messages of a later attempt",
            sb_retries, sb_later_attempts);
+  checks++;
+  if (sb_retries != 0) fail($sformatf("%0d retrains needed a second training attempt", sb_retries));
   checks++;
   if (sb_short_gaps != 0)
     fail($sformatf("%0d sideband messages started within 32 idle cycles of the last", sb_short_gaps
