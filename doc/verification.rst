@@ -643,6 +643,11 @@ Every pair must raise ``COUNT[20]`` by exactly two (see the counters of the inte
 traffic has drained, delivery must match the reference model exactly, no loss may be seen and
 ``CNT_UNCORRECTABLE`` must not have changed.
 
+The test passes in the simulator of record (47 checks, traffic drained at cycle 47,995). Every subordinate pair
+aligned at its first attempt, and both manager delays were the same on both dies (the pulse one cycle after the
+response fetch, and in the cycle after the handshake). With the subordinate reporting its two sides as one
+decoder event, as it did before, each of the four subordinate pairs raised ``COUNT[20]`` by one.
+
 Coverage
 --------
 
@@ -836,6 +841,47 @@ bad and out-of-sequence flits that the pulses added, as in the voted net tests.
 
 The tests ``top_sideband_cause_ms`` and ``top_sideband_cause_s4`` write the retrain bit of each die in turn on an
 active link, and the next message that the die sends must be a RETRAIN request with cause 2 (register).
+
+.. list-table:: Sideband transient results in the simulator of record
+   :header-rows: 1
+
+   * - test
+     - pulses
+     - bits hit
+     - cycles
+     - checks
+     - result
+   * - ``top_voted_sideband_ms``
+     - 96 (24 of each RETRAIN case, 24 of each training case)
+     - 36 of 63
+     - 120,878
+     - 426
+     - own checks pass
+   * - ``top_voted_sideband_s4``
+     - 96
+     - 36 of 63
+     - 113,601
+     - 428
+     - own checks pass
+   * - ``top_sideband_cause_ms``, ``top_sideband_cause_s4``
+     - none
+     -
+     -
+     -
+     - fail, the RETRAIN request carries cause 3 (uncorrectable word)
+
+In both transient tests every pulsed message left the sender unchanged, no receiver dropped a message after a
+pulse, every retrain took one attempt (3,629 to 3,643 cycles from the write) and four RETRAIN answer pulses found a
+bit with a zero CRC. Both tests are listed with ``xfail``, because the bound checkers of the sideband engine, the
+lane receiver, the flit packer and unpacker and the bridges take ``voted_n`` as their reset, so a pulse clears
+their own state while the design's voted state holds, and they fire (the sideband engine's checker then reports
+every later message as too close to the one before, which the testbench's own gap check does not see).
+
+With the sideband message registers and pin synchronizers on ``voted_n``, as they were before, both transient
+tests fail. Every RETRAIN answer pulse on a bit with a zero CRC sent the answer as ``0x0000000000fffff5``, which
+the far side accepted with its attempt field cleared (four on MS, four on S4, and one more on S4 from the sweep at
+bit 27), 24 and 23 pulsed messages failed their CRC and were dropped and counted, and 20 and 19 of the 24 retrains
+needed a second attempt.
 
 Start state
 ~~~~~~~~~~~
