@@ -871,7 +871,7 @@ active link, and the next message that the die sends must be a RETRAIN request w
      - fail, the RETRAIN request carries cause 3 (uncorrectable word)
 
 In both transient tests every pulsed message left the sender unchanged, no receiver dropped a message after a
-pulse, every retrain took one attempt (3,629 to 3,643 cycles from the write) and four RETRAIN answer pulses found a
+pulse, every retrain took one attempt (3,629 to 3,644 cycles from the write) and four RETRAIN answer pulses found a
 bit with a zero CRC. Both tests are listed with ``xfail``, because the bound checkers of the sideband engine, the
 lane receiver, the flit packer and unpacker and the bridges take ``voted_n`` as their reset, so a pulse clears
 their own state while the design's voted state holds, and they fire (the sideband engine's checker then reports
