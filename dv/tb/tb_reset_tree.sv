@@ -95,18 +95,18 @@ module tb_reset_tree;
     int high_run = 0;
 
     function automatic bit sb_aim_due(input int sender);
-      logic [55:0] tail;
+      logic [55:0] head;
       int bits;
       bits = sb_count[sender];
       if (u_test.sb_aim_high)
         return high_run == 1 && bits == u_test.sb_aim_bit && !u_test.sb_aim_lethal;
       if (low_run < 2) return 1'b0;
       if (u_test.sb_aim_lethal) begin
-        // the message up to here, then zeros, with a zero CRC that the zeros leave in place
+        // the bits sent so far and zeros after them give a zero crc, which zeros in the crc field match
         if (bits < u_test.sb_aim_bit || bits > 56 || sb_data_pin[sender] !== 1'b0) return 1'b0;
-        tail = '0;
-        for (int k = 0; k < bits; k++) tail[k] = sb_shift[sender][k];
-        return u_test.sb_crc(tail) == 8'h00;
+        head = '0;
+        for (int k = 0; k < bits; k++) head[k] = sb_shift[sender][k];
+        return u_test.sb_crc(head) == 8'h00;
       end
       return bits == u_test.sb_aim_bit;
     endfunction
