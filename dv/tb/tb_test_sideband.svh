@@ -109,6 +109,7 @@ function automatic void sb_record(input int sender, input logic [63:0] bits, inp
         sb_log_pulsed[sender][index] ? ", pulsed" : ""
     );
   sb_messages[sender]++;
+  sb_log_pulsed[sender][sb_messages[sender]%SidebandLog] = 1'b0;
 endfunction
 
 // cases of a pulse, by the message it hits and the die whose voted_n it pulses
