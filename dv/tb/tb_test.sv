@@ -1943,7 +1943,6 @@ module tb_test #(
   `include "tb_test_start.svh"
   `include "tb_test_stall.svh"
   `include "tb_test_tree.svh"
-  `include "tb_test_sideband.svh"
 
   // ending
   task automatic finish_test();
@@ -2004,6 +2003,8 @@ module tb_test #(
     else $display("TEST FAILED (%0d failures)", failures);
     $finish;
   endtask
+
+  `include "tb_test_sideband.svh"
 
   // reset starts high for an instant, so the asynchronous reset sees an edge
   initial begin
@@ -2067,9 +2068,9 @@ module tb_test #(
       "start_state": test_start_state();
       "stall_losses": test_stall_losses();
       "reset_tree": test_reset_tree();
-      "voted_pulse": test_voted_pulse();
       "voted_sideband": test_voted_sideband();
       "sideband_cause": test_sideband_cause();
+      "voted_pulse": test_voted_pulse();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
