@@ -1262,5 +1262,9 @@ Not yet covered
 - The RAM upsets use the RAM model of the simulation build, so the macro build is not upset.
 - A die reset is tested once per die and test, at a random point of the traffic, but not during a training or
   while the other die is failed.
+- The sideband transient tests pulse ``voted_n`` only. A sideband message lost to a bit error on the wire during
+  a retrain under traffic is not tested at the top level, and neither is a pulse on a LOSS message or in the
+  first training after reset.
+- The sideband transient, RETRAIN cause and bridge side pair tests have run only in the simulator of record.
 - Only the subordinate port and the stream inputs are checked while the link is failed. The manager port of a
   failed die is not driven by far requests, which cannot arrive.
