@@ -643,7 +643,8 @@ Every pair must raise ``COUNT[20]`` by exactly two (see the counters of the inte
 traffic has drained, delivery must match the reference model exactly, no loss may be seen and
 ``CNT_UNCORRECTABLE`` must not have changed.
 
-The test passes in the simulator of record (47 checks, traffic drained at cycle 47,995). Every subordinate pair
+The test passes in the simulator of record (47 checks, traffic drained at cycle 47,995) and on Verilator (47
+checks, drained at cycle 53,013). Every subordinate pair
 aligned at its first attempt, and both manager delays were the same on both dies (the pulse one cycle after the
 response fetch, and in the cycle after the handshake). With the subordinate reporting its two sides as one
 decoder event, as it did before, each of the four subordinate pairs raised ``COUNT[20]`` by one.
@@ -1265,6 +1266,6 @@ Not yet covered
 - The sideband transient tests pulse ``voted_n`` only. A sideband message lost to a bit error on the wire during
   a retrain under traffic is not tested at the top level, and neither is a pulse on a LOSS message or in the
   first training after reset.
-- The sideband transient, RETRAIN cause and bridge side pair tests have run only in the simulator of record.
+- The sideband transient and RETRAIN cause tests have run only in the simulator of record.
 - Only the subordinate port and the stream inputs are checked while the link is failed. The manager port of a
   failed die is not driven by far requests, which cannot arrive.
