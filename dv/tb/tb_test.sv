@@ -2005,6 +2005,8 @@ module tb_test #(
     $finish;
   endtask
 
+  `include "tb_test_sideband.svh"
+
   // reset starts high for an instant, so the asynchronous reset sees an edge
   initial begin
     rng = new(6, 0);
@@ -2031,6 +2033,7 @@ module tb_test #(
     tbw_init();
     if (!$value$plusargs("test=%s", test_name)) test_name = "train";
     if ($test$plusargs("phy_error_ppm=")) allow_bad_flits = 1'b1;
+    if ($test$plusargs("sb_show")) sb_show = 1'b1;
     $display("test %s", test_name);
     case (test_name)
       "train": test_train(0);
@@ -2062,9 +2065,12 @@ module tb_test #(
       "ecc": test_ecc();
       "payload": test_payload();
       "payload_pair": test_payload_pair();
+      "payload_sides": test_payload_sides();
       "start_state": test_start_state();
       "stall_losses": test_stall_losses();
       "reset_tree": test_reset_tree();
+      "voted_sideband": test_voted_sideband();
+      "sideband_cause": test_sideband_cause();
       "voted_pulse": test_voted_pulse();
       "train_fail": test_train_fail();
       default: fail($sformatf("unknown test %s", test_name));
