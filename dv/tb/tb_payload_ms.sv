@@ -146,37 +146,37 @@ module tb_payload_ms;
     text = pair_text[die];
   endtask
 
-  // One fetched word waiting in a RAM read register is flipped, in a cycle in which the bridge pops a beat and
-  // no other queue has a word waiting. Words in a bypass register are left alone.
+  // One fetched word waiting in a RAM read register is flipped, in a cycle in which it moves into the output
+  // stage of its queue and no other queue moves a word.
   `define TB_PAIR_ELIGIBLE(QUEUE, INDEX) \
-  eligible[INDEX] = g_die[d].u_dut.u_axi_sub.u_req.QUEUE.fetch_ready === 1'b1 && \
-      g_die[d].u_dut.u_axi_sub.u_req.QUEUE.u_queue.bypass_q === 1'b0;
+  eligible[INDEX] = g_die[d].u_dut.u_axi_sub.u_req.QUEUE.move === 1'b1;
 
   `define TB_PAIR_FETCH(QUEUE, INDEX) \
   if (eligible == 3'(1 << INDEX)) begin \
     flipped[INDEX] = 1'b1; \
-    pointer[INDEX] = int'(g_die[d].u_dut.u_axi_sub.u_req.QUEUE.fetch_q.ptr); \
     fetch_word = '0; \
-    fetch_word = g_die[d].u_dut.u_axi_sub.u_req.QUEUE.u_queue.u_ram.g_model.rd_data_q; \
+    fetch_word = g_die[d].u_dut.u_axi_sub.u_req.QUEUE.u_ram.g_model.rd_data_q; \
     clean[INDEX] = fetch_word; \
     fetch_word[pair_draw[d] % (2 * CodeBits)] ^= 1'b1; \
-    `TB_PAYLOAD_FORCE(u_axi_sub.u_req.QUEUE.u_queue.u_ram.g_model.rd_data_q, \
-                      $bits(g_die[d].u_dut.u_axi_sub.u_req.QUEUE.u_queue.u_ram.g_model.rd_data_q)'(fetch_word)) \
+    `TB_PAYLOAD_FORCE(u_axi_sub.u_req.QUEUE.u_ram.g_model.rd_data_q, \
+                      $bits(g_die[d].u_dut.u_axi_sub.u_req.QUEUE.u_ram.g_model.rd_data_q)'(fetch_word)) \
   end
 
+  // the corrected word is in one of the two stage entries after the edge
   `define TB_PAIR_STAGED(QUEUE, INDEX) \
-  if (flipped[INDEX] && int'(g_die[d].u_dut.u_axi_sub.u_req.QUEUE.fetch_q.ptr) != pointer[INDEX]) begin \
+  if (flipped[INDEX]) begin \
     loaded++; \
     staged = '0; \
     staged = g_die[d].u_dut.u_axi_sub.u_req.QUEUE.head_code_q; \
-    if (staged != clean[INDEX]) wrong++; \
+    tail = '0; \
+    tail = g_die[d].u_dut.u_axi_sub.u_req.QUEUE.stage_tail_q; \
+    if (staged != clean[INDEX] && tail != clean[INDEX]) wrong++; \
   end
 
   for (genvar d = 0; d < 2; d++) begin : g_pair_sides
     logic [2*CodeBits-1:0] header_word;
-    logic [511:0] fetch_word, staged;
+    logic [511:0] fetch_word, staged, tail;
     logic [511:0] clean[3];
-    int pointer[3];
     logic [2:0] flipped, eligible;
     int loaded, wrong;
     logic [$bits(g_die[d].u_dut.u_axi_mgr.w_code_q)-1:0] port_word;
@@ -299,7 +299,7 @@ g_die[d].u_dut.u_axi_mgr.u_rsp.g_half[0].u_ram.g_model.memory_q[0]
           read_word[pair_draw[d]%QWORDS_PER_BEAT][(pair_draw[d]/4)%CodeBits] ^= 1'b1;
           `TB_PAYLOAD_FORCE(u_axi_sub.u_rsp.r_code_q, read_word)
 
-          // request words on their way into an output stage in a cycle with a pop, and RREADY in the
+          // a request word on its way into an output stage, and RREADY in the
           // same cycle
           flipped = '0;
           waited  = 0;
@@ -309,14 +309,12 @@ g_die[d].u_dut.u_axi_mgr.u_rsp.g_half[0].u_ram.g_model.memory_q[0]
             `TB_PAIR_ELIGIBLE(u_ar_queue, 0)
             `TB_PAIR_ELIGIBLE(u_aw_queue, 1)
             `TB_PAIR_ELIGIBLE(u_w_queue, 2)
-            if (g_die[d].u_dut.u_axi_sub.pk_br_pop === 1'b1) begin
-              `TB_PAIR_FETCH(u_ar_queue, 0)
-              `TB_PAIR_FETCH(u_aw_queue, 1)
-              `TB_PAIR_FETCH(u_w_queue, 2)
-            end
+            `TB_PAIR_FETCH(u_ar_queue, 0)
+            `TB_PAIR_FETCH(u_aw_queue, 1)
+            `TB_PAIR_FETCH(u_w_queue, 2)
           end
           if (flipped == 0) begin
-            pair_text[d] = "no request word was fetched in a cycle with a pop";
+            pair_text[d] = "no request word moved into an output stage alone";
           end else begin
             force g_die[d].u_manager.rready = 1'b1;
             rising();
