@@ -710,11 +710,10 @@ with the dies and bridges in turn. The paths below are relative to ``g_die[d]``.
 
 In the subordinate, RREADY of the testbench manager (``u_manager.rready``) is held low until an R beat waits at
 the port, and one bit of ``u_dut.u_axi_sub.u_rsp.r_code_q`` is inverted. The test then waits for a cycle in which
-the bridge pops a beat (``pk_br_pop``) and exactly one of its AW, AR and W queues has a fetched word waiting in
-the RAM read register (``fetch_ready`` high, ``u_queue.bypass_q`` low). It inverts one bit of that word
-(``u_queue.u_ram.g_model.rd_data_q``) and raises RREADY for the same cycle. The attempt counts when the queue's
-fetch pointer moved at the edge that took the R beat and the output stage (``head_code_q``) holds the word as it
-was before the flip. Otherwise the word enters its stage later, and the attempt is repeated up to 30 times.
+exactly one of the AW, AR and W queues moves the word of its RAM read register into its output stage
+(``move`` high). It inverts one bit of that word (``u_ram.g_model.rd_data_q`` of the queue) and raises RREADY for
+the same cycle. After that edge one of the two stage entries (``head_code_q`` or ``stage_tail_q``) must hold the
+word as it was before the flip. The test waits up to 20,000 cycles for such a move.
 
 In the manager, the test first measures two delays on each die, from the edge at which the fetch pointer of the
 response RAM passes a word with one inverted bit (qword 1 in ``u_dut.u_axi_mgr.u_rsp.g_half[0]``) to the pulse
