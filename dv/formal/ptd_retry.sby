@@ -1,24 +1,50 @@
 [tasks]
-bmc_cut
-reach_cut
+slot
+seq
+data
+cover
+miss
+
+# miss: must fail on a_accepted_flit a_delivered_tracked
 
 [options]
-mode bmc
-bmc_cut: depth 45
-reach_cut: depth 45
-reach_cut: expect fail
+slot: mode prove
+slot: timeout 2700
+seq: mode bmc
+seq: depth 70
+seq: timeout 2700
+data: mode bmc
+data: depth 36
+data: timeout 2700
+cover: mode cover
+cover: depth 100
+cover: timeout 2700
+miss: mode bmc
+miss: depth 36
+miss: expect fail
 
 [engines]
-abc bmc3
+slot: abc scorr; dc2; pdr
+miss: abc scorr; dc2; bmc3
+seq: abc scorr; dc2; bmc3
+data: abc scorr; dc2; bmc3
+cover: smtbmc yices
 
 [script]
-bmc_cut: read_slang --top ptd_retry_fv -G CRC_CUT=1 -G REACH=0 ptd_pkg.sv ptd_secded_pkg.sv ptd_formal_pkg.sv ptd_tmr_voter.sv ptd_tmr_reg.sv ptd_secded_enc.sv ptd_secded_fix.sv ptd_secded_dec.sv ptd_crc32.sv ptd_ram_1p.sv ptd_scrubber.sv ptd_replay_buffer.sv ptd_retry_tx.sv ptd_retry_rx.sv ptd_retry_fv.sv
-reach_cut: read_slang --top ptd_retry_fv -G CRC_CUT=1 -G REACH=1 ptd_pkg.sv ptd_secded_pkg.sv ptd_formal_pkg.sv ptd_tmr_voter.sv ptd_tmr_reg.sv ptd_secded_enc.sv ptd_secded_fix.sv ptd_secded_dec.sv ptd_crc32.sv ptd_ram_1p.sv ptd_scrubber.sv ptd_replay_buffer.sv ptd_retry_tx.sv ptd_retry_rx.sv ptd_retry_fv.sv
+slot: read_slang --top ptd_retry_fv -G CHECK_DATA=0 -G CHECK_SEQ=0 -G CHECK_FLOW=0 ptd_pkg.sv ptd_secded_pkg.sv ptd_formal_pkg.sv ptd_tmr_voter.sv ptd_tmr_reg.sv ptd_secded_enc.sv ptd_secded_fix.sv ptd_secded_dec.sv ptd_crc32.sv ptd_ram_1p.sv ptd_scrubber.sv ptd_replay_buffer.sv ptd_retry_tx.sv ptd_retry_rx.sv ptd_retry_fv.sv
+miss: read_slang --top ptd_retry_fv -G CRC_MISS=1 ptd_pkg.sv ptd_secded_pkg.sv ptd_formal_pkg.sv ptd_tmr_voter.sv ptd_tmr_reg.sv ptd_secded_enc.sv ptd_secded_fix.sv ptd_secded_dec.sv ptd_crc32.sv ptd_ram_1p.sv ptd_scrubber.sv ptd_replay_buffer.sv ptd_retry_tx.sv ptd_retry_rx.sv ptd_retry_fv.sv
+seq: read_slang --top ptd_retry_fv -G CHECK_DATA=0 -G CHECK_SEQ=1 ptd_pkg.sv ptd_secded_pkg.sv ptd_formal_pkg.sv ptd_tmr_voter.sv ptd_tmr_reg.sv ptd_secded_enc.sv ptd_secded_fix.sv ptd_secded_dec.sv ptd_crc32.sv ptd_ram_1p.sv ptd_scrubber.sv ptd_replay_buffer.sv ptd_retry_tx.sv ptd_retry_rx.sv ptd_retry_fv.sv
+data: read_slang --top ptd_retry_fv -G CHECK_DATA=1 -G CHECK_SEQ=0 ptd_pkg.sv ptd_secded_pkg.sv ptd_formal_pkg.sv ptd_tmr_voter.sv ptd_tmr_reg.sv ptd_secded_enc.sv ptd_secded_fix.sv ptd_secded_dec.sv ptd_crc32.sv ptd_ram_1p.sv ptd_scrubber.sv ptd_replay_buffer.sv ptd_retry_tx.sv ptd_retry_rx.sv ptd_retry_fv.sv
+cover: read_slang --top ptd_retry_fv -G CHECK_DATA=0 -G CHECK_SEQ=0 ptd_pkg.sv ptd_secded_pkg.sv ptd_formal_pkg.sv ptd_tmr_voter.sv ptd_tmr_reg.sv ptd_secded_enc.sv ptd_secded_fix.sv ptd_secded_dec.sv ptd_crc32.sv ptd_ram_1p.sv ptd_scrubber.sv ptd_replay_buffer.sv ptd_retry_tx.sv ptd_retry_rx.sv ptd_retry_fv.sv
 hierarchy -top ptd_retry_fv
 proc
 flatten
 cutpoint ptd_retry_fv/u_tx.crc_beat ptd_retry_fv/u_tx.crc_last ptd_retry_fv/u_rx.crc_beat ptd_retry_fv/u_rx.crc_last
+setattr -unset keep
+memory_map
+setundef -zero -init
 prep -top ptd_retry_fv
+opt -full
 
 [files]
 rtl/common/ptd_pkg.sv
