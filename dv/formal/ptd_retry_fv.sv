@@ -120,12 +120,14 @@ module ptd_retry_fv
 
   // flits handed over and not yet delivered, and the tracked pair on both sides
   logic                            handed;
+  logic                            tracking;
   logic                            delivered;
   logic       [      FLIGHT_W-1:0] flight_q;
   track_e                          send_q;
   track_e                          receive_q;
   logic       [      FLIGHT_W-1:0] ahead_q;
   logic                            expect_tracked;
+  logic       [        SLOT_W-1:0] write_offset;
   logic                            expected_data;
   beat_code_t                      expected_beat;
 
@@ -135,6 +137,7 @@ module ptd_retry_fv
 
   // number of the flit under check at the receiver, and of the next flit it must deliver
   logic       [         SEQ_W-1:0] wire_seq;
+  logic       [         SEQ_W-1:0] wire_age;
   logic       [       COUNT_W-1:0] check_flit_q;
   logic       [       COUNT_W-1:0] accepted_q;
 
@@ -187,13 +190,12 @@ module ptd_retry_fv
 
   // Packer. Every beat carries one data bit in bit 0 of its first qword, held from reset for the
   // tracked flit and the one after it and zero for the others. Tracking starts with any new flit.
-  assign handed = rt_pk_take && (rt_pk_beat_idx == LAST_BEAT);
+  assign handed   = rt_pk_take && (rt_pk_beat_idx == LAST_BEAT);
+  assign tracking = (send_q == TRACK_IDLE) && track_start && rt_pk_take && (rt_pk_beat_idx == '0);
 
   always_comb begin
     pk_rt_data = 1'b0;
-    if ((send_q == TRACK_IDLE) && track_start && rt_pk_take && (rt_pk_beat_idx == '0)) begin
-      pk_rt_data = track_first_q[rt_pk_beat_idx];
-    end else if (send_q == TRACK_FIRST) begin
+    if (tracking || (send_q == TRACK_FIRST)) begin
       pk_rt_data = track_first_q[rt_pk_beat_idx];
     end else if (send_q == TRACK_SECOND) begin
       pk_rt_data = track_second_q[rt_pk_beat_idx];
@@ -209,7 +211,7 @@ module ptd_retry_fv
       send_q         <= TRACK_IDLE;
       handed_count_q <= '0;
     end else begin
-      if ((send_q == TRACK_IDLE) && track_start && rt_pk_take && (rt_pk_beat_idx == '0)) begin
+      if (tracking) begin
         send_q <= TRACK_FIRST;
       end else if (handed && (send_q != TRACK_IDLE) && (send_q != TRACK_DONE)) begin
         send_q <= (send_q == TRACK_FIRST) ? TRACK_SECOND : TRACK_DONE;
@@ -273,12 +275,13 @@ module ptd_retry_fv
   // of its header. This is the flit the transmitter must be sending, because its window is shorter
   // than the sequence space.
   assign wire_seq = rt_lt_beat[SEQ_LSB+:SEQ_W];
+  assign wire_age = SEQ_W'(handed_count_q - 1'b1) - wire_seq;
 
   always_comb begin
     wire_in.beat = rt_lt_beat;
     wire_in.idx  = wire_beat_q;
     wire_in.bad  = flit_bad;
-    wire_in.flit = handed_count_q - 1'b1 - COUNT_W'(SEQ_W'(handed_count_q - 1'b1) - wire_seq);
+    wire_in.flit = handed_count_q - 1'b1 - COUNT_W'(wire_age);
 
     // the crc field is free with the crc trees cut, so it is not carried
     if (wire_beat_q == LAST_BEAT) begin
@@ -433,7 +436,7 @@ module ptd_retry_fv
       delivered_count_q <= '0;
     end else begin
       flight_q <= flight_q + handed - delivered;
-      if ((send_q == TRACK_IDLE) && track_start && rt_pk_take && (rt_pk_beat_idx == '0)) begin
+      if (tracking) begin
         receive_q <= TRACK_FIRST;
         ahead_q   <= flight_q - delivered;
       end else if (delivered && (receive_q != TRACK_IDLE) && (receive_q != TRACK_DONE)) begin
@@ -461,6 +464,9 @@ module ptd_retry_fv
     };
   end
 
+  // offset of the slot written from the oldest flit not acknowledged
+  assign write_offset = SLOT_W'(u_tx.win_q.next_seq) - SLOT_W'(u_tx.win_q.acked + 1'b1);
+
   always_comb begin
     if (started_q && rst_n) begin
       a_wire_beat : assert (rt_lt_last == (wire_beat_q == LAST_BEAT));
@@ -475,10 +481,7 @@ module ptd_retry_fv
         a_in_flight : assert (flight_q <= FLIGHT_W'(REPLAY_SLOTS));
       end
       a_no_loss : assert (!rt_fsm_loss);
-      a_slot_free :
-      assert (!u_tx.wr_en ||
-                            (SEQ_W'(SLOT_W'(u_tx.win_q.next_seq) - SLOT_W'(u_tx.win_q.acked + 1'b1)) >=
-                             u_tx.outstanding));
+      a_slot_free : assert (!u_tx.wr_en || (SEQ_W'(write_offset) >= u_tx.outstanding));
       a_read_after_fill : assert (!u_tx.rd_en || u_tx.fill_done);
     end
   end
