@@ -53,7 +53,7 @@ for proof in "${proofs[@]}"; do
   sby -f -j "$jobs" --prefix "$build/$proof" "dv/formal/$proof.sby" >"$build/$proof.log" 2>&1
   rc=$?
   seconds=$(($(date +%s) - start))
-  tasks=$(sed -n '/^\[tasks\]/,/^\[/p' "dv/formal/$proof.sby" | sed '1d;/^\[/d;/^$/d' | awk '{print $1}')
+  tasks=$(sed -n '/^\[tasks\]/,/^\[/p' "dv/formal/$proof.sby" | sed '1d;/^\[/d;/^$/d;/^#/d' | awk '{print $1}')
   proof_status=0
   for task in $tasks; do
     dir="$build/${proof}_$task"
