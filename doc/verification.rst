@@ -852,7 +852,8 @@ Formal proofs
 itself through ``read_slang``, and each harness drives the real ports of the units. The proof properties are
 immediate assertions in the harnesses, because that is the form the proofs take. A harness may read a unit's
 internal signals by hierarchical name, to state an invariant that makes an induction close. The target fails
-on a failed task, an undecided induction, a cover statement not reached or a missing result. Every harness
+on a failed task, an undecided induction, a cover statement not reached, a task past its time limit or a
+missing result, and prints one line per task with its depth or induction result and its time. Every harness
 starts the units from reset. The reset port type of the units is ``reset_t`` in ``ptd_formal_pkg``, so a
 change of that port is one line there.
 
@@ -872,17 +873,22 @@ change of that port is one line there.
      - with any one register copy or any one next-state core free at every cycle, every voted output equals
        that of an upset-free link state machine
      - ``smtbmc`` yices, k-induction
-     - proved unbounded for each copy and each core, depth 3, about 1 minute
+     - proved unbounded for each copy and each core, depth 3, 40 s
    * - ``ptd_credit``
      - the arbiter never grants beyond the credit last reported, and the receive buffer never takes a write
        without room, for a stream and a memory-mapped buffer
      - ``smtbmc`` yices, k-induction
-     - proved unbounded, depth 4, about 5 minutes
+     - proved unbounded, depth 4, 101 s
    * - ``ptd_retry``
      - every flit handed to the retry transmitter is delivered exactly once and in order, and no replay slot is
-       written before its flit is acknowledged
-     - ``abc bmc3``
-     - bounded at depth 45, without the sequence wrap, about 35 minutes
+       written before its flit is acknowledged, over a channel that drops, corrupts and delays flits
+     - ``abc pdr``, ``abc bmc3``, ``smtbmc`` yices for the covers
+     - free replay slot and no loss proved unbounded, delivery bounded at depth 66 for the sequence check
+       (past the first wrap) and 36 for the payload check, 480 s
+
+The whole of ``make formal`` took 10.5 minutes on two processors of a shared machine (``FORMAL_JOBS=2``,
+the number of solver processes that each proof runs at once), most of it the retry proof, whose tasks run two
+at a time.
 
 A free copy or core is made by a Yosys ``cutpoint`` on its register or next-state output in one of two
 instances that share every input. This is stronger than one upset, because the copy takes any value at every
@@ -903,23 +909,111 @@ lies beyond the cover depth at 128 entries and is reached only by the induction.
 
 The retry proof runs the real retry transmitter and receiver with a 3-bit sequence number and a four-flit
 replay buffer (``SEQ_W`` and ``REPLAY_SLOTS`` of both units), with 256-bit beats and the SECDED replay RAM at
-full width. The scrubber is off after its initial fill, and the link stays active without a cut, because a cut
-loses the flits in flight by design. The packer offers a flit at any cycle, and flit n carries n and the beat number in its first
-qword. The forward channel has a latency of one cycle. It can flip one bit of any beat, and it can cut a flit
-short from any beat to its end. The acknowledge and NAK request of the receiver go back in the header of the
-peer's flits at any cycle, and any of those headers can be lost (a corrupted header fails its CRC) or delayed,
-in order. The NAK and replay timeouts are any fixed values, and the link state machine can ask for a resume at
-any cycle. The delivered beats must carry the flit numbers in order, beat by beat, and no flit may be lost by the
-transmitter.
+full width. Four slots are the fewest the RAM takes, because it rotates the qwords of a slot over four banks,
+and three bits the fewest that hold a window of four. The scrubber is off after its initial fill, and the link
+stays active without a cut, because a cut loses the flits in flight by design. The packer offers a flit at
+any cycle, and the NAK and replay timeouts are any values held from reset. The link state machine can ask for
+a resume at any cycle.
+
+The forward channel holds up to four beats in order and releases at most one a cycle, at cycles of its own
+choice, so every flit is delayed by a varying number of cycles. It can cut a flit short from any beat to its
+end, because the lane receiver keeps the beat numbers and never joins the front of one flit to the end of
+another, and it loses the rest of a flit that finds it full. Any beat can be corrupted, which marks its flit.
+The reverse channel carries the acknowledge and NAK request of the receiver in the header of the peer's flits,
+one every four cycles at a phase held from reset. It holds up to two headers in order, releases them at
+cycles of its own choice and can lose any of them (a corrupted header fails its CRC and is lost the same
+way).
 
 The CRC trees of both units are cut free, and the harness assumes instead that the flit check passes exactly
-the flits that arrive whole and unchanged, which CRC-32 does for a single flipped bit. With the trees in
-place every step took many times longer. The receiver reads nothing of a
-flit that fails its check, so a corrupted beat is only marked. The task ``bmc_cut`` checks every assertion to
-depth 45, about 35 minutes on a heavily loaded machine and under five on a quiet one. The task ``reach_cut`` must fail within the same depth: its counterexample
-is one trace in which a flit fails its check, a NAK arrives, a replay starts, the window fills and a flit is
-delivered after all of them, found at step 37 in about 18 minutes. It passes only if no other assertion fails. The sequence number wraps only after eight flits, which takes about 55 steps with the
-initial fill of the replay RAM, so the wrap lies beyond the bound.
+the flits that arrive whole and unmarked, so the proof treats every corrupted flit as detected. CRC-32
+guarantees this for a single flipped bit and a burst of up to 32 bits, and misses other errors with a chance
+of about one in 2\ :sup:`32`. The receiver reads nothing of a flit that fails its check, so a
+corrupted beat is only marked and its bits are not flipped.
+
+Two checks follow the flits. In the data check, tracking starts with any new flit that the harness chooses.
+The tracked flit and the one after it carry bits held from reset in bit 0 of the first qword of each beat, and
+every other flit carries zero. The harness counts the flits handed over and not yet delivered, so it knows
+how many flits the receiver must deliver ahead of the tracked one, and the two tracked flits must then arrive
+beat by beat with their own bits. A lost, doubled or reordered flit or beat, or one read from the wrong replay
+slot, shows as a wrong bit for some choice of the bits. In the sequence check, the last beat of every flit on
+the wire also carries the number of the newest flit handed over with the sequence number of its header, and
+every flit that the receiver accepts must carry the number of the next flit in order. This check does not
+follow the payload, so it is cheaper and reaches past the sequence wrap, where a stale flit with a reused
+sequence number would be taken for a new one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - assertion
+     - claim
+   * - ``a_delivered_tracked``
+     - the tracked flit and the one after it are delivered in their turn, beat by beat, with their own payload
+       (data check)
+   * - ``a_accepted_flit``
+     - every flit the receiver accepts is the next one handed over (sequence check)
+   * - ``a_delivered_handed``
+     - no flit is delivered that was not handed over
+   * - ``a_in_flight``
+     - at most four flits are handed over and not yet delivered
+   * - ``a_slot_free``
+     - no replay slot is written before its flit is acknowledged
+   * - ``a_no_loss``
+     - the transmitter never declares a loss
+   * - ``a_read_after_fill``
+     - the replay RAM is not read before its initial fill
+   * - ``a_wire_beat``
+     - the last-beat flag of the transmitter marks every fourth beat
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 44 28
+
+   * - task
+     - engine
+     - checks
+     - result (``make formal``)
+   * - ``slot``
+     - ``abc pdr``
+     - ``a_slot_free``, ``a_no_loss``, ``a_read_after_fill``, ``a_wire_beat``
+     - proved unbounded
+   * - ``seq``
+     - ``abc bmc3``
+     - every assertion except the data check
+     - bounded, depth 66, past the first wrap
+   * - ``data``
+     - ``abc bmc3``
+     - every assertion except the sequence check
+     - bounded, depth 36, before the first wrap
+   * - ``cover``
+     - ``smtbmc`` yices
+     - cover statements, to depth 100
+     - every one reached, see below
+   * - ``miss_data``, ``miss_seq``
+     - ``abc bmc3``
+     - the data check and the sequence check, each with a channel whose corruption flips bit 0 of the first
+       qword and bit 0 of the sequence number and passes the flit check
+     - must fail, and pass only on ``a_delivered_tracked`` and ``a_accepted_flit`` respectively
+
+The cover task reaches a NAK during a replay (``c_nak_mid_replay``) at step 25, a NAK at the first wrap, which
+acknowledges sequence number 7 and asks for the replay of the flit with sequence number 0 after more than eight
+flits were handed over (``c_nak_at_wrap``), at step 60, the delivery of the first flit after the first wrap
+(``c_first_wrap``) at step 62, and the delivery of the first flit after the second wrap (``c_second_wrap``) at
+step 94. These steps are the earliest possible, because the cover search tries every shorter depth first. The
+first steps are the reset and the 16-cycle fill of the replay RAM. A bound therefore passes the first wrap
+from depth 63 and the second from depth 95. The ``seq`` task passes the first wrap, with a NAK at the wrap
+inside its bound, but not the second, and the ``data`` task reaches neither. Each step of the ``seq`` task
+beyond depth 60 took up to two minutes, so the second wrap lies far outside the time of the target.
+
+Before the search, the triplicated registers of the units are merged into one copy, which is exact with every
+copy on the same reset net and no upset, and the registers without reset (the replay RAM, the read queue and
+the flit store of the receiver) start at zero. A stored word is never read before it is written:
+``a_read_after_fill`` holds this for the replay RAM, whose fill writes zero to every row, and the flit store
+delivers only beats taken by the check. ABC then merges the registers that equal each other or a constant in
+every reachable state (``scorr``), which removes the constant qwords of the 256-bit beats and leaves a few
+hundred registers. The delivery checks did not close in an unbounded search: PDR ran for about a quarter
+of an hour on the sequence check and on the data check each, and interpolation for ten minutes on the data
+check, all without a result.
 
 The proofs run with the sequence width and replay depth as parameters of the real units, which keep the
 values of the package as defaults:
@@ -942,9 +1036,11 @@ values of the package as defaults:
 
 The same rules stand as concurrent assertions in the bound checkers, where they run in every test: the
 credit limit (``credit_positive`` of the arbiter's checker), the buffer room (``no_overflow``), the free
-replay slot (``a_slot_free`` of the retry transmitter's checker) and the in-order step of the receiver
-(``a_in_order``). The end-to-end delivery compare and the compare against an upset-free instance exist only in
-the proofs.
+replay slot (``a_slot_free`` of the retry transmitter's checker), the in-order step of the receiver
+(``a_in_order``), the window limit (``a_window_limit``) and a loss only after an uncorrectable word
+(``a_loss_invert``). The tracked delivery, the sequence check, the count of flits in flight, the read after
+the fill, the last-beat flag and the compare against an upset-free instance exist only in the proofs. In
+simulation the reference model checks every delivered packet end to end in their place.
 
 Netlists
 --------
