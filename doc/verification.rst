@@ -1002,8 +1002,9 @@ flits were handed over (``c_nak_at_wrap``), at step 60, the delivery of the firs
 step 94. These steps are the earliest possible, because the cover search tries every shorter depth first. The
 first steps are the reset and the 16-cycle fill of the replay RAM. A bound therefore passes the first wrap
 from depth 63 and the second from depth 95. The ``seq`` task passes the first wrap, with a NAK at the wrap
-inside its bound, but not the second, and the ``data`` task reaches neither. Each step of the ``seq`` task
-beyond depth 60 took up to two minutes, so the second wrap lies far outside the time of the target.
+inside its bound, but not the second, and the ``data`` task reaches neither. A run of the ``seq`` task to depth 96
+had passed step 72 after 13 minutes, with four minutes for that step alone, and was stopped, so the
+second wrap lies far outside the time of the target.
 
 Before the search, the triplicated registers of the units are merged into one copy, which is exact with every
 copy on the same reset net and no upset, and the registers without reset (the replay RAM, the read queue and
