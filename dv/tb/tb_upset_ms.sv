@@ -60,6 +60,7 @@ module tb_upset_ms (
     `TB_UPSET_SITE(UnitAxiSub, 43, u_axi_sub.u_rsp.u_write_tracker.u_tail)
 
     `TB_UPSET_SITE(UnitAxiSub, 44, u_axi_sub.u_loss)
+    `TB_UPSET_SITE(UnitAxiSub, 45, u_axi_sub.u_req.u_offer)
 
     `TB_UPSET_SITE(UnitAxiMgr, 0, u_axi_mgr.u_req.u_in_wr)
     `TB_UPSET_SITE(UnitAxiMgr, 1, u_axi_mgr.u_req.u_in_rd)
@@ -89,6 +90,7 @@ module tb_upset_ms (
     `TB_UPSET_SITE(UnitAxiMgr, 22, u_axi_mgr.u_read_track)
     `TB_UPSET_SITE(UnitAxiMgr, 23, u_axi_mgr.u_write_track)
     `TB_UPSET_SITE(UnitAxiMgr, 24, u_axi_mgr.u_ecc)
+    `TB_UPSET_SITE(UnitAxiMgr, 25, u_axi_mgr.u_rsp.u_offer)
   end
 
 endmodule

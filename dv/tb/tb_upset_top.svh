@@ -164,13 +164,14 @@
   `define TB_UPSET_STREAM(C) \
   for (genvar d = 0; d < 2; d++) begin : g_stream``C \
     logic [`TB_UPSET_MAX_W-1:0] tb_upset_word; \
-    `TB_UPSET_SITE(UnitStreamTx, 7 * C, u_axis_tx``C.u_input_reg) \
-    `TB_UPSET_SITE(UnitStreamTx, 7 * C + 1, u_axis_tx``C.u_pointer_reg) \
-    `TB_UPSET_SITE(UnitStreamTx, 7 * C + 2, u_axis_tx``C.u_last_reg) \
-    `TB_UPSET_SITE(UnitStreamTx, 7 * C + 3, u_axis_tx``C.u_bytes_reg) \
-    `TB_UPSET_SITE(UnitStreamTx, 7 * C + 4, u_axis_tx``C.u_fetch_reg) \
-    `TB_UPSET_SITE(UnitStreamTx, 7 * C + 5, u_axis_tx``C.u_event_reg) \
-    `TB_UPSET_SITE(UnitStreamTx, 7 * C + 6, u_axis_tx``C.u_offer_reg) \
+    `TB_UPSET_SITE(UnitStreamTx, 8 * C, u_axis_tx``C.u_input_reg) \
+    `TB_UPSET_SITE(UnitStreamTx, 8 * C + 1, u_axis_tx``C.u_pointer_reg) \
+    `TB_UPSET_SITE(UnitStreamTx, 8 * C + 2, u_axis_tx``C.u_last_reg) \
+    `TB_UPSET_SITE(UnitStreamTx, 8 * C + 3, u_axis_tx``C.u_bytes_reg) \
+    `TB_UPSET_SITE(UnitStreamTx, 8 * C + 4, u_axis_tx``C.u_fetch_reg) \
+    `TB_UPSET_SITE(UnitStreamTx, 8 * C + 5, u_axis_tx``C.u_event_reg) \
+    `TB_UPSET_SITE(UnitStreamTx, 8 * C + 6, u_axis_tx``C.u_offer_reg) \
+    `TB_UPSET_SITE(UnitStreamTx, 8 * C + 7, u_axis_tx``C.u_mid_reg) \
     `TB_UPSET_SITE(UnitStreamRx, 4 * C, u_axis_rx``C.u_packet_reg) \
     `TB_UPSET_SITE(UnitStreamRx, 4 * C + 1, u_axis_rx``C.u_valid_reg) \
     `TB_UPSET_SITE(UnitStreamRx, 4 * C + 2, u_axis_rx``C.u_out_side_reg) \
