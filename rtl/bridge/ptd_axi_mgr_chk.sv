@@ -208,7 +208,8 @@ endmodule
 
 bind ptd_axi_mgr ptd_axi_mgr_chk u_ptd_axi_mgr_chk (
     .*,
-    .rst_n           (rst_n.voted_n),
+    // majority of the copy nets, so that a pulse on one net or on voted_n leaves the checker running
+    .rst_n           (rst_n.copy_n[0] ? |rst_n.copy_n[2:1] : &rst_n.copy_n[2:1]),
     .committed       (u_rsp.queue_q.rd != u_rsp.queue_q.commit),
     .rsp_used        (u_rsp.queue_q.wr - u_rsp.queue_q.rd),
     .read_total      (read_total_q),

@@ -329,7 +329,8 @@ endmodule
 
 bind ptd_axi_sub ptd_axi_sub_chk u_ptd_axi_sub_chk (
     .*,
-    .rst_n(rst_n.voted_n),
+    // majority of the copy nets, so that a pulse on one net or on voted_n leaves the checker running
+    .rst_n(rst_n.copy_n[0] ? |rst_n.copy_n[2:1] : &rst_n.copy_n[2:1]),
     .committed(u_req.seg_wr_q != u_req.seg_rd_q),
     .aw_pop(u_req.aw_pop),
     .ar_pop(u_req.ar_pop),

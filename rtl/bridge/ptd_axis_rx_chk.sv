@@ -72,7 +72,8 @@ endmodule
 
 bind ptd_axis_rx ptd_axis_rx_chk u_chk (
     .clk             (clk),
-    .rst_n           (rst_n.voted_n),
+    // majority of the copy nets, so that a pulse on one net or on voted_n leaves the checker running
+    .rst_n           (rst_n.copy_n[0] ? |rst_n.copy_n[2:1] : &rst_n.copy_n[2:1]),
     .vb_br_valid     (vb_br_valid),
     .br_vb_ready     (br_vb_ready),
     .m_axis_tdata    (m_axis_tdata),

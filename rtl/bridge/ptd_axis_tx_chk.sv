@@ -169,7 +169,8 @@ bind ptd_axis_tx ptd_axis_tx_chk #(
     .DEPTH(DEPTH)
 ) u_chk (
     .clk                 (clk),
-    .rst_n               (rst_n.voted_n),
+    // majority of the copy nets, so that a pulse on one net or on voted_n leaves the checker running
+    .rst_n               (rst_n.copy_n[0] ? |rst_n.copy_n[2:1] : &rst_n.copy_n[2:1]),
     .s_axis_tdata        (s_axis_tdata),
     .s_axis_tkeep        (s_axis_tkeep),
     .s_axis_tlast        (s_axis_tlast),

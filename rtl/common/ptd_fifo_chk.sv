@@ -59,7 +59,8 @@ bind ptd_fifo ptd_fifo_chk #(
     .DEPTH(DEPTH)
 ) u_ptd_fifo_chk (
     .clk  (clk),
-    .rst_n(rst_n.voted_n),
+    // majority of the copy nets, so that a pulse on one net or on voted_n leaves the checker running
+    .rst_n(rst_n.copy_n[0] ? |rst_n.copy_n[2:1] : &rst_n.copy_n[2:1]),
     .flush(flush),
     .push (push),
     .full (full),

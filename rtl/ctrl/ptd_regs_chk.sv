@@ -66,7 +66,8 @@ endmodule
 
 bind ptd_regs ptd_regs_chk u_chk (
     .clk         (clk),
-    .rst_n       (rst_n.voted_n),
+    // majority of the copy nets, so that a pulse on one net or on voted_n leaves the checker running
+    .rst_n       (rst_n.copy_n[0] ? |rst_n.copy_n[2:1] : &rst_n.copy_n[2:1]),
     .apb_psel    (apb_psel),
     .apb_penable (apb_penable),
     .apb_pwrite  (apb_pwrite),

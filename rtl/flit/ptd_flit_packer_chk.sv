@@ -82,7 +82,8 @@ endmodule
 
 bind ptd_flit_packer ptd_flit_packer_chk u_chk (
     .clk           (clk),
-    .rst_n         (rst_n.voted_n),
+    // majority of the copy nets, so that a pulse on one net or on voted_n leaves the checker running
+    .rst_n         (rst_n.copy_n[0] ? |rst_n.copy_n[2:1] : &rst_n.copy_n[2:1]),
     .ta_pk_len     (ta_pk_desc.len),
     .ta_pk_valid   (ta_pk_valid),
     .pk_ta_ready   (pk_ta_ready),

@@ -62,7 +62,8 @@ endmodule
 
 bind ptd_flit_unpacker ptd_flit_unpacker_chk u_chk (
     .clk           (clk),
-    .rst_n         (rst_n.voted_n),
+    // majority of the copy nets, so that a pulse on one net or on voted_n leaves the checker running
+    .rst_n         (rst_n.copy_n[0] ? |rst_n.copy_n[2:1] : &rst_n.copy_n[2:1]),
     .rr_up_valid   (rr_up_valid),
     .rr_up_beat_idx(rr_up_beat_idx),
     .up_vb_write   (up_vb_write),

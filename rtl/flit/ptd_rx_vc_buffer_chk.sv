@@ -121,7 +121,8 @@ bind ptd_rx_vc_buffer ptd_rx_vc_buffer_chk #(
     .STREAM(STREAM)
 ) u_chk (
     .clk        (clk),
-    .rst_n      (rst_n.voted_n),
+    // majority of the copy nets, so that a pulse on one net or on voted_n leaves the checker running
+    .rst_n      (rst_n.copy_n[0] ? |rst_n.copy_n[2:1] : &rst_n.copy_n[2:1]),
     .up_vb_write(up_vb_write),
     .vb_br_entry(vb_br_entry),
     .vb_br_valid(vb_br_valid),

@@ -247,7 +247,8 @@ endmodule
 
 bind ptd_tx_arbiter ptd_tx_arbiter_chk u_chk (
     .clk            (clk),
-    .rst_n          (rst_n.voted_n),
+    // majority of the copy nets, so that a pulse on one net or on voted_n leaves the checker running
+    .rst_n          (rst_n.copy_n[0] ? |rst_n.copy_n[2:1] : &rst_n.copy_n[2:1]),
     .br_ta_offer    (br_ta_offer),
     .ta_br_grant    (ta_br_grant),
     .ta_br_grant_len(ta_br_grant_len),

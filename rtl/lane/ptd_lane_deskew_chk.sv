@@ -36,7 +36,8 @@ endmodule
 
 bind ptd_lane_deskew ptd_lane_deskew_chk u_lane_deskew_chk (
     .clk       (clk),
-    .rst_n     (rst_n.voted_n),
+    // majority of the copy nets, so that a pulse on one net or on voted_n leaves the checker running
+    .rst_n     (rst_n.copy_n[0] ? |rst_n.copy_n[2:1] : &rst_n.copy_n[2:1]),
     .lg_valid  (lg_valid),
     .marker_q  (st_q.marker),
     .overflow_q(st_q.overflow),

@@ -80,7 +80,8 @@ endmodule
 
 bind ptd_lane_rx ptd_lane_rx_chk u_lane_rx_chk (
     .clk               (clk),
-    .rst_n             (rst_n.voted_n),
+    // majority of the copy nets, so that a pulse on one net or on voted_n leaves the checker running
+    .rst_n             (rst_n.copy_n[0] ? |rst_n.copy_n[2:1] : &rst_n.copy_n[2:1]),
     .fsm_lr_mode       (fsm_lr_mode),
     .fsm_lr_lane_mask  (fsm_lr_lane_mask),
     .lr_fsm_test_done  (lr_fsm_test_done),

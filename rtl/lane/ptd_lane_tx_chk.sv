@@ -70,7 +70,8 @@ endmodule
 
 bind ptd_lane_tx ptd_lane_tx_chk u_lane_tx_chk (
     .clk             (clk),
-    .rst_n           (rst_n.voted_n),
+    // majority of the copy nets, so that a pulse on one net or on voted_n leaves the checker running
+    .rst_n           (rst_n.copy_n[0] ? |rst_n.copy_n[2:1] : &rst_n.copy_n[2:1]),
     .fsm_lt_mode     (fsm_lt_mode),
     .fsm_lt_lane_mask(fsm_lt_lane_mask),
     .lt_fsm_mode     (lt_fsm_mode),

@@ -518,7 +518,8 @@ endmodule
 
 bind ptd_link_fsm ptd_link_fsm_chk u_link_fsm_chk (
     .clk                  (clk),
-    .rst_n                (rst_n.voted_n),
+    // majority of the copy nets, so that a pulse on one net or on voted_n leaves the checker running
+    .rst_n                (rst_n.copy_n[0] ? |rst_n.copy_n[2:1] : &rst_n.copy_n[2:1]),
     .copy_rst_n           (rst_n.copy_n),
     .voted_q              (voted_q),
     .state_mismatch       (state_mismatch),

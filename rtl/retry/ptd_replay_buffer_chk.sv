@@ -66,7 +66,8 @@ endmodule
 
 bind ptd_replay_buffer ptd_replay_buffer_chk u_ptd_replay_buffer_chk (
     .clk          (clk),
-    .rst_n        (rst_n.voted_n),
+    // majority of the copy nets, so that a pulse on one net or on voted_n leaves the checker running
+    .rst_n        (rst_n.copy_n[0] ? |rst_n.copy_n[2:1] : &rst_n.copy_n[2:1]),
     .wr_use       (wr_use),
     .rd_use       (rd_use),
     .scrub_use    (scrub_use),

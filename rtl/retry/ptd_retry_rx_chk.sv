@@ -102,7 +102,8 @@ endmodule
 
 bind ptd_retry_rx ptd_retry_rx_chk u_ptd_retry_rx_chk (
     .clk               (clk),
-    .rst_n             (rst_n.voted_n),
+    // majority of the copy nets, so that a pulse on one net or on voted_n leaves the checker running
+    .rst_n             (rst_n.copy_n[0] ? |rst_n.copy_n[2:1] : &rst_n.copy_n[2:1]),
     .fsm_cut           (fsm_cut),
     .fsm_rr_accept_en  (fsm_rr_accept_en),
     .rr_up_valid       (rr_up_valid),

@@ -377,7 +377,8 @@ endmodule
 
 bind ptd_retry_tx ptd_retry_tx_chk u_ptd_retry_tx_chk (
     .clk           (clk),
-    .rst_n         (rst_n.voted_n),
+    // majority of the copy nets, so that a pulse on one net or on voted_n leaves the checker running
+    .rst_n         (rst_n.copy_n[0] ? |rst_n.copy_n[2:1] : &rst_n.copy_n[2:1]),
     .fsm_cut       (fsm_cut),
     .pk_rt_avail   (pk_rt_avail),
     .rt_pk_take    (rt_pk_take),

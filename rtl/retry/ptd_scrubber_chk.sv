@@ -70,7 +70,8 @@ bind ptd_scrubber ptd_scrubber_chk #(
     .TIMER_BITS (TIMER_BITS)
 ) u_ptd_scrubber_chk (
     .clk(clk),
-    .rst_n(rst_n.voted_n),
+    // majority of the copy nets, so that a pulse on one net or on voted_n leaves the checker running
+    .rst_n(rst_n.copy_n[0] ? |rst_n.copy_n[2:1] : &rst_n.copy_n[2:1]),
     .walk_on(walk_on),
     .timer_q(timer_q),
     .scrub_use(scrub_use),

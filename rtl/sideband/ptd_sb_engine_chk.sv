@@ -92,7 +92,8 @@ endmodule
 
 bind ptd_sb_engine ptd_sb_engine_chk u_sb_engine_chk (
     .clk            (clk),
-    .rst_n          (rst_n.voted_n),
+    // majority of the copy nets, so that a pulse on one net or on voted_n leaves the checker running
+    .rst_n          (rst_n.copy_n[0] ? |rst_n.copy_n[2:1] : &rst_n.copy_n[2:1]),
     .sb_tx_clk      (sb_tx_clk),
     .sb_tx_data     (sb_tx_data),
     .eng_phy_valid  (eng_phy_valid),
