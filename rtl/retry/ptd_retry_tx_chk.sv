@@ -47,7 +47,11 @@ module ptd_retry_tx_chk
     input logic                             nak_now,
     input logic       [          SEQ_W-1:0] rr_rt_ack,
     input logic                             timeout,
-    input logic                             beat_single
+    input logic                             beat_single,
+    input logic       [QWORDS_PER_BEAT-1:0] replay_single,
+    input logic       [QWORDS_PER_BEAT-1:0] replay_double,
+    input logic       [QWORDS_PER_BEAT-1:0] qword_used,
+    input logic       [         SLOT_W-1:0] own_slot
 );
 
   localparam logic [1:0] KIND_IDLE = 2'd0;
@@ -370,6 +374,45 @@ module ptd_retry_tx_chk
   c_replay_double :
   cover property (@(posedge clk) disable iff (!rst_n) load_replay && beat_double);
 
+  // banks of the replayed qwords, qword k of slot s sits in bank (k + s) mod 4
+  logic [REPLAY_BANKS-1:0] replay_single_bank;
+  logic [REPLAY_BANKS-1:0] replay_double_bank;
+
+  always_comb begin
+    replay_single_bank = '0;
+    replay_double_bank = '0;
+    for (int q = 0; q < QWORDS_PER_BEAT; q++) begin
+      if (load_replay && qword_used[q]) begin
+        replay_single_bank[2'(q)+own_slot[1:0]] |= replay_single[q];
+        replay_double_bank[2'(q)+own_slot[1:0]] |= replay_double[q];
+      end
+    end
+  end
+
+  c_replay_single_bank0 :
+  cover property (@(posedge clk) disable iff (!rst_n) replay_single_bank[0]);
+
+  c_replay_single_bank1 :
+  cover property (@(posedge clk) disable iff (!rst_n) replay_single_bank[1]);
+
+  c_replay_single_bank2 :
+  cover property (@(posedge clk) disable iff (!rst_n) replay_single_bank[2]);
+
+  c_replay_single_bank3 :
+  cover property (@(posedge clk) disable iff (!rst_n) replay_single_bank[3]);
+
+  c_replay_double_bank0 :
+  cover property (@(posedge clk) disable iff (!rst_n) replay_double_bank[0]);
+
+  c_replay_double_bank1 :
+  cover property (@(posedge clk) disable iff (!rst_n) replay_double_bank[1]);
+
+  c_replay_double_bank2 :
+  cover property (@(posedge clk) disable iff (!rst_n) replay_double_bank[2]);
+
+  c_replay_double_bank3 :
+  cover property (@(posedge clk) disable iff (!rst_n) replay_double_bank[3]);
+
   c_loss_replay :
   cover property (@(posedge clk) disable iff (!rst_n) rt_fsm_loss);
 
@@ -422,5 +465,9 @@ bind ptd_retry_tx ptd_retry_tx_chk u_ptd_retry_tx_chk (
     .nak_now       (nak_now),
     .rr_rt_ack     (rr_rt_ack),
     .timeout       (timeout),
-    .beat_single   (beat_single)
+    .beat_single   (beat_single),
+    .replay_single (replay_single),
+    .replay_double (replay_double),
+    .qword_used    (qword_used),
+    .own_slot      (own_slot)
 );
