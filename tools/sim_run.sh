@@ -51,8 +51,8 @@ poppy)
   ;;
 verilator)
   # tests that share a testbench share one build, keyed by everything that goes into it
-  # line, branch and cover point counts are collected in every run
-  coverage="--coverage-line --coverage-user"
+  # line, branch and cover point counts are collected in every run, per instance so that dies and channels stay apart
+  coverage="--coverage-line --coverage-user --coverage-per-instance"
   key=$( {
     printf '%s\n' "$top" "$files" "$csrc" "$libs" "$defines" "$coverage"
     find rtl dv -type f \( -name '*.sv' -o -name '*.svh' -o -name '*.c' -o -name '*.h' -o -name '*.f' \) -print0 |
