@@ -2,8 +2,8 @@
 # usage: coverage.py RESULT_DIR [TEST_NAMES...]
 # Merges the coverage.dat of every listed test (default: all of tests/cases) from RESULT_DIR/verilator/NAME,
 # reports line and branch coverage per rtl/ folder and the hit count of every cover point, and exits 1 when a
-# file is missing, a record cannot be read, or a unit below its limit or a cover point without a hit is not
-# named in the known issues of README.rst.
+# file is missing, a record cannot be read, a unit below its limit is not named in the known issues of README.rst,
+# or a cover point without a hit is named neither there nor in the verification plan's table of such points.
 import glob
 import os
 import re
@@ -60,11 +60,28 @@ def point_name(fields):
     return "%s.%s" % (module, fields["o"])
 
 
+def instance_of(fields):
+    """Die and stream channel of a point's instance, from its path in the top-level testbench."""
+    path = fields.get("h", "").replace("__BRA__", "[").replace("__KET__", "]").replace("__DOT__", ".")
+    die = re.search(r"\bg_die\[(\d+)\]", path)
+    if not die:
+        return "other"
+    where = "die %s" % die.group(1)
+    stream = re.search(r"\bu_axis_(?:tx|rx)(\d+)\.", path)
+    buffer = re.search(r"\bg_vc_buffer\[(\d+)\]", path)
+    if stream:
+        where += " stream %s" % stream.group(1)
+    elif buffer:
+        where += " channel %s" % buffer.group(1)
+    return where
+
+
 # points of the merged data, summed over instances
 record = re.compile(r"^C '(.*)' (\d+)$")
 lines_hit = defaultdict(dict)
 arms = defaultdict(int)
 user = defaultdict(int)
+user_at = defaultdict(lambda: defaultdict(int))
 with open(merged) as handle:
     for text in handle:
         text = text.rstrip("\n")
@@ -83,6 +100,7 @@ with open(merged) as handle:
                 arms[(unit, path, int(fields["l"]), int(fields["n"]), fields["o"])] += count
         elif kind in ("user", "covergroup"):
             user[point_name(fields)] += count
+            user_at[point_name(fields)][instance_of(fields)] += count
         else:
             errors.append("record of unknown type %s" % kind)
 
@@ -110,10 +128,17 @@ with open(info) as handle:
             number, count = text[3:].split(",")[:2]
             lines_hit[(current, path)][int(number)] = lines_hit[(current, path)].get(int(number), 0) + int(count)
 
-# a unit below its limit or a cover point without a hit must be a known issue
+# a unit below its limit or a cover point without a hit must be a known issue, and a cover point may also be
+# named with its reason in the table of points without a hit of the verification plan
 with open(os.path.join(root, "README.rst")) as handle:
     readme = handle.read()
 known_text = readme.split("Known issues", 1)[1] if "Known issues" in readme else ""
+with open(os.path.join(root, "doc", "verification.rst")) as handle:
+    plan = handle.read()
+missed_table = re.search(r"^\.\. list-table:: Cover points without a hit\n(.*?)(?=^\S)", plan, re.M | re.S)
+if not missed_table:
+    errors.append("no table of cover points without a hit in the verification plan")
+point_text = known_text + (missed_table.group(1) if missed_table else "")
 
 units = sorted({u for u, _ in lines_hit} | {k[0] for k in arms})
 table = []
@@ -148,7 +173,7 @@ for unit in units:
 missed = []
 for name, count in sorted(user.items()):
     if count == 0:
-        known = ("``%s``" % name) in known_text
+        known = ("``%s``" % name) in point_text
         missed.append((name, known))
         if not known:
             errors.append("cover point %s has no hit" % name)
@@ -157,14 +182,25 @@ report = ["tests merged: %d" % len(files), "",
           "%-10s %17s %8s %17s %8s" % ("unit", "lines", "", "branches", "")]
 for unit, lc, lt, lp, bc, bt, bp in table:
     report.append("%-10s %8d of %5d %7.1f%% %8d of %5d %7.1f%%" % (unit, lc, lt, lp, bc, bt, bp))
-report += ["", "cover points: %d, %d without a hit" % (len(user), len(missed))]
+report += ["", "cover points: %d, %d without a hit" % (len(user), len(missed)),
+           "hits per instance: outside the dies (unit testbenches), then each die and its channels"]
+
+
+def by_instance(name):
+    # instances outside the dies first, then each die and its channels
+    def key(where):
+        return [] if where == "other" else [int(t) if t.isdigit() else t for t in where.split()]
+    return ", ".join("%s: %d" % (where, user_at[name][where]) for where in sorted(user_at[name], key=key))
+
+
 for name, count in sorted(user.items()):
-    report.append("%10d  %s%s" % (count, name, "  (known issue)" if count == 0 and ("``%s``" % name) in known_text else ""))
+    report.append("%10d  %s%s" % (count, name, "  (known issue)" if count == 0 and ("``%s``" % name) in point_text else ""))
+    report.append("%10s  %s" % ("", by_instance(name)))
 with open(os.path.join(out, "report.txt"), "w") as handle:
     handle.write("\n".join(report) + "\n")
 with open(os.path.join(out, "points.txt"), "w") as handle:
     for name, count in sorted(user.items()):
-        handle.write("%s %d %s\n" % (name, count, " ".join(sorted(hit_by[name]))))
+        handle.write("%s %d %s [%s]\n" % (name, count, " ".join(sorted(hit_by[name])), by_instance(name)))
 with open(os.path.join(out, "uncovered.txt"), "w") as handle:
     handle.write("\n".join(uncovered) + "\n")
 print("\n".join(report))
