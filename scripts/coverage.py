@@ -55,8 +55,8 @@ def unit_of(path):
 def point_name(fields):
     if fields["t"] == "covergroup":
         return fields["h"]
-    # cover properties, added over the instances of their checker
-    module = re.sub(r"__Sz\d+$", "", fields["page"].split("/", 1)[1])
+    # cover properties, added over the instances of their checker, also where parameters give a module two names
+    module = re.sub(r"__[A-Z][A-Za-z0-9_]*$", "", fields["page"].split("/", 1)[1])
     return "%s.%s" % (module, fields["o"])
 
 
