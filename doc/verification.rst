@@ -608,9 +608,10 @@ Coverage
 
 ``make coverage`` runs every test of ``tests/cases`` on Verilator and reports line and branch coverage of the
 design and the hit count of every cover point. The Verilator build of the test runner is compiled with
-``--coverage-line`` and ``--coverage-user`` in every run, so ``make test`` and CI collect the same data, and
-each test writes ``coverage.dat`` into its own result folder. The report merges these files with
-``verilator_coverage`` into ``build/test/coverage`` and fails when a test of the list has no coverage file.
+``--coverage-line``, ``--coverage-user`` and ``--coverage-per-instance`` in every run, so ``make test`` and CI
+collect the same data, and each test writes ``coverage.dat`` into its own result folder. The report merges these
+files with ``verilator_coverage`` into ``build/test/coverage`` and fails when a test of the list has no coverage
+file, unless the test is a known failure on Verilator.
 
 A unit is a folder of ``rtl/``. The bound checkers (``*_chk.sv``) and the testbench are left out. A line counts
 as covered when a coverage point on it was hit, as the lcov data that ``verilator_coverage --write-info`` writes
@@ -628,6 +629,13 @@ Verilator when this was written, so the units ``retry``, ``ctrl`` and ``top`` an
 measured, and the figures of ``common`` will rise with the tests that use its other modules. These tests ran
 with an earlier form of the checkers, in which the link state, transition, attempt, retrain, restart cause,
 burst, segment length, packet size and NAK points were covergroups, so those points have no counts yet.
+
+The cover points of payload positions, flag qwords and replay banks were measured with ``make coverage``
+over ``top_voted_pulse_ms``, ``top_reset_tree_ms``, ``top_voted_pulse_s4`` and ``top_reset_tree_s4``, the
+top-level tests whose Verilator builds had finished. Over these four tests 133 of the 236 cover points have a
+hit. The points without a hit are mostly reached by other tests of the list, and the line and branch figures
+of four tests are not compared with the limits. R segments with flag qwords had at most six beats in these
+tests, and none of them injects an error into a replayed word.
 
 .. list-table:: Line and branch coverage per unit (``make coverage``, 35 tests)
    :header-rows: 1
@@ -697,6 +705,17 @@ The reasons below were judged from the code and are not yet confirmed by a test.
 Reset nets and start state
 --------------------------
 
+Checker reset
+~~~~~~~~~~~~~
+
+Every bound checker takes as its reset the majority of the three copy nets of its unit's reset tree
+(``rst_n.copy_n``). The majority is formed in the port connection of the checker's bind line, so the net exists
+only beside the checker and never in the synthesized design. A one-cycle pulse on one copy net or on ``voted_n``
+alone leaves the voted state of the design as it was, and the checker's own state (expected beat indices, first
+cycle flags, shadow counts of beats and entries) must hold with it. A checker reset by ``voted_n`` was cleared by
+such a pulse and then reported the held design state as a fault. The RAM checker has no reset. No checker
+models a statistics counter or an event flop that ``voted_n`` clears.
+
 Reset tree transients
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -738,17 +757,15 @@ are not read, because ``voted_n`` clears them. The transmit side of the wire che
 number of a DATA flit that left with a bad CRC, so its bad CRC and sequence counts are accepted up to what the
 pulses added.
 
-Both tests pass their own checks in the simulator of record (380 checks on MS, 384 on S4, traffic drained at
-cycles 27,453 and 27,748). Every DATA and IDLE target cost one NAK, and pulses on beat 1 left two bad flits.
-Both tests are listed with ``xfail``, because the bound checkers of the lane receiver, the flit packer and the
-bridges take ``voted_n`` as their reset. A pulse clears their own shadow state while the voted state of the
-design holds, so they report the beat index out of step, flit beats out of order and ready in the first cycle
-after reset.
+Both tests pass in the simulator of record (380 checks on MS, 384 on S4, traffic drained at cycles 27,453 and
+27,748) and on Verilator. Every DATA and IDLE target cost one NAK, and pulses on beat 1 left two bad flits.
+The bound checkers hold their state through every pulse, because their reset is the majority of the copy nets
+(see Checker reset). The wire checker prints the out-of-sequence flits of the transmit side as notes, not as
+errors, and the test compares their count with what the pulses added.
 
 With the retry transmitter as it was before the clear of its output beat was made to fail the flit CRC, the MS
 test fails. Delivered beats differ from the reference model, both directions retrain, sessions are cut and the
-run ends at the time limit. On Verilator both tests stop at the first pulse, where the first of these bound
-checker errors ends the run, so their own checks have run only in the simulator of record.
+run ends at the time limit.
 
 Start state
 ~~~~~~~~~~~
@@ -842,8 +859,9 @@ abort marker, filled to 125 words in the second session, and stored exactly one 
 packets of the stream ended with the abort beat after the release, and no other packet differed from the
 reference model.
 
-These tests have not been run on Verilator. Its builds of the top-level testbench did not finish on the
-shared machine in the time that was available.
+``top_reset_tree_ms`` and ``top_reset_tree_s4`` also pass on Verilator (185 and 187 checks). The start state
+tests have not been run on Verilator, because its builds of their testbenches did not finish on the shared
+machine in the time that was available.
 
 Formal proofs
 -------------
@@ -1015,12 +1033,14 @@ of every lane take the asynchronous reset, the test passes with every control ou
 Cover points
 ------------
 
-The cover points are cover properties and covergroups in the bound checkers, and two cover properties in the
-testbench's reset checker. A covergroup bin is counted over every instance of its checker, so over both dies and
-every testbench. A cover property is named by its checker and label and is also added over instances, except
-that those of the stream bridges are kept per channel. ``make coverage`` lists each point with its hit count and
-the tests that hit it (``build/test/coverage/points.txt``), and fails on a point without a hit that the known
-issues of the README do not name.
+The cover points are cover properties in the bound checkers, and two cover properties in the testbench's reset
+checker. Verilator builds every testbench with ``--coverage-per-instance``, so each instance of a checker keeps
+counts of its own. A point is named by its checker and label and counts as hit when any instance hit it. Beside
+its total, ``make coverage`` lists the counts of the instances outside the dies of the top-level testbench
+(the unit testbenches) together, then those of each die (``g_die[0]`` and ``g_die[1]``) and, for the stream
+bridges and the receive buffers, of each channel of the die. The list of points with their counts per instance
+and the tests that hit them is ``build/test/coverage/points.txt``. The target fails on a point without a hit that
+neither the known issues of the README nor the table of points without a hit below names.
 
 .. list-table:: Cover points
    :header-rows: 1
@@ -1105,15 +1125,51 @@ issues of the README do not name.
    * - a reset of die 0 and of die 1 under traffic, with a transfer offered at the first clock edge after it
      - ``tb_reset_check`` (testbench), ``c_reset_traffic_access_die0``, ``c_reset_traffic_access_die1``
      - not yet measured
+   * - a segment header in each of the 15 payload positions of a flit, and padding in each position
+     - ``ptd_flit_unpacker_chk``, ``c_header_pos_*``, ``c_padding_pos_*``
+     - ``top_voted_pulse_*``, ``top_reset_tree_*``, on both dies, except ``c_padding_pos_0`` (see below)
+   * - a flag qword after each beat of a segment (beats 1 to 8), for W and for R
+     - ``ptd_flit_unpacker_chk``, ``c_flag_write_beat_*``, ``c_flag_read_beat_*``
+     - ``top_voted_pulse_ms``, ``top_reset_tree_ms``: W after beats 1 to 8 on both dies, R after beats 1 to 4 on
+       both dies and 5 and 6 on die 1; no hit yet: ``c_flag_read_beat_7``, ``c_flag_read_beat_8``
+   * - a single and a double error found during a replay, in each of the four banks
+     - ``ptd_retry_tx_chk``, ``c_replay_single_bank*``, ``c_replay_double_bank*``
+     - no hit yet, the tests that inject errors into replayed words have not run on Verilator
 
-The following points of the plan are not collected: a segment header in each of the 15 payload positions of a
-flit and padding in each position, a flag qword after every beat position for W and R, and the bank of a single
-or double error found during a replay (the banks are told apart for the scrubber only). A cut with no open packet
-is counted as a cut with the stream receive buffer empty. Dies and stream channels are not told apart, except by
-the reset checker, because Verilator reports the instances of a checker under one name. Covergroups are not used,
-because Verilator 5.052 samples the signals of the first instance of a module in the covergroups of all its
-instances.
+The payload positions are counted at the unpacker's decode stage. Position 4b + q is qword q of beat b of the
+flit, and the last qword of beat 3 holds the flit header. A padding qword is a zero qword where a segment header
+is expected, and an uncorrectable header is not counted as padding. A W flag qword belongs to a write segment on
+channel 0 and an R flag qword to a read segment on channel 1, and its beat is counted from the segment header.
+Qword q of a beat of replay slot s lies in bank (q + s) mod 4, and the unused qword of beat 3 is not counted. A cut
+with no open packet is counted as a cut with the stream receive buffer empty. Covergroups are not used, because
+Verilator 5.052 samples the signals of the first instance of a module in the covergroups of all its instances.
 
+.. list-table:: Cover points without a hit
+   :header-rows: 1
+   :widths: 40 60
+
+   * - cover point
+     - reason
+   * - ``ptd_flit_unpacker_chk.c_padding_pos_0``
+     - A DATA flit starts only when the packer holds payload (assertion ``flit_start_available`` of the packer's
+       checker), so the first payload qword of a flit is a segment header or data and never padding. Judged
+       from the code.
+   * - ``ptd_link_fsm_chk.c_deskew_to_failed``
+     - pending, no test yet fails this training step
+   * - ``ptd_link_fsm_chk.c_lane_report_to_hello``
+     - pending, no test yet fails this training step
+   * - ``ptd_link_fsm_chk.c_lane_test_to_failed``
+     - pending, no test yet fails this training step
+   * - ``ptd_link_fsm_chk.c_lane_test_to_hello``
+     - pending, no test yet fails this training step
+   * - ``ptd_link_fsm_chk.c_link_up_to_backoff``
+     - pending, no test yet fails this training step
+   * - ``ptd_link_fsm_chk.c_link_up_to_failed``
+     - pending, no test yet fails this training step
+   * - ``ptd_link_fsm_chk.c_retrain_fail_lane_test``
+     - pending, no test yet fails this training step
+   * - ``ptd_link_fsm_chk.c_retrain_fail_link_up``
+     - pending, no test yet fails this training step
 
 Not yet covered
 ---------------
