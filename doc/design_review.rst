@@ -422,7 +422,8 @@ of the vote of the three, the unpacker decodes a beat in a stage of its own and 
 decoded header fields, and the decoder counters add a registered sum of the events of a cycle. The reviewer
 worked upsets and transients in one copy, one core and one reset net at state changes, cuts and training steps,
 a cut while a segment runs across beats, and the first cycles after reset, and found no fault in these. The
-reviewer also worked the reset trees once more and found the fault below.
+reviewer also worked the reset trees once more and found the first fault below (W1). The second (W2) lies in the
+bound checkers and was shown by the voted net transient tests.
 
 .. list-table::
    :header-rows: 1
@@ -442,5 +443,15 @@ reviewer also worked the reset trees once more and found the fault below.
      - A plain flag on ``voted_n`` marks the output beat and running CRC as cleared until the next flit starts
        afresh. A DATA flit that ends while the flag is set is sent with a bad CRC, so the peer drops it and it
        is replayed from the replay buffer. An IDLE flit, whose payload is zero, is left alone.
-     - ``top_voted_pulse_ms``, ``top_voted_pulse_s4`` (their own checks pass in the simulator of record; both
-       are known failures because the bound checkers take ``voted_n`` as their reset)
+     - ``top_voted_pulse_ms``, ``top_voted_pulse_s4``
+   * - W2
+     - A one-cycle transient on ``voted_n`` alone, under traffic. The voted state of the design holds, but the
+       bound checkers take ``voted_n`` as their reset, so the pulse clears their own state (the lane receiver's
+       expected beat index, the packer's next flit beat, the stream bridge's first-cycle flag). They then report
+       the held design state as a fault, and on Verilator the first report ends the run. A checker reset by one
+       copy net would fail the same way on a pulse of that net.
+     - minor (verification only)
+     - Every bound checker takes the majority of the three copy nets as its reset, formed in its bind line, so
+       the net exists only beside the checkers and the synthesized design is unchanged.
+     - ``top_voted_pulse_ms``, ``top_voted_pulse_s4``, ``top_reset_tree_ms``, ``top_reset_tree_s4``, on both
+       simulators
