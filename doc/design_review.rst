@@ -422,7 +422,7 @@ of the vote of the three, the unpacker decodes a beat in a stage of its own and 
 decoded header fields, and the decoder counters add a registered sum of the events of a cycle. The reviewer
 worked upsets and transients in one copy, one core and one reset net at state changes, cuts and training steps,
 a cut while a segment runs across beats, and the first cycles after reset, and found no fault in these. The
-reviewer also worked the reset trees once more and found the first fault below (W1). The second (W2) lies in the
+reviewer also worked the reset trees once more and found the first fault below (W1). The second (W5) lies in the
 bound checkers and was shown by the voted net transient tests.
 
 .. list-table::
@@ -444,7 +444,7 @@ bound checkers and was shown by the voted net transient tests.
        afresh. A DATA flit that ends while the flag is set is sent with a bad CRC, so the peer drops it and it
        is replayed from the replay buffer. An IDLE flit, whose payload is zero, is left alone.
      - ``top_voted_pulse_ms``, ``top_voted_pulse_s4``
-   * - W2
+   * - W5
      - A one-cycle transient on ``voted_n`` alone, under traffic. The voted state of the design holds, but the
        bound checkers take ``voted_n`` as their reset, so the pulse clears their own state (the lane receiver's
        expected beat index, the packer's next flit beat, the stream bridge's first-cycle flag). They then report
