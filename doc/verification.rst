@@ -859,9 +859,10 @@ abort marker, filled to 125 words in the second session, and stored exactly one 
 packets of the stream ended with the abort beat after the release, and no other packet differed from the
 reference model.
 
-``top_reset_tree_ms`` and ``top_reset_tree_s4`` also pass on Verilator (185 and 187 checks). The start state
-tests have not been run on Verilator, because its builds of their testbenches did not finish on the shared
-machine in the time that was available.
+``top_reset_tree_ms``, ``top_reset_tree_s4`` and ``top_start_x_ms`` also pass on Verilator, which runs the
+start state tests from a random state. ``top_start_x_s4`` and ``top_start_random_s4`` have not been run on
+Verilator, because its build of their testbench did not finish on the shared machine in the time that was
+available.
 
 Formal proofs
 -------------
