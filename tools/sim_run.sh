@@ -53,10 +53,11 @@ poppy)
   ;;
 verilator)
   # tests that share a testbench share one build, keyed by everything that goes into it
+  # line, branch and cover point counts per instance, so that dies and channels stay apart
   coverage=""
   cov_arg=""
   if [ "${SIM_COVERAGE:-0}" = 1 ]; then
-    coverage="--coverage-line --coverage-user"
+    coverage="--coverage-line --coverage-user --coverage-per-instance"
     cov_arg="+verilator+coverage+file+$out/coverage.dat"
   fi
   key=$( {
