@@ -555,7 +555,9 @@ A message is 64 bits sent bit 0 first. Bits 63:56 are a CRC-8 over bits 0 to 55 
      - LANE_REPORT: the sender's receive good-lane mask
    * - 27:24
      - cause
-     - RETRAIN and LOSS: the reason (1 watchdog, 2 register, 3 uncorrectable word, 4 link failed)
+     - RETRAIN and LOSS: the reason (1 watchdog, 2 register, 3 uncorrectable word, 4 link failed). Either
+       watchdog timer gives 1, a write of the retrain bit 2, an uncorrectable word that cuts the session 3, and
+       the entry to the failed state 4.
    * - 31:28
      - attempt
      - the sender's training attempt number
@@ -626,7 +628,9 @@ outside the stream receive buffers, by a failed link, by a LOSS message, by a HE
 peer was reset or cut its session) and by a reset of this die. Uncorrectable words that cut are those of a flit
 being sent, new or replayed, of a stream ingress buffer, of a segment header being parsed, of a request or
 response buffer of MS and of an array of either AXI4 bridge. The side that detects a loss
-stops sending DATA flits at once, sends LOSS and trains with a HELLO that holds no session. No flit of either
+stops sending DATA flits at once, sends LOSS and trains with a HELLO that holds no session. A die whose link
+fails while it holds a session sends LOSS (cause 4) from the failed state, repeated until it is answered, and
+does not train. A die that fails without a session has nothing to cut and sends no LOSS. No flit of either
 session is accepted while the link is down, and both sides start the new session's sequence numbers, acknowledges
 and credits at LINK_UP.
 

@@ -181,13 +181,13 @@ LOSS, the cause code.
    * - Code
      - Cause
    * - 1
-     - acknowledge watchdog
+     - RETRAIN of the watchdog, either timer
    * - 2
-     - receive watchdog
+     - RETRAIN of ``reg_retrain``
    * - 3
-     - retrain control bit
+     - LOSS of ``rt_fsm_loss``, an uncorrectable word that cuts the session
    * - 4
-     - uncorrectable replay (LOSS)
+     - LOSS at entry to FAILED within a session
 
 Training
 --------
@@ -241,7 +241,7 @@ step before the local step has ended.
      - HELLO
      - ``BACKOFF_CYCLES`` have passed, the next attempt starts
    * - FAILED
-     - none
+     - LOSS while a notice is pending
      - HELLO
      - a HELLO request from the peer or ``reg_retrain``
 
@@ -397,7 +397,7 @@ session is held, at any of these events:
 * ``rt_fsm_loss``, which also restarts the training with a LOSS notice,
 * a LOSS request from the peer,
 * any HELLO (request or answer) with the session flag clear,
-* entry to FAILED,
+* entry to FAILED, which also leaves a LOSS notice,
 * ``reg_enable`` cleared.
 
 A cut in LANE_TEST, LANE_REPORT, DESKEW, LINK_UP or ACTIVE restarts the
@@ -429,6 +429,11 @@ for one cycle and the retry transmitter replays what is unacknowledged.
 
 ``fsm_rt_data_en`` drops in the cycle after ``rt_fsm_loss`` because ACTIVE is
 left at once.
+
+A die that enters FAILED while it holds a session sends LOSS with cause 4,
+repeated until the peer answers it. FAILED has no timeout, so a peer that
+never answers keeps the request going until FAILED is left. A die that fails
+without a session sends nothing, because it has no session to cut.
 
 Events
 ~~~~~~
@@ -512,6 +517,8 @@ overflows, and that the receive strobes are single and exclusive.
   and match the state,
 * HELLO is requested and completed only with ALIGN in force,
 * no sideband traffic in DISABLED,
+* requests only in HELLO, LANE_REPORT, DESKEW and LINK_UP, and LOSS with
+  cause 4 in FAILED,
 * no session is held while the link is disabled,
 * a HELLO without a session, received while a session is held, cuts it in the
   next cycle,
@@ -561,11 +568,15 @@ arrived in LANE_REPORT or DESKEW of the same training.
        for the repeat), then one die disabled until the other backs off and
        enabled again (a new session), then good flits blocked on one die
        through a retrain (no DESKEW_DONE request for 200 cycles in DESKEW, the
-       session resumed once they return)
+       session resumed once they return). The peer must receive RETRAIN with
+       cause 1 after each watchdog retrain and LOSS with cause 3 after the
+       local loss.
      - detection after 1,025 and 1,024 cycles
    * - ``link_fail``
      - 15 good lanes, ``MAX_ATTEMPTS`` attempts and FAILED on both dies with one
-       cut each, then FAILED left by ``reg_retrain`` and the peer's HELLO
+       cut each, RETRAIN with cause 2 after ``reg_retrain``, LOSS with cause 4
+       from exactly the dies that entered FAILED in their session, answered,
+       then FAILED left by ``reg_retrain`` and the peer's HELLO
      - FAILED after about 17,500 cycles
    * - ``link_sberr``
      - one bit flipped in a message in each direction, each counted once,

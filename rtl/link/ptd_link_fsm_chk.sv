@@ -20,7 +20,7 @@ module ptd_link_fsm_chk
     input logic                  fsm_failed,
     input logic                  lf_sb_req_valid,
     // verilator lint_off UNUSEDSIGNAL
-    input sb_msg_t               lf_sb_req_msg,          // only the type is checked
+    input sb_msg_t               lf_sb_req_msg,          // only the type and cause are checked
     // verilator lint_on UNUSEDSIGNAL
     input logic                  lf_sb_ans_valid,
     input logic                  sb_lf_rx_valid,
@@ -207,7 +207,9 @@ module ptd_link_fsm_chk
   a_request_state :
   assert property (@(posedge clk) disable iff (!rst_n)
       lf_sb_req_valid |-> voted_q.state inside {LINK_HELLO, LINK_LANE_REPORT, LINK_DESKEW,
-                                                LINK_LINK_UP})
+                                                LINK_LINK_UP} ||
+      (voted_q.state == LINK_FAILED && lf_sb_req_msg.mtype == SB_LOSS &&
+       lf_sb_req_msg.cause == CAUSE_LINK_FAILED))
   else $error("ptd_link_fsm: request in state %0d", voted_q.state);
 
   a_silent_disabled :
@@ -464,19 +466,19 @@ module ptd_link_fsm_chk
 
   c_restart_watchdog_ack :
   cover property (@(posedge clk) disable iff (!rst_n)
-      fsm_reg_train_attempt && state_prev_q != 4'(LINK_BACKOFF) && voted_q.cause == CAUSE_WATCHDOG_ACK);
+      fsm_reg_train_attempt && state_prev_q != 4'(LINK_BACKOFF) && voted_q.cause == CAUSE_WATCHDOG);
 
   c_restart_watchdog_rx :
   cover property (@(posedge clk) disable iff (!rst_n)
-      fsm_reg_train_attempt && state_prev_q != 4'(LINK_BACKOFF) && voted_q.cause == CAUSE_WATCHDOG_RX);
+      fsm_reg_train_attempt && state_prev_q != 4'(LINK_BACKOFF) && voted_q.cause == CAUSE_WATCHDOG);
 
   c_restart_control :
   cover property (@(posedge clk) disable iff (!rst_n)
-      fsm_reg_train_attempt && state_prev_q != 4'(LINK_BACKOFF) && voted_q.cause == CAUSE_CONTROL);
+      fsm_reg_train_attempt && state_prev_q != 4'(LINK_BACKOFF) && voted_q.cause == CAUSE_REGISTER);
 
   c_restart_replay :
   cover property (@(posedge clk) disable iff (!rst_n)
-      fsm_reg_train_attempt && state_prev_q != 4'(LINK_BACKOFF) && voted_q.cause == CAUSE_REPLAY);
+      fsm_reg_train_attempt && state_prev_q != 4'(LINK_BACKOFF) && voted_q.cause == CAUSE_UNCORRECTABLE);
 
 
   c_cut_disable :
@@ -497,7 +499,7 @@ module ptd_link_fsm_chk
   c_retrain_watchdog_counting :
   cover property (@(posedge clk) disable iff (!rst_n) state_prev_q == 4'(LINK_ACTIVE) && $past(
       voted_q.ack_timer
-  ) != '0 && voted_q.state == LINK_HELLO && voted_q.cause == CAUSE_CONTROL);
+  ) != '0 && voted_q.state == LINK_HELLO && voted_q.cause == CAUSE_REGISTER);
 
   c_repair_one_lane :
   cover property (@(posedge clk) disable iff (!rst_n)

@@ -168,19 +168,15 @@ module ptd_link_fsm_core
     end else if (rt_fsm_loss && cur.session && past_hello) begin
       restart = 1'b1;
       restart_notice = SB_LOSS;
-      restart_cause = CAUSE_REPLAY;
-    end else if (cur.state == LINK_ACTIVE && watchdog_ack) begin
+      restart_cause = CAUSE_UNCORRECTABLE;
+    end else if (cur.state == LINK_ACTIVE && (watchdog_ack || watchdog_rx)) begin
       restart = 1'b1;
       restart_notice = SB_RETRAIN;
-      restart_cause = CAUSE_WATCHDOG_ACK;
-    end else if (cur.state == LINK_ACTIVE && watchdog_rx) begin
-      restart = 1'b1;
-      restart_notice = SB_RETRAIN;
-      restart_cause = CAUSE_WATCHDOG_RX;
+      restart_cause = CAUSE_WATCHDOG;
     end else if (reg_retrain && (training || cur.state inside {LINK_ACTIVE, LINK_BACKOFF})) begin
       restart = 1'b1;
       restart_notice = SB_RETRAIN;
-      restart_cause = CAUSE_CONTROL;
+      restart_cause = CAUSE_REGISTER;
     end else if (reg_retrain && cur.state == LINK_FAILED) begin
       restart = 1'b1;
     end else if (peer_no_session && cur.session && past_hello) begin
@@ -355,6 +351,13 @@ module ptd_link_fsm_core
       nxt.cause = restart_cause;
     end
 
+    // a failed link still tells the peer that the session is lost
+    if (nxt.link_failed && cur.session) begin
+      nxt.notice = 1'b1;
+      nxt.notice_type = SB_LOSS;
+      nxt.cause = CAUSE_LINK_FAILED;
+    end
+
     // effects of the received message
     if (set_hello && nxt.state != LINK_DISABLED) begin
       nxt.peer_hello = 1'b1;
@@ -422,6 +425,12 @@ module ptd_link_fsm_core
       LINK_LINK_UP: begin
         nxt.req_valid = !nxt.own_done;
         nxt.req_type  = SB_LINK_UP;
+      end
+      LINK_FAILED: begin
+        if (nxt.notice) begin
+          nxt.req_valid = 1'b1;
+          nxt.req_type  = nxt.notice_type;
+        end
       end
       default: ;
     endcase

@@ -3,10 +3,10 @@ package ptd_link_fsm_pkg;
 
   // cause codes carried in RETRAIN and LOSS
   localparam logic [3:0] CAUSE_NONE = 4'd0;
-  localparam logic [3:0] CAUSE_WATCHDOG_ACK = 4'd1;
-  localparam logic [3:0] CAUSE_WATCHDOG_RX = 4'd2;
-  localparam logic [3:0] CAUSE_CONTROL = 4'd3;
-  localparam logic [3:0] CAUSE_REPLAY = 4'd4;
+  localparam logic [3:0] CAUSE_WATCHDOG = 4'd1;
+  localparam logic [3:0] CAUSE_REGISTER = 4'd2;
+  localparam logic [3:0] CAUSE_UNCORRECTABLE = 4'd3;
+  localparam logic [3:0] CAUSE_LINK_FAILED = 4'd4;
 
   // order of the sideband steps, also the message type numbers
   localparam logic [2:0] STEP_NONE = 3'd0;

@@ -8,6 +8,12 @@ module tb_link;
   localparam int unsigned WIRE_DELAY = 3;
   localparam logic [PHY_LANES-1:0] ALL_LANES = '1;
 
+  // cause codes of the interface specification, kept apart from the design's package
+  localparam logic [3:0] EXPECT_WATCHDOG = 4'd1;
+  localparam logic [3:0] EXPECT_REGISTER = 4'd2;
+  localparam logic [3:0] EXPECT_UNCORRECTABLE = 4'd3;
+  localparam logic [3:0] EXPECT_LINK_FAILED = 4'd4;
+
   // clocks, die b runs at the same rate with another phase
   logic clk_a = 1'b0;
   logic clk_b = 1'b0;
@@ -455,6 +461,10 @@ module tb_link;
   int unsigned n_sb_mismatch_b;
   int unsigned n_crc_error_a;
   int unsigned n_crc_error_b;
+  int unsigned n_retrain_from_a, n_retrain_from_b, n_loss_from_a, n_loss_from_b;
+  logic [3:0] retrain_cause_from_a, retrain_cause_from_b, loss_cause_from_a, loss_cause_from_b;
+  logic session_prev_a, session_prev_b;
+  logic failed_in_session_a, failed_in_session_b;
   int unsigned checks = 0;
   int unsigned errors = 0;
 
@@ -481,6 +491,16 @@ module tb_link;
     n_sb_mismatch_b = 0;
     n_crc_error_a = 0;
     n_crc_error_b = 0;
+    n_retrain_from_a = 0;
+    n_retrain_from_b = 0;
+    n_loss_from_a = 0;
+    n_loss_from_b = 0;
+    retrain_cause_from_a = '0;
+    retrain_cause_from_b = '0;
+    loss_cause_from_a = '0;
+    loss_cause_from_b = '0;
+    failed_in_session_a = 1'b0;
+    failed_in_session_b = 1'b0;
   endtask
 
   initial clear_counts();
@@ -500,6 +520,18 @@ module tb_link;
       for (int k = 0; k < 3; k++) n_mismatch[k] += a_ev_mismatch[k];
       n_sb_mismatch_a += a_sb_mismatch;
       n_crc_error_a += a_crc_error;
+
+      // notices of die b as delivered to die a
+      if (a_rx_valid && !a_rx_msg.answer && a_rx_msg.mtype == SB_RETRAIN) begin
+        n_retrain_from_b++;
+        retrain_cause_from_b = a_rx_msg.cause;
+      end
+      if (a_rx_valid && !a_rx_msg.answer && a_rx_msg.mtype == SB_LOSS) begin
+        n_loss_from_b++;
+        loss_cause_from_b = a_rx_msg.cause;
+      end
+      if (a_ev_failed) failed_in_session_a = session_prev_a;
+      session_prev_a = a_session;
     end
   end
 
@@ -515,6 +547,18 @@ module tb_link;
       n_retrain_b += b_ev_retrain;
       n_sb_mismatch_b += b_sb_mismatch;
       n_crc_error_b += b_crc_error;
+
+      // notices of die a as delivered to die b
+      if (b_rx_valid && !b_rx_msg.answer && b_rx_msg.mtype == SB_RETRAIN) begin
+        n_retrain_from_a++;
+        retrain_cause_from_a = b_rx_msg.cause;
+      end
+      if (b_rx_valid && !b_rx_msg.answer && b_rx_msg.mtype == SB_LOSS) begin
+        n_loss_from_a++;
+        loss_cause_from_a = b_rx_msg.cause;
+      end
+      if (b_ev_failed) failed_in_session_b = session_prev_b;
+      session_prev_b = b_session;
     end
   end
 
@@ -831,6 +875,8 @@ module tb_link;
     check(n_retrain_a == 1 && n_retrain_b == 1, "one retrain each");
     check(a_session && b_session, "session kept");
     check(n_sberr_a == 0 && n_sberr_b == 0, "no sideband errors");
+    check(n_retrain_from_a != 0 && retrain_cause_from_a == EXPECT_WATCHDOG,
+          "die a sent RETRAIN with the watchdog cause");
 
     // transmit side: flits outstanding, no acknowledge
     wait_a(2000);
@@ -848,6 +894,8 @@ module tb_link;
     check(a_link_up && b_link_up, "retrained after the acknowledge stall");
     check(n_resume_a == 1 && n_resume_b == 1 && n_cut_a == 0 && n_cut_b == 0,
           "session resumed after the acknowledge stall");
+    check(n_retrain_from_a != 0 && retrain_cause_from_a == EXPECT_WATCHDOG,
+          "die a sent RETRAIN with the watchdog cause after the acknowledge stall");
 
     // local loss: cut, then a new session
     wait_a(1000);
@@ -861,6 +909,8 @@ module tb_link;
     check(a_link_up && b_link_up, "trained after a local loss");
     check(n_cut_a == 1 && n_cut_b == 1, "both cut the session after a loss");
     check(n_resume_a == 0 && n_resume_b == 0, "no resume after a loss");
+    check(n_loss_from_a != 0 && loss_cause_from_a == EXPECT_UNCORRECTABLE,
+          "die a sent LOSS with the uncorrectable-word cause");
 
     // enable bit cleared on die a
     wait_a(1000);
@@ -979,8 +1029,19 @@ module tb_link;
     check(n_up_a == 0 && n_up_b == 0, "never ACTIVE with 15 lanes");
     check(!a_session && !b_session, "no session while FAILED");
     check(a_attempt == ATTEMPT_W'(MAX_ATTEMPTS), "attempt count shows MAX_ATTEMPTS");
+    check(n_retrain_from_a != 0 && retrain_cause_from_a == EXPECT_REGISTER,
+          "die a sent RETRAIN with the register cause");
     wait_a(3000);
     check(a_failed && b_failed, "FAILED holds");
+    check(failed_in_session_a || failed_in_session_b, "a die held its session until FAILED");
+    check(
+        failed_in_session_a == (n_loss_from_a != 0) && failed_in_session_b == (n_loss_from_b != 0),
+        "LOSS sent by exactly the dies that failed in a session");
+    check(
+        (n_loss_from_a == 0 || loss_cause_from_a == EXPECT_LINK_FAILED) &&
+          (n_loss_from_b == 0 || loss_cause_from_b == EXPECT_LINK_FAILED),
+        "LOSS of a failed link carries the link-failed cause");
+    check(!a_req_valid && !b_req_valid, "the LOSS requests were answered");
 
     // control bit on a, b leaves FAILED on a's HELLO
     clear_counts();
