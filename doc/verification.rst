@@ -101,7 +101,7 @@ Features and tests
        in the lane report of a retrain, and a peer held in reset through the lane test
      - ``top_train_fail_lane_*``, ``top_train_fail_report_*``, ``top_train_fail_link_up_*``
    * - the cause field of RETRAIN after a register and a watchdog retrain, and LOSS from a die whose link
-       failed (a known failure)
+       failed
      - ``top_train_fail_messages_*``
    * - stuck-lane detection within 2,048 cycles and recovery within 20,000, on an idle direction and under full
        traffic
@@ -477,10 +477,8 @@ every channel must match the reference model, with SLVERR on every outstanding A
 the stream packets that the cuts ended.
 
 The tests ``top_train_fail_messages_ms`` and ``top_train_fail_messages_s4`` run the first, second and fifth
-case and also check the cause field of each RETRAIN request and the LOSS message of the failed die. They are
-known failures. A retrain requested through the control register sends cause 3 and one started by the receive
-watchdog cause 2, where the specification gives 2 (register) and 1 (watchdog), and a die whose link fails sends
-no LOSS message, where the specification gives cause 4 (link failed).
+case and also check the cause field of each RETRAIN request and the LOSS message of the failed die. Both pass
+in the simulator of record with the seeds of their test files.
 
 The six tests ``top_train_fail_lane_*``, ``top_train_fail_report_*`` and ``top_train_fail_link_up_*`` pass in
 the simulator of record with the seeds of their test files and with a second seed each (``make test``). Their
