@@ -355,8 +355,9 @@ ignored and nothing is counted.
      - answer and note it (LANE_REPORT also gives the transmit mask)
    * - RETRAIN or LOSS request
      - every enabled state
-     - answer and clear an own pending notice, restart at HELLO from
-       LANE_TEST to ACTIVE and from BACKOFF
+     - answer, clear an own pending notice in HELLO (a LOSS notice in FAILED
+       waits for its answer), restart at HELLO from LANE_TEST to ACTIVE and
+       from BACKOFF
    * - answer of the current request
      - any
      - the request is done (or the notice is cleared)

@@ -141,6 +141,8 @@ module ptd_link_fsm_core
       end else if (sb_lf_rx_msg.mtype inside {SB_RETRAIN, SB_LOSS} &&
                    cur.state inside {LINK_HELLO, LINK_LANE_TEST}) begin
         msg_expected = 1'b1;
+      end else if (sb_lf_rx_msg.mtype == SB_LOSS && cur.state == LINK_FAILED) begin
+        msg_expected = 1'b1;
       end
     end
   end

@@ -1010,6 +1010,7 @@ module tb_link;
 
   task automatic run_fail();
     int unsigned cycles;
+    int unsigned sberr_failed_a, sberr_failed_b;
     train_from_reset("fail");
     wait_a(1000);
     clear_counts();
@@ -1031,8 +1032,12 @@ module tb_link;
     check(a_attempt == ATTEMPT_W'(MAX_ATTEMPTS), "attempt count shows MAX_ATTEMPTS");
     check(n_retrain_from_a != 0 && retrain_cause_from_a == EXPECT_REGISTER,
           "die a sent RETRAIN with the register cause");
+    sberr_failed_a = n_sberr_a;
+    sberr_failed_b = n_sberr_b;
     wait_a(3000);
     check(a_failed && b_failed, "FAILED holds");
+    check(n_sberr_a == sberr_failed_a && n_sberr_b == sberr_failed_b,
+          "no sideband error counted in FAILED");
     check(failed_in_session_a || failed_in_session_b, "a die held its session until FAILED");
     check(
         failed_in_session_a == (n_loss_from_a != 0) && failed_in_session_b == (n_loss_from_b != 0),
