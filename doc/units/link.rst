@@ -363,7 +363,7 @@ ignored and nothing is counted.
      - the request is done (or the notice is cleared)
    * - other answer
      - BACKOFF, or the step of the answer is the current or the previous step,
-       or RETRAIN or LOSS in HELLO or LANE_TEST
+       or RETRAIN or LOSS in HELLO or LANE_TEST, or LOSS in FAILED
      - dropped quietly, it answers a repeat
 
 Answers to repeats arrive late as a matter of course, because the round trip of
