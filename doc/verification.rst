@@ -735,11 +735,12 @@ Coverage
 --------
 
 ``make coverage`` runs every test of ``tests/cases`` on Verilator and reports line and branch coverage of the
-design and the hit count of every cover point. The Verilator build of the test runner is compiled with
-``--coverage-line``, ``--coverage-user`` and ``--coverage-per-instance`` in every run, so ``make test`` and CI
-collect the same data, and each test writes ``coverage.dat`` into its own result folder. The report merges these
-files with ``verilator_coverage`` into ``build/test/coverage`` and fails when a test of the list has no coverage
-file, unless the test is a known failure on Verilator.
+design and the hit count of every cover point. It runs outside CI, because the coverage builds of the top-level
+testbenches take most of an hour on two processors. Its Verilator builds are compiled with ``--coverage-line``,
+``--coverage-user`` and ``--coverage-per-instance`` (the builds of ``make test`` have no coverage), and each test
+writes ``coverage.dat`` into its own result folder under ``build/coverage``. The report merges these files with
+``verilator_coverage`` into ``build/coverage/coverage`` and fails when a test of the list has no coverage file,
+unless the test is a known failure on Verilator.
 
 A unit is a folder of ``rtl/``. The bound checkers (``*_chk.sv``) and the testbench are left out. A line counts
 as covered when a coverage point on it was hit, as the lcov data that ``verilator_coverage --write-info`` writes
@@ -749,7 +750,8 @@ instead. A branch is a point of type branch (both arms of an ``if`` without ``el
 point that opens an ``if``, ``else if``, ``else`` or ``case`` arm. Points of every instance of a module are added
 together. Each unit must reach 90% of its lines and 90% of its branches.
 
-The figures of the last run of ``make check`` (135 of the 143 tests) are in the README. The figures below are
+The figures in the README are those of the last full coverage run, over 135 of the 143 tests then in the list,
+on the design before the registered offers and the moves off the voted net. The figures below are
 those of an earlier run of ``make coverage`` over 35 of the 128 tests then in the list, the unit tests of
 the AXI4 bridges (without ``axi_bridges``), CRC, FIFO, RAM, the flit path (without ``flit``), the lane receiver
 and the link state machine (without ``link_disable``), and ``regs_header``. The other tests had not finished on
@@ -1353,7 +1355,7 @@ counts of its own. A point is named by its checker and label and counts as hit w
 its total, ``make coverage`` lists the counts of the instances outside the dies of the top-level testbench
 (the unit testbenches) together, then those of each die (``g_die[0]`` and ``g_die[1]``) and, for the stream
 bridges and the receive buffers, of each channel of the die. The list of points with their counts per instance
-and the tests that hit them is ``build/test/coverage/points.txt``. The target fails on a point without a hit that
+and the tests that hit them is ``build/coverage/coverage/points.txt``. The target fails on a point without a hit that
 neither the known issues of the README nor the table of points without a hit below names.
 
 .. list-table:: Cover points
