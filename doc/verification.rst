@@ -71,6 +71,13 @@ Features and tests
    * - ``voted_n`` held low for one to four cycles in the middle of sideband messages, on the sending and on
        the receiving die: every message leaves with its own CRC and is delivered as sent
      - ``link_sb_voted``
+   * - an upset of the received sideband message register in the cycle of its CRC check, in the cycle after and
+       in none: a message with a good CRC is delivered as sent, one with a bad CRC is dropped and counted
+     - ``link_sb_msg_upset``
+   * - runs of the AXI4 manager's response ingress that end after their last beat was granted, runs broken by
+       another ID and RLAST on the eighth beat of a segment: every end of packet falls on a run end and every
+       packet start matches the open state of its ID
+     - ``axi_mgr_ingress``
    * - TMR upsets in one copy of the link state machine
      - ``link_tmr``, ``top_tmr_*`` (every training step and a retrain, per-copy mismatch counters)
    * - error-free replay path and throughput
