@@ -57,11 +57,15 @@ module ptd_retry_tx_chk
   localparam logic [1:0] KIND_IDLE = 2'd0;
   localparam logic [1:0] KIND_REPLAY = 2'd2;
   localparam int unsigned TAIL_W = BEAT_W - HDR_W - CRC_W;
+  localparam logic [CRC_W-1:0] CRC_INIT = 32'hFFFF_FFFF;
 
   logic      [         SLOT_W-1:0] write_offset;
   logic                            wire_payload_q;
-  logic                            wire_invert_q;
   flit_hdr_t                       wire_hdr;
+  logic      [          CRC_W-1:0] wire_crc_q;
+  logic      [          CRC_W-1:0] wire_crc_beat;
+  logic      [          CRC_W-1:0] wire_crc_last;
+  logic                            wire_crc_good;
   logic      [QWORDS_PER_BEAT-1:0] write_ok;
   logic                            ahead_first_q;
   logic                            ahead_both_q;
@@ -100,17 +104,35 @@ module ptd_retry_tx_chk
   end
 
   // payload and crc of the flit on the wire
+  // The crc is recomputed from the beats as sent, because a voted_n clear of the output beat after its load
+  // zeroes the header and crc field on the wire while crc_invert had marked the flit good.
   assign wire_hdr = rt_lt_beat[TAIL_W+:HDR_W];
+
+  ptd_crc32 #(
+      .DATA_W(BEAT_W)
+  ) u_wire_crc_beat (
+      .crc_in (wire_crc_q),
+      .data   (rt_lt_beat),
+      .crc_out(wire_crc_beat)
+  );
+
+  ptd_crc32 #(
+      .DATA_W(TAIL_W + HDR_W)
+  ) u_wire_crc_last (
+      .crc_in (wire_crc_q),
+      .data   (rt_lt_beat[TAIL_W+HDR_W-1:0]),
+      .crc_out(wire_crc_last)
+  );
+
+  assign wire_crc_good = rt_lt_beat[BEAT_W-1-:CRC_W] == ~wire_crc_last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wire_payload_q <= 1'b0;
-      wire_invert_q  <= 1'b0;
+      wire_crc_q     <= CRC_INIT;
     end else if (advance) begin
       wire_payload_q <= !rt_lt_last && (wire_payload_q || (rt_lt_beat != '0));
-      if (load_last) begin
-        wire_invert_q <= crc_invert;
-      end
+      wire_crc_q     <= rt_lt_last ? CRC_INIT : wire_crc_beat;
     end
   end
 
@@ -185,7 +207,7 @@ module ptd_retry_tx_chk
 
   a_idle_flit_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
-    advance && rt_lt_last && (wire_hdr.ftype == FLIT_IDLE) && !wire_invert_q |->
+    advance && rt_lt_last && (wire_hdr.ftype == FLIT_IDLE) && wire_crc_good |->
       !wire_payload_q && (rt_lt_beat[TAIL_W-1:0] == '0))
   else $error("ptd_retry_tx: IDLE flit with a good crc and a non-zero payload");
 
