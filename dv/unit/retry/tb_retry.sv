@@ -28,6 +28,7 @@ module tb_retry;
   // clock and reset
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  logic a_voted_n = 1'b1;
   longint unsigned cycle = 0;
 
   always #5 clk = !clk;
@@ -144,7 +145,7 @@ module tb_retry;
 
   ptd_retry_tx u_a_tx (
       .clk                  (clk),
-      .rst_n                ({4{rst_n}}),
+      .rst_n                ({rst_n && a_voted_n, {3{rst_n}}}),
       .pk_rt_avail          (pk_avail),
       .rt_pk_take           (pk_take),
       .rt_pk_beat_idx       (pk_beat_idx),
@@ -585,6 +586,8 @@ module tb_retry;
 
   // wire check of every flit die A sends
   logic [3:0][BEAT_W-1:0] wire_flit;
+  logic [3:0][BEAT_W-1:0] wire_ref_flit;
+  int unsigned wire_differs = 0;
   int unsigned wire_beat = 0;
   int unsigned wire_flits = 0;
   int unsigned wire_data = 0;
@@ -636,6 +639,7 @@ module tb_retry;
         errors++;
       end
       wire_flit[wire_beat] = a_beat;
+      wire_ref_flit[wire_beat] = ref_beat;
       if (wire_beat == 0) wire_start = cycle;
       if (wire_beat == 3) begin
         flit_hdr_t hdr;
@@ -643,9 +647,22 @@ module tb_retry;
         logic [CRC_W-1:0] sent;
         bit inverted;
         bit down_flit;
-        hdr = a_beat[BEAT_W-CRC_W-1-:HDR_W];
+
+        // A flit that a voted_n pulse changed must fail its crc. The checks below then take the flit that
+        // the lockstep copy sends, because the peer drops the changed one and the window goes on as if it
+        // had been sent.
+        if (wire_flit != wire_ref_flit) begin
+          wire_differs++;
+          checks++;
+          if (wire_flit[3][BEAT_W-1-:CRC_W] == flit_crc(wire_flit)) begin
+            $error("flit %0d differs from the lockstep copy and has a good crc", wire_flits + 1);
+            errors++;
+          end
+          wire_flit = wire_ref_flit;
+        end
+        hdr = wire_flit[3][BEAT_W-CRC_W-1-:HDR_W];
         down_flit = wire_down_load && !wire_killed;
-        sent = a_beat[BEAT_W-1-:CRC_W];
+        sent = wire_flit[3][BEAT_W-1-:CRC_W];
         crc = flit_crc(wire_flit);
         inverted = 0;
         wire_flits++;
@@ -862,6 +879,7 @@ module tb_retry;
   int unsigned n_tmr_mismatch = 0;
   int unsigned n_upset = 0;
   int unsigned lockstep_checks = 0;
+  bit lockstep_hold = 0;
   int unsigned n_scrub_idle = 0;
 
   always @(posedge clk) begin
@@ -899,8 +917,8 @@ module tb_retry;
         $error("mismatch in an instance that is never upset");
         errors++;
       end
-      lockstep_checks++;
-      if (a_tx_out !== ref_tx_out) begin
+      if (!lockstep_hold) lockstep_checks++;
+      if (!lockstep_hold && a_tx_out !== ref_tx_out) begin
         $error("die A transmitter outputs %h differ from the lockstep copy %h",
                a_tx_out ^ ref_tx_out, ref_tx_out);
         errors++;
@@ -1780,6 +1798,61 @@ module tb_retry;
     check(n_loss == 0, "no loss pulse from a cut");
   endtask
 
+  // One-cycle pulses on the voted net of die A's transmitter while a chosen beat of a DATA or IDLE flit is
+  // on the wire, beat 3 of a DATA flit followed by another DATA flit included. The lockstep compare rests
+  // until the flit after the one hit has started.
+  task automatic case_voted();
+    int unsigned pulses;
+    int unsigned data_pulses;
+    int unsigned bad_before;
+    int unsigned differs_before;
+    int unsigned data_bad;
+    pulses = 0;
+    data_pulses = 0;
+    data_bad = 0;
+    for (int n = 0; n < 48; n++) begin
+      logic [1:0] kind;
+      int unsigned beat;
+      kind = (n % 2 == 0) ? 2'd1 : 2'd0;
+      beat = (n / 2) % 4;
+      wait_delivered(delivered + 20 + $urandom % 20, 20000);
+      avail_percent = (kind == 2'd1) ? 100 : 0;
+      wait_wire(beat, kind);
+      if (kind == 2'd1) begin
+        check(u_a_tx.flit_q.kind == 2'd1 && pk_avail,
+              "DATA flit on the wire with another to follow");
+      end
+      bad_before = n_crc_error;
+      differs_before = wire_differs;
+      lockstep_hold = 1'b1;
+      a_voted_n = 1'b0;
+      @(posedge clk);
+      #1;
+      a_voted_n = 1'b1;
+      pulses++;
+      repeat (2) begin
+        do begin
+          @(posedge clk);
+          #1;
+        end while (u_a_tx.flit_q.beat != '0);
+      end
+      lockstep_hold = 1'b0;
+      avail_percent = 100;
+      step(200);
+      if (kind == 2'd1) begin
+        data_pulses++;
+        if (n_crc_error > bad_before && wire_differs > differs_before) data_bad++;
+      end
+    end
+    avail_percent = 100;
+    wait_delivered(delivered + 200, 20000);
+    drain();
+    $display("voted pulses: %0d, %0d on DATA flits, %0d of those failed the crc, %0d changed flits",
+             pulses, data_pulses, data_bad, wire_differs);
+    check(data_bad == data_pulses, "every pulse on a DATA flit fails the crc of a changed flit");
+    check(n_loss == 0, "no loss pulse from a voted net pulse");
+  endtask
+
   initial begin
     if (!$value$plusargs("case=%s", test_case)) test_case = "stream";
     void'($value$plusargs("seed=%d", seed));
@@ -1808,6 +1881,7 @@ module tb_retry;
       "scrub_race": case_scrub_race();
       "payload_upset": case_payload_upset();
       "new_double": case_new_double();
+      "voted": case_voted();
       default: begin
         $error("unknown case %s", test_case);
         errors++;
