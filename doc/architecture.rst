@@ -225,10 +225,11 @@ The following flops stay on ``voted_n`` although they are neither counters, even
        while the voted flit position goes on. A flit in flight would leave with a consistent CRC over the
        wrong beats.
      - The cleared flag below inverts the CRC of a DATA flit that ends while it is set, so the far receiver
-       fails the flit's CRC, sends a NAK and the flit is replayed from the replay buffer. The payload beats of
-       an IDLE flit are zero, so a clear before its last beat leaves it as sent or fails its CRC, and a clear
-       of its last beat zeroes the header and CRC, which fails the CRC. The reset values are needed because
-       the first flit after reset starts from them.
+       fails the flit's CRC, sends a NAK and the flit is replayed from the replay buffer. A clear while the
+       last beat of any flit is on its way zeroes the header and CRC, which fails the CRC, so a DATA flit hit
+       there is replayed in the same way. The payload beats of an IDLE flit are zero, so a clear before its
+       last beat leaves it as sent or fails its CRC. The reset values are needed because the first flit after
+       reset starts from them.
    * - retry transmitter cleared flag ``cleared_q``
      - The flag is set until a flit starts afresh at beat 0, so the DATA flit in flight is sent with an
        inverted CRC even when the clear did not reach its beats.

@@ -455,6 +455,16 @@ bound checkers and was shown by the voted net transient tests.
        the net exists only beside the checkers and the synthesized design is unchanged.
      - ``top_voted_pulse_ms``, ``top_voted_pulse_s4``, ``top_reset_tree_ms``, ``top_reset_tree_s4``, on both
        simulators
+   * - W6
+     - A one-cycle transient on ``voted_n`` alone while beat 3 of a DATA flit is on its way to the lanes. The
+       retry transmitter's output beat is cleared, so the flit ends with a zero header and CRC field, which
+       fails the CRC and is replayed. The bound checker had taken the flit's CRC as good when the beat was
+       loaded, and that shadow now survives the transient (W5), so ``a_idle_flit_zero`` reported an IDLE flit
+       with a good CRC and the DATA payload.
+     - minor (verification only)
+     - The checker recomputes the CRC from the beats on the wire and applies the check to IDLE flits whose
+       CRC is good there. The design is unchanged.
+     - ``retry_voted``, ``top_voted_sideband_ms``, ``top_voted_sideband_s4``
 
 Flops on the voted net
 ----------------------

@@ -381,8 +381,8 @@ The bound checkers hold the following properties.
        the replay pointer during the current flit
    * -
      - every beat of an IDLE flit, and every beat loaded after a cut, has a
-       zero payload, and an IDLE flit with a good CRC has a zero payload on
-       the wire
+       zero payload, and an IDLE flit whose CRC, recomputed from the beats on
+       the wire, is good has a zero payload on the wire
    * -
      - a flit ended by a cut always has an inverted CRC
    * -
@@ -489,11 +489,19 @@ number of delivered flips to equal the number of flips made in the receiver.
      - single upsets in one copy of every voted register (see Upset
        protection) with 1 % corruption and single-bit RAM errors, no loss and
        no duplicate
+   * - ``retry_voted``
+     - 48 one-cycle pulses on ``voted_n`` of die A's transmitter, each while
+       one beat of a DATA or an IDLE flit is on the wire, beat 3 of a DATA
+       flit followed by another DATA flit included. Every flit that differs
+       from the lockstep copy's must fail its CRC, every pulse on a DATA flit
+       must cost a CRC error at B, and no loss is allowed
 
 In every test a second transmitter and a second receiver run in lockstep
 with die A's transmitter and die B's receiver on the same inputs, and every
 output of the pair is compared with its lockstep copy in every cycle. The RAM
-upsets of the tests are applied to both transmitters.
+upsets of the tests are applied to both transmitters. In ``retry_voted`` the
+compare rests from each pulse until the flit after the one hit has started,
+and the wire checks take the lockstep copy's flit in place of a changed one.
 
 Together the tests reach every line of the four retry modules in the
 line coverage that Verilator collects.
