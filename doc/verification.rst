@@ -185,7 +185,8 @@ Features and tests
      - ``top_reset_tree_ms``, ``top_reset_tree_s4``
    * - one-cycle transients on ``voted_n`` of the sending die at chosen beats of the first DATA flit after idle,
        of later DATA flits and of IDLE flits, each costing at most one NAK and replay, with exact delivery
-     - ``top_voted_pulse_ms``, ``top_voted_pulse_s4``
+     - ``top_voted_pulse_ms``, ``top_voted_pulse_s4``, ``retry_voted`` (48 pulses on each beat of DATA and IDLE
+       flits at the retry transmitter alone)
    * - one-cycle transients on ``voted_n`` of either die at chosen bits of sideband messages, on the sending and
        on the receiving die, in the RETRAIN exchange of an active link and in the later training steps: every
        message that passes the CRC equal to the one the sender sends without a pulse, every other one dropped
