@@ -79,10 +79,13 @@ verilator)
           { cat "$bin/cc.log"; echo "FAIL $name $sim (dpi compile)"; exit 1; }
         objs="$objs $obj"
       done
-      # small output files compiled at -O1 keep the top-level builds to a few minutes
+      # The testbench classes of a top-level build are one large file, which takes over twenty minutes at -O1
+      # and a few at -O0. Top-level builds without coverage run only short tests, so they are compiled at -O0.
+      opt=-O1
+      case "$top" in tb_top_*) [ -z "$coverage" ] && opt=-O0 ;; esac
       timeout 3600 verilator --binary --timing --assert -O2 $coverage -Wno-fatal -Wno-lint -Wno-style \
           --x-assign unique --x-initial unique -j "$(nproc)" --output-split 3000 --output-split-cfuncs 3000 \
-          -MAKEFLAGS "OPT_SLOW=-O1 OPT_FAST=-O1 OPT_GLOBAL=-O1" --top-module "$top" --Mdir "$bin/obj_dir" \
+          -MAKEFLAGS "OPT_SLOW=$opt OPT_FAST=$opt OPT_GLOBAL=$opt" --top-module "$top" --Mdir "$bin/obj_dir" \
           -f "$files" $def_args $objs ${link:+-LDFLAGS "$link"} -o sim_bin >"$bin/build.log" 2>&1 ||
         { tail -n 30 "$bin/build.log"; rm -rf "$bin/obj_dir"; echo "FAIL $name $sim (build)"; exit 1; }
     fi
