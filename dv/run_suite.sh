@@ -21,7 +21,8 @@ else
   for t in tests/cases/*.test; do tests+=("$t"); done
 fi
 
-# long builds and top-level runs first, so that no long job starts last
+# Verilator builds first, one test of each testbench, so that no job waits on a build that another job makes,
+# then the top-level runs, then the short runs
 jobs=()
 if [ "$sims" = ci ]; then
   top=()
@@ -29,9 +30,23 @@ if [ "$sims" = ci ]; then
   for t in "${tests[@]}"; do
     if grep -q "^top=tb_top_" "$t"; then top+=("$t"); else unit+=("$t"); fi
   done
-  for t in "${top[@]}"; do grep -q "^verilator=ci" "$t" && jobs+=("$t verilator"); done
+  verilator=()
+  for t in "${top[@]}"; do grep -q "^verilator=ci" "$t" && verilator+=("$t"); done
+  verilator+=("${unit[@]}")
+  seen=" "
+  later=()
+  for t in "${verilator[@]}"; do
+    bench=$(sed -n 's/^files=//p' "$t")
+    if [[ "$seen" == *" $bench "* ]]; then
+      later+=("$t verilator")
+    else
+      seen="$seen$bench "
+      jobs+=("$t verilator")
+    fi
+  done
   for t in "${top[@]}"; do jobs+=("$t poppy"); done
-  for t in "${unit[@]}"; do jobs+=("$t verilator" "$t poppy"); done
+  jobs+=("${later[@]}")
+  for t in "${unit[@]}"; do jobs+=("$t poppy"); done
 else
   for sim in $sims; do
     for t in "${tests[@]}"; do jobs+=("$t $sim"); done
