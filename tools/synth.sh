@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # synth.sh TOP FILE_LIST OUT_DIR: full-size synthesis of one build for IHP SG13G2 and its summary
 # SYNTH_THREADS sets the thread count (2), since the machine is shared
+# SYNTH_KEEP_MODULES names modules kept whole with their ports, for the equivalence check unit by unit
 set -u
 top=$1
 file_list=$2
@@ -33,5 +34,25 @@ if grep -E "\[SDC-007\] wires go by the wire load model" "$out/synth.log"; then
 fi
 
 export SYNTH_WALL_S=$(($(date +%s) - start))
+
+# a netlist with kept units gets no flat summary, only the check that every unit stayed whole
+if [ -n "${SYNTH_KEEP_MODULES:-}" ]; then
+  {
+    echo "synthesis of $top with kept units, $SYNTH_WALL_S s"
+    for unit in $SYNTH_KEEP_MODULES; do
+      variants=$(awk -v unit="$unit" '$1 == "module" { name = $2; sub(/^\\/, "", name); sub(/\(.*/, "", name)
+        if (name == unit || index(name, unit "__") == 1 || index(name, unit "$") == 1) print name }' \
+        "$out/$top.v" | paste -sd' ')
+      if [ -z "$variants" ]; then
+        echo "FAIL unit $unit is not a module of the netlist"
+      else
+        echo "unit $unit: $variants"
+      fi
+    done
+  } | tee "$out/summary.txt"
+  ! grep -q '^FAIL' "$out/summary.txt"
+  exit
+fi
+
 python3 tools/synth_report.py "$out" "$top" "$file_list" "$std_lib" \
   "$kit"/sg13g2_sram/lib/*_slow_1p08V_125C.lib

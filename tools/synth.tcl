@@ -33,6 +33,11 @@ set_port_buffer sg13g2_buf_1
 
 set_thread_count $threads
 set_design_rules -same_polarity
+
+# units kept whole with the ports of their text, for the equivalence check unit by unit
+if {[info exists ::env(SYNTH_KEEP_MODULES)] && $::env(SYNTH_KEEP_MODULES) ne ""} {
+  set_keep_hierarchy -ports {*}$::env(SYNTH_KEEP_MODULES)
+}
 set_reset_inputs rst_n
 read_rtl -top $top -define PTD_SRAM_MACROS {*}[list_files $file_list]
 read_sdc $sdc
