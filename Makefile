@@ -5,7 +5,7 @@ TESTS ?=
 include tools/tools.mk
 
 .PHONY: check lint test coverage coverage-report elab synth pnr drc eqcheck gls model formal mutants \
-  mutants-equiv clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix synth-,$(BUILDS)) \
+  mutants-equiv clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix synth-,$(BUILDS)) $(addprefix synth-hier-,$(BUILDS)) \
   $(addprefix pnr-,$(BUILDS)) $(addprefix drc-,$(BUILDS)) $(addprefix eqcheck-synth-,$(BUILDS)) \
   $(addprefix eqcheck-routed-,$(BUILDS)) $(addprefix gls-,$(BUILDS))
 
@@ -40,6 +40,16 @@ synth:
 
 $(addprefix synth-,$(BUILDS)): synth-%:
 	$(call SYNTH_CMD,ptd_top_$*,rtl/ptd_$*.f,$(BUILD)/synth/$*)
+
+# units of the equivalence check: every module that a top or ptd_link_core places
+EQ_UNITS := ptd_reset_sync ptd_lane_tx ptd_lane_rx ptd_sb_engine ptd_link_fsm ptd_retry_tx ptd_retry_rx \
+  ptd_tx_arbiter ptd_flit_packer ptd_flit_unpacker ptd_rx_vc_buffer ptd_regs ptd_axis_tx ptd_axis_rx
+EQ_UNITS_ms := $(EQ_UNITS) ptd_axi_sub ptd_axi_mgr
+EQ_UNITS_s4 := $(EQ_UNITS)
+
+# synthesis with the units kept whole, for the equivalence check alone
+$(addprefix synth-hier-,$(BUILDS)): synth-hier-%:
+	$(call SYNTH_HIER_CMD,ptd_top_$*,rtl/ptd_$*.f,$(BUILD)/synth_hier/$*,$(EQ_UNITS_$*))
 
 # layout of the netlists that make synth left, every build also after one fails
 pnr:

@@ -1,7 +1,20 @@
 set report_file $::env(REPORTS_DIR)/6_corners.rpt
-set report [open $report_file w]
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
+
+# parasitics of the routed metal for every timing below; the tool bindings may name a leaner way to hand
+# them to the timer, else they pass through a SPEF as in the flow's own final step
+set rules $::env(PTD_RCX_RULES)
+if {[info exists ::env(PTD_EXTRACT_TCL)] && $::env(PTD_EXTRACT_TCL) ne ""} {
+  source $::env(PTD_EXTRACT_TCL)
+} else {
+  define_process_corner -ext_model_index 0 X
+  extract_parasitics -ext_model_file $rules
+  write_spef $::env(RESULTS_DIR)/6_final.spef
+  read_spef $::env(RESULTS_DIR)/6_final.spef
+}
+set report [open $report_file w]
+puts $report "parasitics extracted [file tail $rules]"
 
 proc area_um2 {rect dbu} {
   expr {double([$rect dx]) * [$rect dy] / $dbu / $dbu}
@@ -51,6 +64,42 @@ foreach corner $::env(CORNERS) {
     } else {
       puts $report [format "%s %s worst_slack %.4f ns" $corner $check [get_property [lindex $paths 0] slack]]
     }
+  }
+}
+
+# hold buffers and the endpoints behind them, grouped by the instance path of the endpoint at each depth
+set pattern $::env(PTD_HOLD_BUFFERS)
+set buffers [get_cells -quiet $pattern]
+puts $report "hold_buffers [llength $buffers] $pattern"
+set endpoints {}
+if {[llength $buffers] > 0} {
+  set endpoints [get_fanout -from [get_pins -of_objects $buffers -filter "direction == output"] \
+    -endpoints_only -only_cells]
+}
+set endpoint_names {}
+foreach cell $endpoints {
+  set name [get_full_name $cell]
+  if {$name ne "" && ![string match $pattern $name]} {
+    lappend endpoint_names $name
+  }
+}
+puts $report "hold_endpoints [llength $endpoint_names]"
+foreach depth {1 2 3} {
+  array unset groups
+  foreach name $endpoint_names {
+    set parts [split $name .]
+    if {[llength $parts] <= $depth} {
+      continue
+    }
+    set prefix [join [lrange $parts 0 [expr {$depth - 1}]] .]
+    incr groups($prefix)
+  }
+  set rows {}
+  foreach prefix [array names groups] {
+    lappend rows [list $prefix $groups($prefix)]
+  }
+  foreach row [lrange [lsort -integer -decreasing -index 1 $rows] 0 11] {
+    puts $report "hold_group $depth [lindex $row 1] [lindex $row 0]"
   }
 }
 

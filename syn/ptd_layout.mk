@@ -40,6 +40,14 @@ export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
 export PRE_CTS_TCL = $(PTD_SYN_DIR)/ptd_reset_timing.tcl
 export POST_FINAL_REPORT_TCL = $(PTD_SYN_DIR)/ptd_corner_report.tcl
 
+# The corner report extracts the routed design itself, so the flow's own extraction is turned off. That one
+# writes and reads a SPEF with every coupling, which ran out of memory twice on S4.
+override export RCX_RULES =
+export PTD_RCX_RULES = $(PLATFORM_DIR)/rcx_patterns.rules
+
+# names of the buffers that hold repair adds, for the report of where they sit
+export PTD_HOLD_BUFFERS ?= hold*
+
 # no IR drop analysis
 export PWR_NETS_VOLTAGES =
 export GND_NETS_VOLTAGES =
