@@ -1,0 +1,220 @@
+#!/usr/bin/env bash
+# usage: eqcheck_units.sh TOP FILE_LIST NETLIST STAGES_DIR OUT_DIR UNIT..
+# Proves a netlist synthesized with the units kept whole equal to the RTL of TOP with eqcheck, unit by unit:
+# every module of the netlist that stands for a unit against the RTL of that unit with the parameters of its
+# places, then the top with every unit as a black box on both sides. STAGES_DIR holds gatesyn's inner stages
+# for the hints, or - for none. Only exit 0 of eqcheck passes, and every job is run even after one fails.
+set -u
+top=$1
+file_list=$2
+netlist=$3
+stages=$4
+out=$5
+shift 5
+units="$*"
+: "${PDK_ROOT:?PDK_ROOT must name the folder that holds ihp-sg13g2}"
+kit=$PDK_ROOT/ihp-sg13g2/libs.ref
+std_lib=$kit/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
+unit_budget=${EQCHECK_UNIT_BUDGET_S:-1800}
+top_budget=${EQCHECK_TOP_BUDGET_S:-1800}
+threads=${EQCHECK_THREADS:-2}
+
+[ -f "$netlist" ] || { echo "FAIL no netlist at $netlist"; exit 1; }
+[ -n "$units" ] || { echo "FAIL no units named"; exit 1; }
+[ "$stages" = - ] || [ -f "$stages/ladder.txt" ] || { echo "FAIL no stages in $stages"; exit 1; }
+rm -rf "$out"
+mkdir -p "$out"
+summary=$out/summary.txt
+: >"$summary"
+
+macro_libs=()
+for macro in $(grep -oE '\bRM_IHPSG13_[0-9A-Za-z_]+' "$netlist" | sort -u); do
+  lib=$kit/sg13g2_sram/lib/${macro}_slow_1p08V_125C.lib
+  [ -f "$lib" ] || { echo "FAIL no library of $macro" | tee -a "$summary"; exit 1; }
+  macro_libs+=("$lib")
+done
+lib_args=(--lib "$std_lib")
+for lib in "${macro_libs[@]}"; do
+  lib_args+=(--lib "$lib")
+done
+
+# the top with the units as boxes, whose file names the parameters of each box
+mkdir -p "$out/top/in"
+if ! gatesyn ref --top "$top" "${lib_args[@]}" --blackbox "$units" --boxes-by-parameters -D PTD_SRAM_MACROS \
+    -f "$file_list" -o "$out/top/in/ref.v" --findings "$out/top/findings.txt" >"$out/top/ref.log" 2>&1; then
+  tail -n 20 "$out/top/ref.log"
+  echo "FAIL top $top (reference not written)" | tee -a "$summary"
+  exit 1
+fi
+
+# the netlist cut into the top with boxes and one file per unit module, and the parameters of each
+if ! python3 - "$netlist" "$top" "$out" "$units" <<'PY'; then
+import re
+import sys
+from pathlib import Path
+
+netlist, top, out, units = Path(sys.argv[1]), sys.argv[2], Path(sys.argv[3]), sys.argv[4].split()
+instance_line = re.compile(r"^\s*(\\?[A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$\[\]]*)\s*\(")
+
+modules, order, name, body = {}, [], None, []
+for line in netlist.read_text().splitlines(keepends=True):
+    if name is None:
+        found = re.match(r"^module\s+\\?([\w$]+)", line)
+        if found:
+            name, body = found.group(1), [line]
+        continue
+    body.append(line)
+    if line.startswith("endmodule"):
+        modules[name] = "".join(body)
+        order.append(name)
+        name = None
+if top not in modules:
+    sys.exit(f"FAIL no module {top} in {netlist}")
+
+
+def base_of(module):
+    for unit in units:
+        if module == unit or module.startswith(unit + "__") or module.startswith(unit + "$"):
+            return unit
+    return None
+
+
+def instances(text):
+    for line in text.splitlines():
+        found = instance_line.match(line)
+        if found and found.group(1).lstrip("\\") in modules:
+            yield found.group(1).lstrip("\\"), found.group(2).lstrip("\\").rstrip()
+
+
+def below(module, seen):
+    for child, _ in instances(modules[module]):
+        if child not in seen:
+            seen.add(child)
+            below(child, seen)
+    return seen
+
+
+# boxes of the reference by instance, and the parameters of each box
+reference = (out / "top" / "in" / "ref.v").read_text()
+boxes_text = (out / "top" / "in" / "ref.v.boxes").read_text()
+params = {}
+for box, base, values in re.findall(r"^// ([\w$]+): ([\w$]+) #\((.*)\)\s*$", boxes_text, re.M):
+    params[box] = re.findall(r"\.(\w+)\(([^()]*)\)", values)
+box_names = set(re.findall(r"^module\s+([\w$]+)", boxes_text, re.M))
+box_of_instance = {}
+for line in reference.splitlines():
+    found = instance_line.match(line)
+    if found and found.group(1) in box_names:
+        box_of_instance[found.group(2).lstrip("\\").rstrip()] = found.group(1)
+
+failures = []
+variants = {}
+top_text = modules[top]
+for module, instance in instances(modules[top]):
+    base = base_of(module)
+    if base is None:
+        failures.append(f"FAIL top {top} places {module} ({instance}), which is no unit")
+        continue
+    box = box_of_instance.get(instance)
+    if box is None:
+        failures.append(f"FAIL unit {module} placed as {instance}, which the reference lacks")
+        continue
+    if variants.setdefault(module, (base, box))[1] != box:
+        failures.append(f"FAIL unit {module} stands for {variants[module][1]} and {box}")
+    top_text = re.sub(rf"^(\s*)\\?{re.escape(module)}(\s+\\?{re.escape(instance)}\s)", rf"\g<1>{box}\g<2>",
+                      top_text, count=1, flags=re.M)
+placed = set(box_of_instance) - {instance for _, instance in instances(modules[top])}
+for instance in sorted(placed):
+    failures.append(f"FAIL unit instance {instance} of the reference is not placed by the netlist")
+
+(out / "top" / "in" / "netlist.v").write_text(top_text)
+rows = []
+for module, (base, box) in sorted(variants.items()):
+    folder = out / f"unit_{module}" / "in"
+    folder.mkdir(parents=True)
+    parts = [module] + sorted(below(module, set()))
+    (folder / "netlist.v").write_text("".join(modules[part] for part in parts))
+    values = " ".join(f"{key}={value}" for key, value in params.get(box, []))
+    rows.append(f"{module}\t{base}\t{values}\n")
+(out / "units.tsv").write_text("".join(rows))
+for failure in failures:
+    print(failure)
+sys.exit(1 if failures else 0)
+PY
+  tee -a "$summary" <<<"FAIL the netlist does not match the units of the reference"
+  exit 1
+fi
+
+# one eqcheck job: FOLDER DESIGN1_TOP DESIGN2_TOP BUDGET BOXES
+run_job() {
+  local folder=$1 golden_top=$2 candidate_top=$3 budget=$4 boxes=$5
+  local name
+  name=$(basename "$folder")
+  mkdir -p "$folder/in/lib"
+  cp "$std_lib" "${macro_libs[@]}" "$folder/in/lib/"
+  [ "$stages" = - ] || cp -r "$stages" "$folder/in/stages"
+  {
+    echo "input_paths:"
+    if [ "$boxes" = 1 ]; then
+      echo "  - ['in/ref.v', 'in/ref.v.boxes']"
+      echo "  - ['in/netlist.v', 'in/ref.v.boxes']"
+    else
+      echo "  - ['in/ref.v']"
+      echo "  - ['in/netlist.v']"
+    fi
+    echo "verilog_design1_top: '$golden_top'"
+    echo "verilog_design2_top: '$candidate_top'"
+    echo "liberty_files: [$(cd "$folder" && ls in/lib/*.lib | sed "s/.*/'&'/" | paste -sd, | sed 's/,/, /g')]"
+    echo "mode: replace"
+    echo "golden_x: free"
+    echo "coarse_cells: true"
+    echo "clock: ['clk']"
+    [ "$stages" = - ] || echo "hints: ['in/stages']"
+    echo "threads: $threads"
+    echo "budget_wall_s: $budget"
+    echo "report_json: report.json"
+    echo "log_file: eqcheck.log"
+  } >"$folder/job.yaml"
+  local start rc verdict
+  start=$(date +%s)
+  (cd "$folder" && eqcheck --config job.yaml >run.log 2>&1)
+  rc=$?
+  case $rc in
+  0) verdict=proved ;;
+  1) verdict="not equivalent" ;;
+  2) verdict=undecided ;;
+  3) verdict="netlist refused" ;;
+  4) verdict="job, library or reference refused" ;;
+  *) verdict="checker did not run" ;;
+  esac
+  local line="$name: $verdict (exit $rc), $(($(date +%s) - start)) s of a $budget s budget"
+  if [ $rc -eq 0 ]; then
+    echo "PASS $line" | tee -a "$summary"
+  else
+    tail -n 8 "$folder/run.log"
+    echo "FAIL $line" | tee -a "$summary"
+  fi
+}
+
+# every unit module against the RTL of its unit
+while IFS=$'\t' read -r module base values; do
+  folder=$out/unit_$module
+  parameters=()
+  for value in $values; do
+    parameters+=(-G "$value")
+  done
+  if ! gatesyn ref --top "$base" "${parameters[@]}" "${lib_args[@]}" -D PTD_SRAM_MACROS -f "$file_list" \
+      -o "$folder/in/ref.v" --findings "$folder/findings.txt" >"$folder/ref.log" 2>&1; then
+    tail -n 20 "$folder/ref.log"
+    echo "FAIL unit_$module: reference of $base ${values:-at its defaults} not written" | tee -a "$summary"
+    continue
+  fi
+  echo "unit_$module: $base ${values:-at its defaults}" >"$folder/unit.txt"
+  run_job "$folder" "$base" "$module" "$unit_budget" 0
+done <"$out/units.tsv"
+
+# the wiring of the top, every unit a box
+run_job "$out/top" "$top" "$top" "$top_budget" 1
+
+echo "$(grep -c '^PASS' "$summary") proved, $(grep -c '^FAIL' "$summary") failed" | tee -a "$summary"
+! grep -q '^FAIL' "$summary"
