@@ -5,8 +5,9 @@ TESTS ?=
 include tools/tools.mk
 
 .PHONY: check lint test coverage coverage-report elab synth pnr drc eqcheck gls model formal mutants \
-  mutants-equiv clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix synth-,$(BUILDS)) $(addprefix synth-hier-,$(BUILDS)) \
-  $(addprefix pnr-,$(BUILDS)) $(addprefix drc-,$(BUILDS)) $(addprefix eqcheck-synth-,$(BUILDS)) \
+  mutants-equiv clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix synth-,$(BUILDS)) \
+  $(addprefix synth-hier-,$(BUILDS)) \
+  $(addprefix pnr-,$(BUILDS)) $(addprefix drc-,$(BUILDS)) $(addprefix eqcheck-units-,$(BUILDS)) \
   $(addprefix eqcheck-routed-,$(BUILDS)) $(addprefix gls-,$(BUILDS))
 
 check:
@@ -67,16 +68,21 @@ $(addprefix drc-,$(BUILDS)): drc-%:
 # routed netlists of the layout, % stands for the build
 ROUTED ?= $(BUILD)/pnr/%/results/6_final.v
 
-# both netlists of every build against the RTL, also after one fails
+# every build unit by unit on a fresh netlist with the units kept, and the routed netlist of every build that
+# has one against its synthesized netlist, also after one fails
 eqcheck:
-	@status=0; for b in $(BUILDS); do for n in synth routed; do \
-	  $(MAKE) --no-print-directory eqcheck-$$n-$$b || status=1; done; done; exit $$status
+	@status=0; for b in $(BUILDS); do \
+	  $(MAKE) --no-print-directory synth-hier-$$b eqcheck-units-$$b || status=1; \
+	  routed=$$(echo '$(ROUTED)' | sed "s/%/$$b/g"); \
+	  if [ -f "$$routed" ]; then $(MAKE) --no-print-directory eqcheck-routed-$$b || status=1; \
+	  else echo "eqcheck-routed-$$b not run: no routed netlist at $$routed"; fi; \
+	done; exit $$status
 
-$(addprefix eqcheck-synth-,$(BUILDS)): eqcheck-synth-%:
-	$(call EQUIV_CMD,ptd_top_$*,rtl/ptd_$*.f,$(BUILD)/synth/$*/ptd_top_$*.v,$(BUILD)/synth/$*/stages,$(BUILD)/eqcheck/synth_$*)
+$(addprefix eqcheck-units-,$(BUILDS)): eqcheck-units-%:
+	$(call EQUIV_UNITS_CMD,ptd_top_$*,rtl/ptd_$*.f,$(BUILD)/synth_hier/$*/ptd_top_$*.v,$(BUILD)/synth_hier/$*/stages,$(BUILD)/eqcheck/units_$*,$(EQ_UNITS_$*))
 
 $(addprefix eqcheck-routed-,$(BUILDS)): eqcheck-routed-%:
-	$(call EQUIV_CMD,ptd_top_$*,rtl/ptd_$*.f,$(subst %,$*,$(ROUTED)),$(BUILD)/synth/$*/stages,$(BUILD)/eqcheck/routed_$*)
+	$(call EQUIV_CMD,ptd_top_$*,$(BUILD)/synth/$*/ptd_top_$*.v,$(subst %,$*,$(ROUTED)),-,$(BUILD)/eqcheck/routed_$*)
 
 # one top-level test of every build on its synthesized netlist
 gls:

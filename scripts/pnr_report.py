@@ -22,10 +22,41 @@ def match(pattern, text, where, flags=re.M):
     return found
 
 
+def seconds(elapsed):
+    total = 0.0
+    for part in elapsed.split(":"):
+        total = total * 60 + float(part)
+    return total
+
+
+def stage_figures(folder):
+    """wall time and peak memory of each step, from the time command of the flow's step logs"""
+    logs = sorted((folder / "logs").glob("*.log"))
+    stages = []
+    for path in logs:
+        found = re.findall(r"Elapsed time: (\S+)\[h:\]min:sec\..*Peak memory: (\d+)KB", read(path))
+        if found:
+            wall = sum(seconds(elapsed) for elapsed, _ in found)
+            peak = max(int(memory) for _, memory in found)
+            stages.append((path.stem, wall, peak))
+    if not stages:
+        raise Missing(f"no timed step log in {folder / 'logs'}")
+    return stages
+
+
 def corner_figures(folder):
     path = folder / "reports" / "6_corners.rpt"
     text = read(path)
     figures = {}
+    figures["parasitics"] = match(r"^parasitics extracted (\S+)$", text, path).group(1)
+    figures["hold_buffers"] = int(match(r"^hold_buffers (\d+) ", text, path).group(1))
+    figures["hold_endpoints"] = int(match(r"^hold_endpoints (\d+)$", text, path).group(1))
+    figures["hold_groups"] = [
+        (int(depth), int(count), prefix)
+        for depth, count, prefix in re.findall(r"^hold_group (\d) (\d+) (\S+)$", text, re.M)
+    ]
+    if figures["hold_buffers"] and not figures["hold_groups"]:
+        raise Missing(f"hold buffers without endpoint groups in {path}")
     figures["die"] = match(r"^die (\S+ x \S+) um$", text, path).group(1)
     for key in ("die_area", "core_area", "cell_area", "macro_area"):
         figures[key] = float(match(rf"^{key} (\S+) um2$", text, path).group(1))
@@ -74,6 +105,7 @@ def route_figures(folder):
 def summarize(folder):
     figures = corner_figures(folder)
     figures.update(route_figures(folder))
+    stages = stage_figures(folder)
     lines = [
         f"layout {folder}",
         f"die {figures['die']} um, {figures['die_area'] / 1e6:.2f} mm2, core {figures['core_area'] / 1e6:.2f} mm2",
@@ -83,6 +115,7 @@ def summarize(folder):
         f"router DRC violations {figures['drc']}, antenna violations {figures['antenna']}, "
         f"unrouted nets {figures['unrouted']}",
         f"power grid VDD {figures['grid', 'VDD']}, VSS {figures['grid', 'VSS']}",
+        f"timing on parasitics extracted from the routed layout ({figures['parasitics']})",
         "",
         "corner  check     worst ns  total ns",
     ]
@@ -98,6 +131,18 @@ def summarize(folder):
     lines.append("")
     for corner in figures["corners"]:
         lines.append(f"power {corner} {figures[corner, 'power'] * 1e3:.1f} mW")
+    lines += [
+        "",
+        f"hold buffers {figures['hold_buffers']}, endpoints behind them {figures['hold_endpoints']}",
+        "hold-buffered endpoints by instance path, largest groups at each depth",
+    ]
+    for depth, count, prefix in figures["hold_groups"]:
+        lines.append(f"  {depth} {count:7d}  {prefix}")
+    lines += ["", "step                       wall s   peak MB"]
+    for stage, wall, peak in stages:
+        lines.append(f"{stage:24} {wall:8.0f} {peak / 1024:9.0f}")
+    lines.append(f"{'all steps':24} {sum(wall for _, wall, _ in stages):8.0f} "
+                 f"{max(peak for _, _, peak in stages) / 1024:9.0f}")
     if figures["drc"]:
         failures.append(f"{figures['drc']} router DRC violations")
     if figures["antenna"]:
