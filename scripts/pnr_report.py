@@ -49,7 +49,11 @@ def corner_figures(folder):
     text = read(path)
     figures = {}
     figures["parasitics"] = match(r"^parasitics extracted (\S+)$", text, path).group(1)
+    failed = re.search(r"^hold_groups_failed (.*)$", text, re.M)
+    if failed:
+        raise Missing(f"hold buffers not traced in {path}: {failed.group(1)}")
     figures["hold_buffers"] = int(match(r"^hold_buffers (\d+) ", text, path).group(1))
+    figures["hold_from_ports"] = int(match(r"^hold_endpoints_from_ports (\d+)$", text, path).group(1))
     figures["hold_endpoints"] = int(match(r"^hold_endpoints (\d+)$", text, path).group(1))
     figures["hold_groups"] = [
         (int(depth), int(count), prefix)
@@ -79,6 +83,8 @@ def corner_figures(folder):
             if line.group(2):
                 raise Missing(f"{corner} {check} has no timed path in {path}")
             figures[corner, check] = float(line.group(1))
+        skew = match(rf"^clock_skew {corner}\n(?:.*\n)*?^\s*(\S+) setup skew", text, path)
+        figures[corner, "skew"] = float(skew.group(1))
         power = match(rf"^power {corner}\n(?:.*\n)*?^Total\s+(\S+)\s+(\S+)\s+(\S+)\s+(\S+)", text, path)
         figures[corner, "power"] = float(power.group(4))
     return figures
@@ -130,10 +136,13 @@ def summarize(folder):
             lines.append(f"{corner:7} {check:8} {figures[corner, check]:9.3f}")
     lines.append("")
     for corner in figures["corners"]:
+        lines.append(f"clock skew {corner} {figures[corner, 'skew']:.3f} ns")
+    for corner in figures["corners"]:
         lines.append(f"power {corner} {figures[corner, 'power'] * 1e3:.1f} mW")
     lines += [
         "",
-        f"hold buffers {figures['hold_buffers']}, endpoints behind them {figures['hold_endpoints']}",
+        f"hold buffers {figures['hold_buffers']}, endpoints behind them {figures['hold_endpoints']}, "
+        f"of which behind a buffer at an input port {figures['hold_from_ports']}",
         "hold-buffered endpoints by instance path, largest groups at each depth",
     ]
     for depth, count, prefix in figures["hold_groups"]:

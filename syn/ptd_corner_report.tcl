@@ -67,40 +67,64 @@ foreach corner $::env(CORNERS) {
   }
 }
 
-# hold buffers and the endpoints behind them, grouped by the instance path of the endpoint at each depth
-set pattern $::env(PTD_HOLD_BUFFERS)
-set buffers [get_cells -quiet $pattern]
-puts $report "hold_buffers [llength $buffers] $pattern"
-set endpoints {}
-if {[llength $buffers] > 0} {
-  set endpoints [get_fanout -from [get_pins -of_objects $buffers -filter "direction == output"] \
-    -endpoints_only -only_cells]
-}
-set endpoint_names {}
-foreach cell $endpoints {
-  set name [get_full_name $cell]
-  if {$name ne "" && ![string match $pattern $name]} {
-    lappend endpoint_names $name
+# hold buffers and the endpoints behind them, grouped by the instance path of the endpoint at each depth, and
+# the share that an input port feeds, whose delays count from the clock's source and so meet the whole tree
+proc hold_groups {report pattern} {
+  set buffers [get_cells -quiet $pattern]
+  puts $report "hold_buffers [llength $buffers] $pattern"
+  if {[llength $buffers] == 0} {
+    puts $report "hold_endpoints 0"
+    puts $report "hold_endpoints_from_ports 0"
+    return
   }
-}
-puts $report "hold_endpoints [llength $endpoint_names]"
-foreach depth {1 2 3} {
-  array unset groups
-  foreach name $endpoint_names {
-    set parts [split $name .]
-    if {[llength $parts] <= $depth} {
-      continue
+  set names {}
+  foreach cell [get_fanout -from [get_pins -of_objects $buffers -filter "direction == output"] \
+      -endpoints_only -only_cells] {
+    set name [get_full_name $cell]
+    if {$name ne "" && ![string match $pattern $name]} {
+      lappend names $name
     }
-    set prefix [join [lrange $parts 0 [expr {$depth - 1}]] .]
-    incr groups($prefix)
   }
-  set rows {}
-  foreach prefix [array names groups] {
-    lappend rows [list $prefix $groups($prefix)]
+  puts $report "hold_endpoints [llength $names]"
+
+  set port_buffers {}
+  foreach buffer $buffers {
+    set net [get_nets -quiet -of_objects [get_pins -of_objects $buffer -filter "direction == input"]]
+    if {[llength [get_ports -quiet -of_objects $net]] > 0} {
+      lappend port_buffers $buffer
+    }
   }
-  foreach row [lrange [lsort -integer -decreasing -index 1 $rows] 0 11] {
-    puts $report "hold_group $depth [lindex $row 1] [lindex $row 0]"
+  set from_ports 0
+  if {[llength $port_buffers] > 0} {
+    foreach cell [get_fanout -from [get_pins -of_objects $port_buffers -filter "direction == output"] \
+        -endpoints_only -only_cells] {
+      set name [get_full_name $cell]
+      if {$name ne "" && ![string match $pattern $name]} {
+        incr from_ports
+      }
+    }
   }
+  puts $report "hold_endpoints_from_ports $from_ports"
+
+  foreach depth {1 2 3} {
+    array unset groups
+    foreach name $names {
+      set parts [split $name .]
+      if {[llength $parts] > $depth} {
+        incr groups([join [lrange $parts 0 [expr {$depth - 1}]] .])
+      }
+    }
+    set rows {}
+    foreach prefix [array names groups] {
+      lappend rows [list $prefix $groups($prefix)]
+    }
+    foreach row [lrange [lsort -integer -decreasing -index 1 $rows] 0 11] {
+      puts $report "hold_group $depth [lindex $row 1] [lindex $row 0]"
+    }
+  }
+}
+if {[catch {hold_groups $report $::env(PTD_HOLD_BUFFERS)} message]} {
+  puts $report "hold_groups_failed [string map {\n { }} $message]"
 }
 
 # supply nets reach every cell and macro pin
@@ -112,6 +136,14 @@ foreach net {VDD VSS} {
   }
 }
 close $report
+
+# clock tree skew at each corner
+foreach corner $::env(CORNERS) {
+  set report [open $report_file a]
+  puts $report "clock_skew $corner"
+  close $report
+  report_clock_skew -setup -scenes $corner >> $report_file
+}
 
 # power
 foreach corner $::env(CORNERS) {
