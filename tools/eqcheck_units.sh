@@ -3,7 +3,9 @@
 # Proves a netlist synthesized with the units kept whole equal to the RTL of TOP with eqcheck, unit by unit:
 # every module of the netlist that stands for a unit against the RTL of that unit with the parameters of its
 # places, then the top with every unit as a black box on both sides. STAGES_DIR holds gatesyn's inner stages
-# for the hints, or - for none. Only exit 0 of eqcheck passes, and every job is run even after one fails.
+# for the hints, or - for none: eqcheck reads no stage of the whole design into a job of one unit. Only exit 0
+# of eqcheck passes, and every job is run even after one fails. EQCHECK_JOBS names the jobs to run (unit_NAME
+# or top), all by default.
 set -u
 top=$1
 file_list=$2
@@ -145,14 +147,9 @@ PY
   exit 1
 fi
 
-# one eqcheck job: FOLDER DESIGN1_TOP DESIGN2_TOP BUDGET BOXES
-run_job() {
-  local folder=$1 golden_top=$2 candidate_top=$3 budget=$4 boxes=$5
-  local name
-  name=$(basename "$folder")
-  mkdir -p "$folder/in/lib"
-  cp "$std_lib" "${macro_libs[@]}" "$folder/in/lib/"
-  [ "$stages" = - ] || cp -r "$stages" "$folder/in/stages"
+# one eqcheck job: FOLDER DESIGN1_TOP DESIGN2_TOP BUDGET BOXES [RESET], its verdict in $verdict and $rc
+write_job() {
+  local folder=$1 golden_top=$2 candidate_top=$3 budget=$4 boxes=$5 reset=$6 suffix=$7
   {
     echo "input_paths:"
     if [ "$boxes" = 1 ]; then
@@ -169,15 +166,21 @@ run_job() {
     echo "golden_x: free"
     echo "coarse_cells: true"
     echo "clock: ['clk']"
+    if [ -n "$reset" ]; then
+      echo "reset: {$reset}"
+      echo "reset_cycles: 2"
+    fi
     [ "$stages" = - ] || echo "hints: ['in/stages']"
     echo "threads: $threads"
     echo "budget_wall_s: $budget"
-    echo "report_json: report.json"
-    echo "log_file: eqcheck.log"
-  } >"$folder/job.yaml"
-  local start rc verdict
-  start=$(date +%s)
-  (cd "$folder" && eqcheck --config job.yaml >run.log 2>&1)
+    echo "report_json: report$suffix.json"
+    echo "log_file: eqcheck$suffix.log"
+  } >"$folder/job$suffix.yaml"
+}
+
+run_eqcheck() {
+  local folder=$1 suffix=$2
+  (cd "$folder" && eqcheck --config "job$suffix.yaml" >"run$suffix.log" 2>&1)
   rc=$?
   case $rc in
   0) verdict=proved ;;
@@ -187,7 +190,35 @@ run_job() {
   4) verdict="job, library or reference refused" ;;
   *) verdict="checker did not run" ;;
   esac
-  local line="$name: $verdict (exit $rc), $(($(date +%s) - start)) s of a $budget s budget"
+}
+
+# A job that ends undecided is run once more from the reset (every bit of rst_n low for two clocks), which
+# claims less: the two sides agree from the end of a reset on, not from any power-up.
+run_job() {
+  local folder=$1 golden_top=$2 candidate_top=$3 budget=$4 boxes=$5
+  local name start line reset width
+  name=$(basename "$folder")
+  mkdir -p "$folder/in/lib"
+  cp "$std_lib" "${macro_libs[@]}" "$folder/in/lib/"
+  [ "$stages" = - ] || cp -r "$stages" "$folder/in/stages"
+  write_job "$folder" "$golden_top" "$candidate_top" "$budget" "$boxes" "" ""
+  start=$(date +%s)
+  run_eqcheck "$folder" ""
+  line="$name: $verdict (exit $rc), $(($(date +%s) - start)) s of a $budget s budget"
+  if [ $rc -eq 2 ]; then
+    width=$(sed -nE 's/^\s*input\s+(\[([0-9]+):0\]\s+)?rst_n;.*/\2/p' "$folder/in/ref.v" | head -n 1)
+    if grep -qE '^\s*input\s+(\[[0-9]+:0\]\s+)?rst_n;' "$folder/in/ref.v"; then
+      if [ -z "$width" ]; then
+        reset="rst_n: 0"
+      else
+        reset=$(for bit in $(seq 0 "$width"); do printf "'rst_n[%d]': 0, " "$bit"; done | sed 's/, $//')
+      fi
+      write_job "$folder" "$golden_top" "$candidate_top" "$budget" "$boxes" "$reset" _reset
+      start=$(date +%s)
+      run_eqcheck "$folder" _reset
+      line="$line; from reset: $verdict (exit $rc), $(($(date +%s) - start)) s of a $budget s budget"
+    fi
+  fi
   if [ $rc -eq 0 ]; then
     echo "PASS $line" | tee -a "$summary"
   else
@@ -196,9 +227,15 @@ run_job() {
   fi
 }
 
+# the job is asked for, or no job is named
+wanted() {
+  [ -z "${EQCHECK_JOBS:-}" ] || [[ " $EQCHECK_JOBS " == *" $1 "* ]]
+}
+
 # every unit module against the RTL of its unit
 while IFS=$'\t' read -r module base values; do
   folder=$out/unit_$module
+  wanted "unit_$module" || continue
   parameters=()
   for value in $values; do
     parameters+=(-G "$value")
@@ -214,7 +251,9 @@ while IFS=$'\t' read -r module base values; do
 done <"$out/units.tsv"
 
 # the wiring of the top, every unit a box
-run_job "$out/top" "$top" "$top" "$top_budget" 1
+if wanted top; then
+  run_job "$out/top" "$top" "$top" "$top_budget" 1
+fi
 
 echo "$(grep -c '^PASS' "$summary") proved, $(grep -c '^FAIL' "$summary") failed" | tee -a "$summary"
 ! grep -q '^FAIL' "$summary"
