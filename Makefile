@@ -79,7 +79,7 @@ eqcheck:
 	done; exit $$status
 
 $(addprefix eqcheck-units-,$(BUILDS)): eqcheck-units-%:
-	$(call EQUIV_UNITS_CMD,ptd_top_$*,rtl/ptd_$*.f,$(BUILD)/synth_hier/$*/ptd_top_$*.v,$(BUILD)/synth_hier/$*/stages,$(BUILD)/eqcheck/units_$*,$(EQ_UNITS_$*))
+	$(call EQUIV_UNITS_CMD,ptd_top_$*,rtl/ptd_$*.f,$(BUILD)/synth_hier/$*/ptd_top_$*.v,-,$(BUILD)/eqcheck/units_$*,$(EQ_UNITS_$*))
 
 $(addprefix eqcheck-routed-,$(BUILDS)): eqcheck-routed-%:
 	$(call EQUIV_CMD,ptd_top_$*,$(BUILD)/synth/$*/ptd_top_$*.v,$(subst %,$*,$(ROUTED)),-,$(BUILD)/eqcheck/routed_$*)
