@@ -33,8 +33,10 @@ layout.write(sys.argv[2])
 print(f"pin layers copied to drawing: {copied}")
 PY
 
+# Above one part the deck runs each of its tables apart, and each reads the whole layout again, which took
+# about 20 minutes a table on MS. One part reads it once, and KLayout runs the rules on several threads.
 start=$(date +%s)
-python3 "$deck" --path="$out/$top.gds" --topcell="$top" --run_dir="$out" --mp="${DRC_CORES:-3}" \
+python3 "$deck" --path="$out/$top.gds" --topcell="$top" --run_dir="$out" --mp="${DRC_CORES:-1}" \
   --disable_extra_rules --no_density >"$out/drc.log" 2>&1
 echo "drc_wall_s $(($(date +%s) - start))" | tee "$out/wall.txt"
 
