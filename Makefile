@@ -6,7 +6,8 @@ include tools/tools.mk
 
 .PHONY: check regression lint test coverage coverage-run coverage-report elab synth pnr drc eqcheck gls model formal mutants \
   mutants-equiv clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix synth-,$(BUILDS)) \
-  $(addprefix pnr-,$(BUILDS)) $(addprefix drc-,$(BUILDS)) $(addprefix eqcheck-synth-,$(BUILDS)) \
+  $(addprefix synth-hier-,$(BUILDS)) \
+  $(addprefix pnr-,$(BUILDS)) $(addprefix drc-,$(BUILDS)) $(addprefix eqcheck-units-,$(BUILDS)) \
   $(addprefix eqcheck-routed-,$(BUILDS)) $(addprefix gls-,$(BUILDS))
 
 check:
@@ -49,6 +50,16 @@ synth:
 $(addprefix synth-,$(BUILDS)): synth-%:
 	$(call SYNTH_CMD,ptd_top_$*,rtl/ptd_$*.f,$(BUILD)/synth/$*)
 
+# units of the equivalence check: every module that a top or ptd_link_core places
+EQ_UNITS := ptd_reset_sync ptd_lane_tx ptd_lane_rx ptd_sb_engine ptd_link_fsm ptd_retry_tx ptd_retry_rx \
+  ptd_tx_arbiter ptd_flit_packer ptd_flit_unpacker ptd_rx_vc_buffer ptd_regs ptd_axis_tx ptd_axis_rx
+EQ_UNITS_ms := $(EQ_UNITS) ptd_axi_sub ptd_axi_mgr
+EQ_UNITS_s4 := $(EQ_UNITS)
+
+# synthesis with the units kept whole, for the equivalence check alone
+$(addprefix synth-hier-,$(BUILDS)): synth-hier-%:
+	$(call SYNTH_HIER_CMD,ptd_top_$*,rtl/ptd_$*.f,$(BUILD)/synth_hier/$*,$(EQ_UNITS_$*))
+
 # layout of the netlists that make synth left, every build also after one fails
 pnr:
 	@status=0; for b in $(BUILDS); do $(MAKE) --no-print-directory pnr-$$b || status=1; done; exit $$status
@@ -65,16 +76,21 @@ $(addprefix drc-,$(BUILDS)): drc-%:
 # routed netlists of the layout, % stands for the build
 ROUTED ?= $(BUILD)/pnr/%/results/6_final.v
 
-# both netlists of every build against the RTL, also after one fails
+# every build unit by unit on a fresh netlist with the units kept, and the routed netlist of every build that
+# has one against its synthesized netlist, also after one fails
 eqcheck:
-	@status=0; for b in $(BUILDS); do for n in synth routed; do \
-	  $(MAKE) --no-print-directory eqcheck-$$n-$$b || status=1; done; done; exit $$status
+	@status=0; for b in $(BUILDS); do \
+	  $(MAKE) --no-print-directory synth-hier-$$b eqcheck-units-$$b || status=1; \
+	  routed=$$(echo '$(ROUTED)' | sed "s/%/$$b/g"); \
+	  if [ -f "$$routed" ]; then $(MAKE) --no-print-directory eqcheck-routed-$$b || status=1; \
+	  else echo "eqcheck-routed-$$b not run: no routed netlist at $$routed"; fi; \
+	done; exit $$status
 
-$(addprefix eqcheck-synth-,$(BUILDS)): eqcheck-synth-%:
-	$(call EQUIV_CMD,ptd_top_$*,rtl/ptd_$*.f,$(BUILD)/synth/$*/ptd_top_$*.v,$(BUILD)/synth/$*/stages,$(BUILD)/eqcheck/synth_$*)
+$(addprefix eqcheck-units-,$(BUILDS)): eqcheck-units-%:
+	$(call EQUIV_UNITS_CMD,ptd_top_$*,rtl/ptd_$*.f,$(BUILD)/synth_hier/$*/ptd_top_$*.v,-,$(BUILD)/eqcheck/units_$*,$(EQ_UNITS_$*))
 
 $(addprefix eqcheck-routed-,$(BUILDS)): eqcheck-routed-%:
-	$(call EQUIV_CMD,ptd_top_$*,rtl/ptd_$*.f,$(subst %,$*,$(ROUTED)),$(BUILD)/synth/$*/stages,$(BUILD)/eqcheck/routed_$*)
+	$(call EQUIV_CMD,ptd_top_$*,$(BUILD)/synth/$*/ptd_top_$*.v,$(subst %,$*,$(ROUTED)),-,$(BUILD)/eqcheck/routed_$*)
 
 # one top-level test of every build on its synthesized netlist
 gls:

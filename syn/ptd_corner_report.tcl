@@ -1,7 +1,20 @@
 set report_file $::env(REPORTS_DIR)/6_corners.rpt
-set report [open $report_file w]
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
+
+# parasitics of the routed metal for every timing below; the tool bindings may name a leaner way to hand
+# them to the timer, else they pass through a SPEF as in the flow's own final step
+set rules $::env(PTD_RCX_RULES)
+if {[info exists ::env(PTD_EXTRACT_TCL)] && $::env(PTD_EXTRACT_TCL) ne ""} {
+  source $::env(PTD_EXTRACT_TCL)
+} else {
+  define_process_corner -ext_model_index 0 X
+  extract_parasitics -ext_model_file $rules
+  write_spef $::env(RESULTS_DIR)/6_final.spef
+  read_spef $::env(RESULTS_DIR)/6_final.spef
+}
+set report [open $report_file w]
+puts $report "parasitics extracted [file tail $rules]"
 
 proc area_um2 {rect dbu} {
   expr {double([$rect dx]) * [$rect dy] / $dbu / $dbu}
@@ -54,6 +67,66 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# hold buffers and the endpoints behind them, grouped by the instance path of the endpoint at each depth, and
+# the share that an input port feeds, whose delays count from the clock's source and so meet the whole tree
+proc hold_groups {report pattern} {
+  set buffers [get_cells -quiet $pattern]
+  puts $report "hold_buffers [llength $buffers] $pattern"
+  if {[llength $buffers] == 0} {
+    puts $report "hold_endpoints 0"
+    puts $report "hold_endpoints_from_ports 0"
+    return
+  }
+  set names {}
+  foreach cell [get_fanout -from [get_pins -of_objects $buffers -filter "direction == output"] \
+      -endpoints_only -only_cells] {
+    set name [get_full_name $cell]
+    if {$name ne "" && ![string match $pattern $name]} {
+      lappend names $name
+    }
+  }
+  puts $report "hold_endpoints [llength $names]"
+
+  set port_buffers {}
+  foreach buffer $buffers {
+    set net [get_nets -quiet -of_objects [get_pins -of_objects $buffer -filter "direction == input"]]
+    if {[llength [get_ports -quiet -of_objects $net]] > 0} {
+      lappend port_buffers $buffer
+    }
+  }
+  set from_ports 0
+  if {[llength $port_buffers] > 0} {
+    foreach cell [get_fanout -from [get_pins -of_objects $port_buffers -filter "direction == output"] \
+        -endpoints_only -only_cells] {
+      set name [get_full_name $cell]
+      if {$name ne "" && ![string match $pattern $name]} {
+        incr from_ports
+      }
+    }
+  }
+  puts $report "hold_endpoints_from_ports $from_ports"
+
+  foreach depth {1 2 3} {
+    array unset groups
+    foreach name $names {
+      set parts [split $name .]
+      if {[llength $parts] > $depth} {
+        incr groups([join [lrange $parts 0 [expr {$depth - 1}]] .])
+      }
+    }
+    set rows {}
+    foreach prefix [array names groups] {
+      lappend rows [list $prefix $groups($prefix)]
+    }
+    foreach row [lrange [lsort -integer -decreasing -index 1 $rows] 0 11] {
+      puts $report "hold_group $depth [lindex $row 1] [lindex $row 0]"
+    }
+  }
+}
+if {[catch {hold_groups $report $::env(PTD_HOLD_BUFFERS)} message]} {
+  puts $report "hold_groups_failed [string map {\n { }} $message]"
+}
+
 # supply nets reach every cell and macro pin
 foreach net {VDD VSS} {
   if {[catch {check_power_grid -net $net -error_file $::env(REPORTS_DIR)/6_grid_$net.rpt}]} {
@@ -63,6 +136,14 @@ foreach net {VDD VSS} {
   }
 }
 close $report
+
+# clock tree skew at each corner
+foreach corner $::env(CORNERS) {
+  set report [open $report_file a]
+  puts $report "clock_skew $corner"
+  close $report
+  report_clock_skew -setup -scenes $corner >> $report_file
+}
 
 # power
 foreach corner $::env(CORNERS) {
