@@ -977,15 +977,13 @@ active link, and the next message that the die sends must be a RETRAIN request w
      - none
      -
      -
-     -
-     - fail, the RETRAIN request carries cause 3 (uncorrectable word)
+     - 26 (MS), 28 (S4)
+     - pass, each RETRAIN request carries cause 2 (register)
 
 In both transient tests every pulsed message left the sender unchanged, no receiver dropped a message after a
 pulse, every retrain took one attempt (3,629 to 3,644 cycles from the write) and four RETRAIN answer pulses found a
-bit with a zero CRC. Both tests are listed with ``xfail``, because the bound checkers of the sideband engine, the
-lane receiver, the flit packer and unpacker and the bridges take ``voted_n`` as their reset, so a pulse clears
-their own state while the design's voted state holds, and they fire (the sideband engine's checker then reports
-every later message as too close to the one before, which the testbench's own gap check does not see).
+bit with a zero CRC. Every bound checker takes the majority of its unit's three copy nets as its reset, so a
+pulse on ``voted_n`` leaves the checkers' own state in place and both tests pass with the checkers on.
 
 With the sideband message registers and pin synchronizers on ``voted_n``, as they were before, both transient
 tests fail. Every RETRAIN answer pulse on a bit with a zero CRC sent the answer as ``0x0000000000fffff5``, which
