@@ -49,6 +49,15 @@ module tb_netlist_payload;
                       input int unsigned draw);
     $fatal(1, "die %0d: no payload word can be flipped in a netlist", die);
   endtask
+
+  localparam int PairSubordinate = 0;
+  localparam int PairManager = 1;
+  localparam int PairCalibrate = 2;
+
+  task automatic pair(input int die, input int bridge, input int unsigned draw, output bit ok,
+                      output bit aligned, output string text);
+    $fatal(1, "die %0d: no payload word can be flipped in a netlist", die);
+  endtask
 endmodule
 
 // every control output is known from the first falling edge in reset to the end of the run
