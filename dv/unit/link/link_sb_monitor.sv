@@ -1,26 +1,28 @@
 module link_sb_monitor
   import ptd_pkg::*;
 (
-    input  logic        enable,
+    input  logic                       enable,
     // transmitter pins, in the transmitter's clock
-    input  logic        tx_clk,
-    input  logic        tx_rst_n,
-    input  logic        pin_clk,
-    input  logic        pin_data,
+    input  logic                       tx_clk,
+    input  logic                       tx_rst_n,
+    input  logic                       pin_clk,
+    input  logic                       pin_data,
     // receiver strobes, in the receiver's clock
-    input  logic        rx_clk,
-    input  logic        rx_rst_n,
-    input  logic        rx_valid,
-    input  sb_msg_t     rx_msg,
-    input  logic        rx_crc_error,
-    output int unsigned bits,
-    output int unsigned sent,
-    output int unsigned bad_crc_sent,
-    output int unsigned delivered,
-    output int unsigned dropped,
-    output int unsigned corrupt
+    input  logic                       rx_clk,
+    input  logic                       rx_rst_n,
+    input  logic                       rx_valid,
+    input  sb_msg_t                    rx_msg,
+    input  logic                       rx_crc_error,
+    output logic        [SB_MSG_W-1:0] last_sent,
+    output int unsigned                bits,
+    output int unsigned                sent,
+    output int unsigned                bad_crc_sent,
+    output int unsigned                delivered,
+    output int unsigned                dropped,
+    output int unsigned                corrupt
 );
 
+  localparam int unsigned FIELD_W = SB_MSG_W - SB_CRC_W;
   localparam int unsigned NEW_MESSAGE_LOW = 8;
 
   logic [SB_MSG_W-1:0] sent_queue[$];
@@ -29,6 +31,7 @@ module link_sb_monitor
   int unsigned low = NEW_MESSAGE_LOW;
 
   initial begin
+    last_sent = '0;
     bits = 0;
     sent = 0;
     bad_crc_sent = 0;
@@ -38,11 +41,11 @@ module link_sb_monitor
   end
 
   // crc-8 of the interface specification, polynomial 0x07, initial 0xff, in sending order
-  function automatic logic [7:0] spec_crc8(input logic [SB_MSG_W-1:0] message);
-    logic [7:0] crc;
+  function automatic logic [SB_CRC_W-1:0] spec_crc8(input logic [SB_MSG_W-1:0] message);
+    logic [SB_CRC_W-1:0] crc;
     crc = 8'hFF;
-    for (int i = 0; i < 56; i++) begin
-      if (crc[7] ^ message[i]) crc = (crc << 1) ^ 8'h07;
+    for (int i = 0; i < FIELD_W; i++) begin
+      if (crc[SB_CRC_W-1] ^ message[i]) crc = (crc << 1) ^ 8'h07;
       else crc = crc << 1;
     end
     return crc;
@@ -60,7 +63,8 @@ module link_sb_monitor
         bits++;
         if (bits == SB_MSG_W) begin
           sent++;
-          if (word[63:56] != spec_crc8(word)) begin
+          last_sent = word;
+          if (word[SB_MSG_W-1-:SB_CRC_W] != spec_crc8(word)) begin
             bad_crc_sent++;
             $error("sideband message %h sent with a bad crc", word);
           end

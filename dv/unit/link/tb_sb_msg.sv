@@ -71,44 +71,29 @@ module tb_sb_msg;
     end
   endtask
 
-  // crc-8 of the interface specification, polynomial 0x07, initial 0xff, in sending order
-  function automatic logic [7:0] spec_crc8(input logic [SB_MSG_W-1:0] message);
-    logic [7:0] crc;
-    crc = 8'hFF;
-    for (int i = 0; i < FIELD_W; i++) begin
-      if (crc[7] ^ message[i]) crc = (crc << 1) ^ 8'h07;
-      else crc = crc << 1;
-    end
-    return crc;
-  endfunction
+  // messages on the wire against what die b delivers
+  logic [SB_MSG_W-1:0] wire_word;
+  int unsigned bits, sent, bad_crc, delivered, dropped, corrupt;
 
-  // every strobe of die b must carry the sent message, or be a crc error
-  logic [SB_MSG_W-1:0] sent_queue[$];
-  int unsigned delivered = 0;
-  int unsigned dropped = 0;
-  int unsigned corrupt = 0;
-
-  always @(posedge clk_b) begin
-    if (rst_n && (b_rx_valid || b_crc_error)) begin
-      checks++;
-      if (sent_queue.size() == 0) begin
-        errors++;
-        $display("Error: die b strobed with no message sent");
-      end else if (b_crc_error) begin
-        dropped++;
-        void'(sent_queue.pop_front());
-      end else begin
-        if (b_rx_msg !== sent_queue[0]) begin
-          corrupt++;
-          errors++;
-          $display("Error: message %h delivered as %h", sent_queue[0], b_rx_msg);
-        end else begin
-          delivered++;
-        end
-        void'(sent_queue.pop_front());
-      end
-    end
-  end
+  link_sb_monitor u_monitor (
+      .enable      (1'b1),
+      .tx_clk      (clk_a),
+      .tx_rst_n    (rst_n),
+      .pin_clk     (a_sb_clk),
+      .pin_data    (a_sb_data),
+      .rx_clk      (clk_b),
+      .rx_rst_n    (rst_n),
+      .rx_valid    (b_rx_valid),
+      .rx_msg      (b_rx_msg),
+      .rx_crc_error(b_crc_error),
+      .last_sent   (wire_word),
+      .bits        (bits),
+      .sent        (sent),
+      .bad_crc_sent(bad_crc),
+      .delivered   (delivered),
+      .dropped     (dropped),
+      .corrupt     (corrupt)
+  );
 
   // flip one bit of the received message register of die b
   // Mode 1 flips it in the cycle of the crc check, mode 2 in the cycle after it, which is the cycle
@@ -125,12 +110,13 @@ module tb_sb_msg;
   task automatic send_and_flip(input int unsigned mode, input int unsigned bit_index);
     logic [SB_MSG_W-1:0] word;
     int unsigned cycles;
-    word = {8'h00, {$urandom(), $urandom()} & {FIELD_W{1'b1}}};
-    word[SB_MSG_W-1-:SB_CRC_W] = spec_crc8(word);
+    int unsigned sent_before;
+    // the engine fills in the crc field
+    word = {SB_CRC_W'(0), {$urandom(), $urandom()} & {FIELD_W{1'b1}}};
+    sent_before = sent;
     @(negedge clk_a);
     a_ans_msg   = sb_msg_t'(word);
     a_ans_valid = 1'b1;
-    sent_queue.push_back(word);
     @(negedge clk_a);
     a_ans_valid = 1'b0;
 
@@ -141,6 +127,8 @@ module tb_sb_msg;
       cycles++;
     end while (!u_sb_b.u_phy.rx_q.check && cycles < SPACING);
     check(cycles < SPACING, "die b checks the message");
+    check(sent == sent_before + 1 && wire_word[FIELD_W-1:0] == word[FIELD_W-1:0],
+          "die a sends the given message");
     if (mode == 1) flip_received(bit_index);
     @(negedge clk_b);
     if (mode == 2) flip_received(bit_index);
@@ -164,9 +152,10 @@ module tb_sb_msg;
       end
     end
 
-    $display("sb_msg: sent %0d delivered %0d dropped %0d corrupt %0d", ROUNDS * MODES, delivered,
-             dropped, corrupt);
-    check(sent_queue.size() == 0, "every message reached die b");
+    $display("sb_msg: sent %0d delivered %0d dropped %0d corrupt %0d", sent, delivered, dropped,
+             corrupt);
+    check(sent == ROUNDS * MODES && bad_crc == 0, "every message sent once with its own crc");
+    check(sent == delivered + dropped, "every message reached die b");
     check(dropped == flips[1], "a flip in the check cycle drops the message as a crc error");
     check(corrupt == 0, "a flip after the check is never delivered as a good message");
     check(delivered == flips[0] + flips[2], "every other message delivered as sent");
