@@ -2,37 +2,41 @@ module ptd_link_fsm_chk
   import ptd_pkg::*;
   import ptd_link_fsm_pkg::*;
 (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic            [2:0] copy_rst_n,
+    input logic clk,
+    input logic rst_n,
+    input logic [2:0] copy_rst_n,
     // verilator lint_off UNUSEDSIGNAL
-    input link_fsm_state_t       voted_q,                // only some fields are checked
+    input link_fsm_state_t voted_q,  // only some fields are checked
     // verilator lint_on UNUSEDSIGNAL
-    input logic            [2:0] state_mismatch,
-    input lane_tx_mode_e         fsm_lt_mode,
-    input lane_tx_mode_e         lt_fsm_mode,
-    input lane_rx_mode_e         fsm_lr_mode,
-    input logic                  fsm_rt_data_en,
-    input logic                  fsm_rt_resume,
-    input logic                  fsm_rr_accept_en,
-    input logic                  fsm_cut,
-    input logic                  fsm_link_up,
-    input logic                  fsm_failed,
-    input logic                  lf_sb_req_valid,
+    input logic [2:0] state_mismatch,
+    input lane_tx_mode_e fsm_lt_mode,
+    input lane_tx_mode_e lt_fsm_mode,
+    input lane_rx_mode_e fsm_lr_mode,
+    input logic fsm_rt_data_en,
+    input logic fsm_rt_resume,
+    input logic fsm_rr_accept_en,
+    input logic fsm_cut,
+    input logic fsm_link_up,
+    input logic fsm_failed,
+    input logic lf_sb_req_valid,
     // verilator lint_off UNUSEDSIGNAL
-    input sb_msg_t               lf_sb_req_msg,          // only the type and cause are checked
+    input sb_msg_t lf_sb_req_msg,  // only the type and cause are checked
     // verilator lint_on UNUSEDSIGNAL
-    input logic                  lf_sb_ans_valid,
-    input logic                  sb_lf_rx_valid,
+    input logic lf_sb_ans_valid,
+    input logic sb_lf_rx_valid,
     // verilator lint_off UNUSEDSIGNAL
-    input sb_msg_t               sb_lf_rx_msg,           // type, answer and session are checked
+    input sb_msg_t sb_lf_rx_msg,  // type, answer and session are checked
     // verilator lint_on UNUSEDSIGNAL
-    input logic                  fsm_reg_session,
-    input logic                  fsm_reg_link_up,
-    input logic                  fsm_reg_train_attempt,
-    input logic                  fsm_reg_link_failed,
-    input logic                  reg_enable,
-    input logic                  rt_fsm_loss
+    input logic fsm_reg_session,
+    input logic fsm_reg_link_up,
+    input logic fsm_reg_train_attempt,
+    input logic fsm_reg_link_failed,
+    input logic reg_enable,
+    input logic rt_fsm_loss,
+    input logic rt_fsm_outstanding,
+    input logic rt_fsm_ack_advance,
+    input logic rr_fsm_good_flit,
+    input logic [TIMER_W-1:0] reg_watchdog
 );
 
   function automatic logic tx_step_legal(input lane_tx_mode_e from, input lane_tx_mode_e to);
@@ -65,6 +69,45 @@ module ptd_link_fsm_chk
       peer_link_up_seen <= 1'b0;
     end else if (sb_lf_rx_valid && !sb_lf_rx_msg.answer && sb_lf_rx_msg.mtype == SB_LINK_UP) begin
       peer_link_up_seen <= 1'b1;
+    end
+  end
+
+  // watchdog timers of the specification, kept apart from the design's timer fields
+  localparam int unsigned WATCHDOG_COUNT_W = TIMER_W + 1;
+
+  logic [WATCHDOG_COUNT_W-1:0] ack_stall_q;
+  logic [WATCHDOG_COUNT_W-1:0] rx_quiet_q;
+  logic                        ack_stalled;
+  logic                        ack_expired;
+  logic                        rx_expired;
+  logic                        ack_expired_q;
+  logic                        rx_expired_q;
+
+  assign ack_stalled = rt_fsm_outstanding && !rt_fsm_ack_advance;
+  assign ack_expired = reg_watchdog != '0 && ack_stalled &&
+      ack_stall_q + 1'b1 >= WATCHDOG_COUNT_W'(reg_watchdog);
+  assign rx_expired = reg_watchdog != '0 && !rr_fsm_good_flit &&
+      rx_quiet_q + 1'b1 >= WATCHDOG_COUNT_W'(reg_watchdog);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ack_stall_q <= '0;
+      rx_quiet_q <= '0;
+      ack_expired_q <= 1'b0;
+      rx_expired_q <= 1'b0;
+    end else begin
+      if (voted_q.state != LINK_ACTIVE || !ack_stalled) begin
+        ack_stall_q <= '0;
+      end else if (ack_stall_q != '1) begin
+        ack_stall_q <= ack_stall_q + 1'b1;
+      end
+      if (voted_q.state != LINK_ACTIVE || rr_fsm_good_flit) begin
+        rx_quiet_q <= '0;
+      end else if (rx_quiet_q != '1) begin
+        rx_quiet_q <= rx_quiet_q + 1'b1;
+      end
+      ack_expired_q <= voted_q.state == LINK_ACTIVE && ack_expired;
+      rx_expired_q  <= voted_q.state == LINK_ACTIVE && rx_expired;
     end
   end
 
@@ -147,6 +190,18 @@ module ptd_link_fsm_chk
   a_active_peer_link_up :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(fsm_link_up) |-> peer_link_up_seen)
   else $error("ptd_link_fsm: ACTIVE entered without a LINK_UP request from the peer");
+
+  // watchdog
+  a_watchdog_leaves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      voted_q.state == LINK_ACTIVE && (ack_expired || rx_expired) |=> voted_q.state != LINK_ACTIVE)
+  else $error("ptd_link_fsm: ACTIVE held after a watchdog period");
+
+  a_watchdog_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fsm_reg_train_attempt && state_prev_q == 4'(LINK_ACTIVE) && voted_q.cause == CAUSE_WATCHDOG |->
+      ack_expired_q || rx_expired_q)
+  else $error("ptd_link_fsm: watchdog retrain before a watchdog period");
 
   // vote
   a_single_upset :
@@ -466,11 +521,13 @@ module ptd_link_fsm_chk
 
   c_restart_watchdog_ack :
   cover property (@(posedge clk) disable iff (!rst_n)
-      fsm_reg_train_attempt && state_prev_q != 4'(LINK_BACKOFF) && voted_q.cause == CAUSE_WATCHDOG);
+      fsm_reg_train_attempt && state_prev_q != 4'(LINK_BACKOFF) && voted_q.cause == CAUSE_WATCHDOG &&
+      ack_expired_q);
 
   c_restart_watchdog_rx :
   cover property (@(posedge clk) disable iff (!rst_n)
-      fsm_reg_train_attempt && state_prev_q != 4'(LINK_BACKOFF) && voted_q.cause == CAUSE_WATCHDOG);
+      fsm_reg_train_attempt && state_prev_q != 4'(LINK_BACKOFF) && voted_q.cause == CAUSE_WATCHDOG &&
+      rx_expired_q);
 
   c_restart_control :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -544,5 +601,9 @@ bind ptd_link_fsm ptd_link_fsm_chk u_link_fsm_chk (
     .fsm_reg_train_attempt(fsm_reg_train_attempt),
     .fsm_reg_link_failed  (fsm_reg_link_failed),
     .reg_enable           (reg_enable),
-    .rt_fsm_loss          (rt_fsm_loss)
+    .rt_fsm_loss          (rt_fsm_loss),
+    .rt_fsm_outstanding   (rt_fsm_outstanding),
+    .rt_fsm_ack_advance   (rt_fsm_ack_advance),
+    .rr_fsm_good_flit     (rr_fsm_good_flit),
+    .reg_watchdog         (reg_watchdog)
 );
