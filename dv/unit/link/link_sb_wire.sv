@@ -1,5 +1,6 @@
 module link_sb_wire #(
-    parameter int unsigned DELAY = 3
+    parameter int unsigned DELAY     = 3,
+    parameter int unsigned EXTRA_MAX = 256
 ) (
     input  logic        clk,
     input  logic        rst_n,
@@ -8,6 +9,8 @@ module link_sb_wire #(
     input  int          corrupt_msg,
     input  int          corrupt_request,
     input  int unsigned corrupt_bit,
+    // cycles added to DELAY, changed only while the wire is idle
+    input  int unsigned extra_delay,
     output logic        wire_clk,
     output logic        wire_data,
     output int          msg_count,
@@ -15,6 +18,7 @@ module link_sb_wire #(
 );
 
   logic [DELAY-1:0][1:0] delay_q = '0;
+  logic [EXTRA_MAX-1:0][1:0] extra_q = '0;
   int unsigned rises = 0;
   int unsigned low = 100;
   logic [4:0] head = '0;
@@ -53,9 +57,9 @@ module link_sb_wire #(
       if (flip && !pin_clk && low == 1) flips = flips + 1;
     end
     delay_q <= {delay_q[DELAY-2:0], {pin_clk, pin_data ^ flip}};
+    extra_q <= {extra_q[EXTRA_MAX-2:0], delay_q[DELAY-1]};
   end
 
-  assign wire_clk  = delay_q[DELAY-1][1];
-  assign wire_data = delay_q[DELAY-1][0];
+  assign {wire_clk, wire_data} = (extra_delay == 0) ? delay_q[DELAY-1] : extra_q[extra_delay-1];
 
 endmodule

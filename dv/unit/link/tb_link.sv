@@ -6,6 +6,7 @@ module tb_link;
 
   localparam int unsigned TRAIN_BUDGET = 8000;
   localparam int unsigned WIRE_DELAY = 3;
+  localparam int unsigned LATE_WIRE_DELAY = 150;
   localparam logic [PHY_LANES-1:0] ALL_LANES = '1;
 
   // cause codes of the interface specification, kept apart from the design's package
@@ -40,6 +41,8 @@ module tb_link;
   int corrupt_ab_request = -1;
   int corrupt_ba_request = -1;
   int unsigned corrupt_bit = 20;
+  int unsigned ab_extra_delay = 0;
+  int unsigned ba_extra_delay = 0;
 
   typedef struct {
     lane_tx_mode_e        fsm_lt_mode;
@@ -385,6 +388,7 @@ module tb_link;
       .corrupt_msg    (corrupt_ab_msg),
       .corrupt_request(corrupt_ab_request),
       .corrupt_bit    (corrupt_bit),
+      .extra_delay    (ab_extra_delay),
       .wire_clk       (b_sb_rx_clk),
       .wire_data      (b_sb_rx_data),
       .msg_count      (ab_msg_count),
@@ -401,6 +405,7 @@ module tb_link;
       .corrupt_msg    (corrupt_ba_msg),
       .corrupt_request(corrupt_ba_request),
       .corrupt_bit    (corrupt_bit),
+      .extra_delay    (ba_extra_delay),
       .wire_clk       (a_sb_rx_clk),
       .wire_data      (a_sb_rx_data),
       .msg_count      (ba_msg_count),
@@ -467,6 +472,15 @@ module tb_link;
   logic [3:0] retrain_cause_from_a, retrain_cause_from_b, loss_cause_from_a, loss_cause_from_b;
   logic session_prev_a, session_prev_b;
   logic failed_in_session_a, failed_in_session_b;
+  int unsigned n_late_loss_answer_a, n_late_loss_answer_b;
+  int unsigned n_late_loss_counted_a, n_late_loss_counted_b;
+  int unsigned sberr_at_late_loss_a, sberr_at_late_loss_b;
+  int unsigned n_failed_rx_counted_a, n_failed_rx_counted_b;
+  int unsigned n_failed_sberr_a, n_failed_sberr_b;
+  logic late_loss_answer_a = 1'b0;
+  logic late_loss_answer_b = 1'b0;
+  logic failed_rx_a = 1'b0;
+  logic failed_rx_b = 1'b0;
   int unsigned checks = 0;
   int unsigned errors = 0;
 
@@ -503,7 +517,28 @@ module tb_link;
     loss_cause_from_b = '0;
     failed_in_session_a = 1'b0;
     failed_in_session_b = 1'b0;
+    n_late_loss_answer_a = 0;
+    n_late_loss_answer_b = 0;
+    n_late_loss_counted_a = 0;
+    n_late_loss_counted_b = 0;
+    sberr_at_late_loss_a = 0;
+    sberr_at_late_loss_b = 0;
+    n_failed_rx_counted_a = 0;
+    n_failed_rx_counted_b = 0;
+    n_failed_sberr_a = 0;
+    n_failed_sberr_b = 0;
   endtask
+
+  // messages that the rule table of the failed state drops and counts: a crc error, a step request
+  // and an answer that is neither of the own request nor of a LOSS
+  function automatic logic failed_counts(input logic rx_valid, input sb_msg_t rx_msg,
+                                         input logic crc_error, input logic req_valid,
+                                         input sb_msg_t req_msg);
+    if (crc_error) return 1'b1;
+    if (!rx_valid) return 1'b0;
+    if (!rx_msg.answer) return !(rx_msg.mtype inside {SB_HELLO, SB_RETRAIN, SB_LOSS});
+    return !(req_valid && rx_msg.mtype == req_msg.mtype) && rx_msg.mtype != SB_LOSS;
+  endfunction
 
   initial clear_counts();
 
@@ -534,6 +569,21 @@ module tb_link;
       end
       if (a_ev_failed) failed_in_session_a = session_prev_a;
       session_prev_a = a_session;
+
+      // messages received in FAILED, the sideband error pulse follows a cycle later
+      if (failed_rx_a && a_ev_sb_error) n_failed_sberr_a++;
+      failed_rx_a = a_state == LINK_FAILED && (a_rx_valid || a_crc_error);
+      if (a_state == LINK_FAILED) begin
+        n_failed_rx_counted_a +=
+            failed_counts(a_rx_valid, a_rx_msg, a_crc_error, a_req_valid, a_req_msg);
+      end
+
+      // a LOSS answer in FAILED with no LOSS request pending answers a repeat
+      if (late_loss_answer_a && a_ev_sb_error) n_late_loss_counted_a++;
+      late_loss_answer_a = a_rx_valid && a_rx_msg.answer && a_rx_msg.mtype == SB_LOSS &&
+          a_state == LINK_FAILED && !(a_req_valid && a_req_msg.mtype == SB_LOSS);
+      if (late_loss_answer_a && n_late_loss_answer_a == 0) sberr_at_late_loss_a = n_sberr_a;
+      if (late_loss_answer_a) n_late_loss_answer_a++;
     end
   end
 
@@ -561,6 +611,21 @@ module tb_link;
       end
       if (b_ev_failed) failed_in_session_b = session_prev_b;
       session_prev_b = b_session;
+
+      // messages received in FAILED, the sideband error pulse follows a cycle later
+      if (failed_rx_b && b_ev_sb_error) n_failed_sberr_b++;
+      failed_rx_b = b_state == LINK_FAILED && (b_rx_valid || b_crc_error);
+      if (b_state == LINK_FAILED) begin
+        n_failed_rx_counted_b +=
+            failed_counts(b_rx_valid, b_rx_msg, b_crc_error, b_req_valid, b_req_msg);
+      end
+
+      // a LOSS answer in FAILED with no LOSS request pending answers a repeat
+      if (late_loss_answer_b && b_ev_sb_error) n_late_loss_counted_b++;
+      late_loss_answer_b = b_rx_valid && b_rx_msg.answer && b_rx_msg.mtype == SB_LOSS &&
+          b_state == LINK_FAILED && !(b_req_valid && b_req_msg.mtype == SB_LOSS);
+      if (late_loss_answer_b && n_late_loss_answer_b == 0) sberr_at_late_loss_b = n_sberr_b;
+      if (late_loss_answer_b) n_late_loss_answer_b++;
     end
   end
 
@@ -1061,6 +1126,64 @@ module tb_link;
     check(n_resume_a == 0 && n_resume_b == 0, "new session after FAILED");
   endtask
 
+  // Die b's messages reach die a 150 cycles late, so die a repeats its LOSS before the first answer
+  // arrives, and the answer to the repeat comes back in FAILED.
+  task automatic run_loss_answer();
+    int unsigned cycles;
+    int unsigned sberr_failed_a, sberr_failed_b;
+    ba_extra_delay = LATE_WIRE_DELAY;
+    train_from_reset("loss_answer");
+    wait_a(1000);
+    clear_counts();
+    mask_b = ALL_LANES & ~18'h00111;
+    pulse_retrain_a();
+    cycles = 0;
+    while (!(a_failed && b_failed) && cycles < 40000) begin
+      @(posedge clk_a);
+      cycles++;
+    end
+    wait_a(4);
+    $display("loss_answer: both FAILED after %0d cycles", cycles);
+    check(a_failed && b_failed, "both dies FAILED");
+    @(negedge clk_a);
+    sberr_failed_a = n_sberr_a;
+    sberr_failed_b = n_sberr_b;
+    n_failed_rx_counted_a = 0;
+    n_failed_rx_counted_b = 0;
+    n_failed_sberr_a = 0;
+    n_failed_sberr_b = 0;
+    wait_a(3000);
+    $display("loss_answer: LOSS requests a %0d b %0d, late LOSS answers a %0d b %0d",
+             n_loss_from_a, n_loss_from_b, n_late_loss_answer_a, n_late_loss_answer_b);
+    check(a_failed && b_failed, "FAILED holds");
+    check(!a_req_valid && !b_req_valid, "the LOSS requests were answered");
+    check(
+        (failed_in_session_a && n_loss_from_a >= 2) || (failed_in_session_b && n_loss_from_b >= 2),
+        "a die that failed in its session repeated its LOSS");
+    $display("loss_answer: sideband errors in FAILED a %0d b %0d, of messages a %0d b %0d",
+             n_sberr_a - sberr_failed_a, n_sberr_b - sberr_failed_b, n_failed_rx_counted_a,
+             n_failed_rx_counted_b);
+    check(n_late_loss_answer_a + n_late_loss_answer_b != 0, "a late LOSS answer arrived in FAILED");
+    check(n_late_loss_counted_a == 0 && n_late_loss_counted_b == 0,
+          "no late LOSS answer counted as a sideband error");
+    check(
+        (n_late_loss_answer_a == 0 || n_sberr_a == sberr_at_late_loss_a) &&
+            (n_late_loss_answer_b == 0 || n_sberr_b == sberr_at_late_loss_b),
+        "the sideband error count holds from the late LOSS answer on");
+    check(n_failed_sberr_a == n_failed_rx_counted_a && n_failed_sberr_b == n_failed_rx_counted_b,
+          "in FAILED exactly the messages of the rule table counted as sideband errors");
+    check(
+        n_sberr_a - sberr_failed_a == n_failed_rx_counted_a &&
+            n_sberr_b - sberr_failed_b == n_failed_rx_counted_b,
+        "no other sideband error counted in FAILED");
+
+    clear_counts();
+    mask_b = ALL_LANES;
+    pulse_retrain_a();
+    wait_both_active(2 * TRAIN_BUDGET, cycles);
+    check(a_link_up && b_link_up, "FAILED left by the retrain bit with the long wire");
+  endtask
+
   task automatic run_sberr();
     int unsigned cycles;
     corrupt_ab_msg = 1;
@@ -1282,6 +1405,7 @@ module tb_link;
       "sb_upset": run_sb_upset();
       "sb_voted": run_sb_voted();
       "disable": run_disable();
+      "loss_answer": run_loss_answer();
       default: check(0, "unknown scenario");
     endcase
     wait_a(10);
