@@ -198,9 +198,9 @@ module ptd_link_fsm_chk
   else $error("ptd_link_fsm: ACTIVE held after a watchdog period");
 
   a_watchdog_cause :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fsm_reg_train_attempt && state_prev_q == 4'(LINK_ACTIVE) && voted_q.cause == CAUSE_WATCHDOG |->
-      ack_expired_q || rx_expired_q)
+  assert property (@(posedge clk) disable iff (!rst_n) fsm_reg_train_attempt && $past(
+      voted_q.state
+  ) == LINK_ACTIVE && voted_q.cause == CAUSE_WATCHDOG |-> ack_expired_q || rx_expired_q)
   else $error("ptd_link_fsm: watchdog retrain before a watchdog period");
 
   // vote
