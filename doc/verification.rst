@@ -62,6 +62,8 @@ Features and tests
      - ``lane_rx_prbs_stuck``, ``lane_rx_lead_retrain``
    * - training, timeouts, attempts, failed state
      - ``link_train``, ``link_fail``
+   * - a repeated LOSS in the failed state and its late answer, not counted as a sideband error
+     - ``link_loss_answer``
    * - watchdog on stalled acknowledges and on missing good flits, retrain with resume
      - ``link_watchdog``, ``retry_resume``
    * - peer reset seen as a HELLO in the active state

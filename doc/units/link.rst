@@ -524,14 +524,21 @@ overflows, and that the receive strobes are single and exclusive.
 * a HELLO without a session, received while a session is held, cuts it in the
   next cycle,
 * ACTIVE is entered only after the peer's LINK_UP request arrived in the
-  current attempt.
+  current attempt,
+* ACTIVE is left in the cycle after the checker's own acknowledge or receive
+  timer reaches ``reg_watchdog``, and a retrain out of ACTIVE with cause 1
+  needs one of those timers expired.
+
+The checker keeps both watchdog timers itself, from the watchdog rules, apart
+from the design's own timers.
 
 Verification
 ------------
 
 The unit testbench ``tb_link`` places two dies, each with an engine and a
 state machine, with crossed sideband wires of three cycles of delay and a
-3 ns clock phase between the dies. A lane model per die changes the transmit
+3 ns clock phase between the dies. A test can hold one die's messages longer on
+the wire. A lane model per die changes the transmit
 mode on a four-cycle flit boundary, ends the lane test 530 cycles after the
 peer starts PRBS, deskews 40 cycles after receiver and peer transmitter are
 both in LINK and then delivers a good flit every fourth cycle. A second,
@@ -579,6 +586,13 @@ arrived in LANE_REPORT or DESKEW of the same training.
        from exactly the dies that entered FAILED in their session, answered,
        then FAILED left by ``reg_retrain`` and the peer's HELLO
      - FAILED after about 17,500 cycles
+   * - ``link_loss_answer``
+     - die B's messages held 150 cycles longer on the wire and 15 good lanes,
+       so die A repeats LOSS in FAILED and its late answer arrives there. The
+       late answer raises no ``sb_error`` and no count, and every sideband
+       error counted in FAILED matches a message that the rules of the failed
+       state count
+     - two LOSS sent by die A, one late answer, two counted errors
    * - ``link_sberr``
      - one bit flipped in a message in each direction, each counted once,
        training done in the first attempt
