@@ -2,10 +2,11 @@
 # usage: eqcheck_units.sh TOP FILE_LIST NETLIST STAGES_DIR OUT_DIR UNIT..
 # Proves a netlist synthesized with the units kept whole equal to the RTL of TOP with eqcheck, unit by unit:
 # every module of the netlist that stands for a unit against the RTL of that unit with the parameters of its
-# places, then the top with every unit as a black box on both sides. STAGES_DIR holds gatesyn's inner stages
-# for the hints, or - for none: eqcheck reads no stage of the whole design into a job of one unit. Only exit 0
-# of eqcheck passes, and every job is run even after one fails. EQCHECK_JOBS names the jobs to run (unit_NAME
-# or top), all by default.
+# places, then the top with every unit as a black box on both sides. A unit kept inside another unit is a
+# black box in the job of its parent, on both sides, and gets a job of its own with the parameters that the
+# parent gives it. STAGES_DIR holds gatesyn's inner stages for the hints, or - for none: eqcheck reads no
+# stage of the whole design into a job of one unit. Only exit 0 of eqcheck passes, and every job is run even
+# after one fails. EQCHECK_JOBS names the jobs to run (unit_NAME or top), all by default.
 set -u
 top=$1
 file_list=$2
@@ -49,16 +50,19 @@ if ! gatesyn ref --top "$top" "${lib_args[@]}" --blackbox "$units" --boxes-by-pa
   exit 1
 fi
 
-# the netlist cut into the top with boxes and one file per unit module, and the parameters of each
-if ! python3 - "$netlist" "$top" "$out" "$units" <<'PY'; then
+# the netlist cut into the top with boxes and one folder per unit module, each with the reference of its unit
+# (the units below it as boxes, named by their parameters), its module with the same boxes, and its parameters
+if ! python3 - "$netlist" "$top" "$out" "$file_list" "$units" "${lib_args[@]}" <<'PY' >"$out/cut.log"; then
 import re
+import subprocess
 import sys
 from pathlib import Path
 
-netlist, top, out, units = Path(sys.argv[1]), sys.argv[2], Path(sys.argv[3]), sys.argv[4].split()
+netlist, top, out, file_list = Path(sys.argv[1]), sys.argv[2], Path(sys.argv[3]), sys.argv[4]
+units, lib_args = sys.argv[5].split(), sys.argv[6:]
 instance_line = re.compile(r"^\s*(\\?[A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$\[\]]*)\s*\(")
 
-modules, order, name, body = {}, [], None, []
+modules, name, body = {}, None, []
 for line in netlist.read_text().splitlines(keepends=True):
     if name is None:
         found = re.match(r"^module\s+\\?([\w$]+)", line)
@@ -68,7 +72,6 @@ for line in netlist.read_text().splitlines(keepends=True):
     body.append(line)
     if line.startswith("endmodule"):
         modules[name] = "".join(body)
-        order.append(name)
         name = None
 if top not in modules:
     sys.exit(f"FAIL no module {top} in {netlist}")
@@ -90,66 +93,133 @@ def instances(text):
 
 def below(module, seen):
     for child, _ in instances(modules[module]):
-        if child not in seen:
+        if child not in seen and base_of(child) is None:
             seen.add(child)
             below(child, seen)
     return seen
 
 
-# boxes of the reference by instance, and the parameters of each box
-reference = (out / "top" / "in" / "ref.v").read_text()
-boxes_text = (out / "top" / "in" / "ref.v.boxes").read_text()
-params = {}
-for box, base, values in re.findall(r"^// ([\w$]+): ([\w$]+) #\((.*)\)\s*$", boxes_text, re.M):
-    params[box] = re.findall(r"\.(\w+)\(([^()]*)\)", values)
-box_names = set(re.findall(r"^module\s+([\w$]+)", boxes_text, re.M))
-box_of_instance = {}
-for line in reference.splitlines():
-    found = instance_line.match(line)
-    if found and found.group(1) in box_names:
-        box_of_instance[found.group(2).lstrip("\\").rstrip()] = found.group(1)
-
 failures = []
-variants = {}
-top_text = modules[top]
-for module, instance in instances(modules[top]):
-    base = base_of(module)
-    if base is None:
-        failures.append(f"FAIL top {top} places {module} ({instance}), which is no unit")
-        continue
-    box = box_of_instance.get(instance)
-    if box is None:
-        failures.append(f"FAIL unit {module} placed as {instance}, which the reference lacks")
-        continue
-    if variants.setdefault(module, (base, box))[1] != box:
-        failures.append(f"FAIL unit {module} stands for {variants[module][1]} and {box}")
-    top_text = re.sub(rf"^(\s*)\\?{re.escape(module)}(\s+\\?{re.escape(instance)}\s)", rf"\g<1>{box}\g<2>",
-                      top_text, count=1, flags=re.M)
-placed = set(box_of_instance) - {instance for _, instance in instances(modules[top])}
-for instance in sorted(placed):
-    failures.append(f"FAIL unit instance {instance} of the reference is not placed by the netlist")
+unwritten = []
 
+
+# the boxes of a reference by instance, and the parameters of each box
+def read_boxes(folder):
+    reference = (folder / "in" / "ref.v").read_text()
+    boxes_file = folder / "in" / "ref.v.boxes"
+    boxes_text = boxes_file.read_text() if boxes_file.exists() else ""
+    params = {}
+    for box, base, values in re.findall(r"^// ([\w$]+): ([\w$]+) #\((.*)\)\s*$", boxes_text, re.M):
+        params[box] = tuple(re.findall(r"\.(\w+)\(([^()]*)\)", values))
+    box_names = set(re.findall(r"^module\s+([\w$]+)", boxes_text, re.M))
+    box_of_instance = {}
+    for line in reference.splitlines():
+        found = instance_line.match(line)
+        if found and found.group(1) in box_names:
+            box_of_instance[found.group(2).lstrip("\\").rstrip()] = found.group(1)
+    return box_of_instance, params
+
+
+# The kept units that a module places become the boxes of its reference, named by instance. Returns the text
+# with those boxes and every unit module placed, with the base and parameters of its place.
+def cut(module, folder, where):
+    box_of_instance, params = read_boxes(folder)
+    text = modules[module]
+    children = {}
+    placed = []
+    for child, instance in instances(modules[module]):
+        base = base_of(child)
+        if base is None:
+            if module == top:
+                failures.append(f"FAIL top {top} places {child} ({instance}), which is no unit")
+            continue
+        placed.append(instance)
+        box = box_of_instance.get(instance)
+        if box is None:
+            failures.append(f"FAIL unit {child} placed as {instance} in {where}, which the reference lacks")
+            continue
+        if not re.fullmatch(rf"{re.escape(base)}(__\w+)?", box):
+            failures.append(f"FAIL unit {child} placed as {instance} in {where} is the box {box}")
+            continue
+        children.setdefault(child, []).append((base, params.get(box, ()), box))
+        text = re.sub(rf"^(\s*)\\?{re.escape(child)}(\s+\\?{re.escape(instance)}\s)", rf"\g<1>{box}\g<2>",
+                      text, count=1, flags=re.M)
+    for instance in sorted(set(box_of_instance) - set(placed)):
+        failures.append(f"FAIL unit instance {instance} of the reference of {where} is not placed by the netlist")
+    return text, children
+
+
+# the reference of one unit with its parameters, the other units as boxes
+def reference(module, base, values):
+    folder = out / f"unit_{module}"
+    (folder / "in").mkdir(parents=True)
+    command = ["gatesyn", "ref", "--top", base]
+    for key, value in values:
+        command += ["-G", f"{key}={value}"]
+    command += lib_args + ["--blackbox", " ".join(unit for unit in units if unit != base), "--boxes-by-parameters",
+                           "-D", "PTD_SRAM_MACROS", "-f", file_list, "-o", str(folder / "in" / "ref.v"),
+                           "--findings", str(folder / "findings.txt")]
+    with open(folder / "ref.log", "w") as log:
+        written = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT).returncode == 0
+    if not written:
+        log_lines = (folder / "ref.log").read_text().splitlines()
+        print("\n".join(log_lines[-20:]), file=sys.stderr)
+        shown = " ".join(f"{key}={value}" for key, value in values) or "at its defaults"
+        unwritten.append(f"FAIL unit_{module}: reference of {base} {shown} not written")
+    return folder, written
+
+
+top_text, pending = cut(top, out / "top", f"top {top}")
 (out / "top" / "in" / "netlist.v").write_text(top_text)
+
+# every unit module once, from the top down, each with the one set of parameters of all its places
+variants = {}
 rows = []
-for module, (base, box) in sorted(variants.items()):
-    folder = out / f"unit_{module}" / "in"
-    folder.mkdir(parents=True)
-    parts = [module] + sorted(below(module, set()))
-    (folder / "netlist.v").write_text("".join(modules[part] for part in parts))
-    values = " ".join(f"{key}={value}" for key, value in params.get(box, []))
-    rows.append(f"{module}\t{base}\t{values}\n")
-(out / "units.tsv").write_text("".join(rows))
-for failure in failures:
+while pending:
+    module, places = pending.popitem()
+    base, values, box = places[0]
+    first = variants.setdefault(module, (base, values))
+    if any((other_base, other_values) != first for other_base, other_values, _ in places):
+        failures.append(f"FAIL unit {module} stands for several sets of parameters")
+    if (out / f"unit_{module}").exists():
+        continue
+    folder, written = reference(module, base, values)
+    if not written:
+        continue
+    text, children = cut(module, folder, f"unit {module}")
+    inner = sorted(below(module, set()))
+    for part in inner:
+        for child, instance in instances(modules[part]):
+            if base_of(child) is not None:
+                failures.append(f"FAIL unit {child} placed as {instance} in {part}, which is no unit")
+    parts = [text] + [modules[part] for part in inner]
+    (folder / "in" / "netlist.v").write_text("".join(parts))
+    for child, child_places in children.items():
+        pending.setdefault(child, []).extend(child_places)
+    boxes = 1 if children else 0
+    shown = " ".join(f"{key}={value}" for key, value in values)
+    rows.append(f"{module}\t{base}\t{boxes}\t{shown}\n")
+(out / "units.tsv").write_text("".join(sorted(rows)))
+for failure in unwritten + failures:
     print(failure)
 sys.exit(1 if failures else 0)
 PY
+  tee -a "$summary" <"$out/cut.log"
   tee -a "$summary" <<<"FAIL the netlist does not match the units of the reference"
   exit 1
 fi
+tee -a "$summary" <"$out/cut.log"
 
 # one eqcheck job: FOLDER DESIGN1_TOP DESIGN2_TOP BUDGET BOXES [RESET], its verdict in $verdict and $rc
+# The netlist has to agree with every value of an x of the reference, unless the findings of the reference
+# name a value that the language leaves open (a read past an end, an x, an undriven net, a broken case), which
+# may then take any value, as in the netlist.
 write_job() {
   local folder=$1 golden_top=$2 candidate_top=$3 budget=$4 boxes=$5 reset=$6 suffix=$7
+  golden_x=free
+  if grep -qE '^(x|undriven|full_case|parallel_case) ' "$folder/findings.txt"; then
+    golden_x=dont_care
+  fi
   {
     echo "input_paths:"
     if [ "$boxes" = 1 ]; then
@@ -163,9 +233,12 @@ write_job() {
     echo "verilog_design2_top: '$candidate_top'"
     echo "liberty_files: [$(cd "$folder" && ls in/lib/*.lib | sed "s/.*/'&'/" | paste -sd, | sed 's/,/, /g')]"
     echo "mode: replace"
-    echo "golden_x: free"
+    echo "golden_x: $golden_x"
     echo "coarse_cells: true"
-    echo "clock: ['clk']"
+    # a unit of logic alone, such as a code or CRC, has no clock
+    if grep -qE '^\s*input\s+clk;' "$folder/in/ref.v"; then
+      echo "clock: ['clk']"
+    fi
     if [ -n "$reset" ]; then
       echo "reset: {$reset}"
       echo "reset_cycles: 2"
@@ -205,6 +278,7 @@ run_job() {
   start=$(date +%s)
   run_eqcheck "$folder" ""
   line="$name: $verdict (exit $rc), $(($(date +%s) - start)) s of a $budget s budget"
+  [ "$golden_x" = free ] || line="$line, x of the reference as don't care"
   if [ $rc -eq 2 ]; then
     width=$(sed -nE 's/^\s*input\s+(\[([0-9]+):0\]\s+)?rst_n;.*/\2/p' "$folder/in/ref.v" | head -n 1)
     if grep -qE '^\s*input\s+(\[[0-9]+:0\]\s+)?rst_n;' "$folder/in/ref.v"; then
@@ -232,22 +306,12 @@ wanted() {
   [ -z "${EQCHECK_JOBS:-}" ] || [[ " $EQCHECK_JOBS " == *" $1 "* ]]
 }
 
-# every unit module against the RTL of its unit
-while IFS=$'\t' read -r module base values; do
+# every unit module against the RTL of its unit, the units below it as boxes
+while IFS=$'\t' read -r module base boxes values; do
   folder=$out/unit_$module
   wanted "unit_$module" || continue
-  parameters=()
-  for value in $values; do
-    parameters+=(-G "$value")
-  done
-  if ! gatesyn ref --top "$base" "${parameters[@]}" "${lib_args[@]}" -D PTD_SRAM_MACROS -f "$file_list" \
-      -o "$folder/in/ref.v" --findings "$folder/findings.txt" >"$folder/ref.log" 2>&1; then
-    tail -n 20 "$folder/ref.log"
-    echo "FAIL unit_$module: reference of $base ${values:-at its defaults} not written" | tee -a "$summary"
-    continue
-  fi
   echo "unit_$module: $base ${values:-at its defaults}" >"$folder/unit.txt"
-  run_job "$folder" "$base" "$module" "$unit_budget" 0
+  run_job "$folder" "$base" "$module" "$unit_budget" "$boxes"
 done <"$out/units.tsv"
 
 # the wiring of the top, every unit a box
