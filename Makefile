@@ -50,10 +50,13 @@ synth:
 $(addprefix synth-,$(BUILDS)): synth-%:
 	$(call SYNTH_CMD,ptd_top_$*,rtl/ptd_$*.f,$(BUILD)/synth/$*)
 
-# units of the equivalence check: every module that a top or ptd_link_core places
+# units of the equivalence check: every module that a top or ptd_link_core places, and the submodules that
+# split the retry transmitter, the receive buffer and the AXI4 subordinate into jobs that finish
 EQ_UNITS := ptd_reset_sync ptd_lane_tx ptd_lane_rx ptd_sb_engine ptd_link_fsm ptd_retry_tx ptd_retry_rx \
-  ptd_tx_arbiter ptd_flit_packer ptd_flit_unpacker ptd_rx_vc_buffer ptd_regs ptd_axis_tx ptd_axis_rx
-EQ_UNITS_ms := $(EQ_UNITS) ptd_axi_sub ptd_axi_mgr
+  ptd_tx_arbiter ptd_flit_packer ptd_flit_unpacker ptd_rx_vc_buffer ptd_regs ptd_axis_tx ptd_axis_rx \
+  ptd_replay_buffer ptd_scrubber ptd_crc32 ptd_secded_enc ptd_secded_dec ptd_secded_fix ptd_ram_1p ptd_ram_2p
+EQ_UNITS_ms := $(EQ_UNITS) ptd_axi_sub ptd_axi_mgr ptd_axi_sub_req ptd_axi_sub_rsp ptd_axi_sub_stage \
+  ptd_axi_sub_queue ptd_axi_sub_tracker
 EQ_UNITS_s4 := $(EQ_UNITS)
 
 # synthesis with the units kept whole, for the equivalence check alone
