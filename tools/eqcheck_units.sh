@@ -18,8 +18,8 @@ units="$*"
 : "${PDK_ROOT:?PDK_ROOT must name the folder that holds ihp-sg13g2}"
 kit=$PDK_ROOT/ihp-sg13g2/libs.ref
 std_lib=$kit/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
-unit_budget=${EQCHECK_UNIT_BUDGET_S:-1800}
-top_budget=${EQCHECK_TOP_BUDGET_S:-1800}
+unit_budget=${EQCHECK_UNIT_BUDGET_S:-300}
+top_budget=${EQCHECK_TOP_BUDGET_S:-300}
 threads=${EQCHECK_THREADS:-2}
 
 [ -f "$netlist" ] || { echo "FAIL no netlist at $netlist"; exit 1; }
