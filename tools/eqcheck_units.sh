@@ -210,16 +210,9 @@ PY
 fi
 tee -a "$summary" <"$out/cut.log"
 
-# one eqcheck job: FOLDER DESIGN1_TOP DESIGN2_TOP BUDGET BOXES [RESET], its verdict in $verdict and $rc
-# The netlist has to agree with every value of an x of the reference, unless the findings of the reference
-# name a value that the language leaves open (a read past an end, an x, an undriven net, a broken case), which
-# may then take any value, as in the netlist.
+# one eqcheck job: FOLDER DESIGN1_TOP DESIGN2_TOP BUDGET BOXES RESET SUFFIX, with $golden_x
 write_job() {
   local folder=$1 golden_top=$2 candidate_top=$3 budget=$4 boxes=$5 reset=$6 suffix=$7
-  golden_x=free
-  if grep -qE '^(x|undriven|full_case|parallel_case) ' "$folder/findings.txt"; then
-    golden_x=dont_care
-  fi
   {
     echo "input_paths:"
     if [ "$boxes" = 1 ]; then
@@ -265,20 +258,31 @@ run_eqcheck() {
   esac
 }
 
-# A job that ends undecided is run once more from the reset (every bit of rst_n low for two clocks), which
+# The netlist first has to agree with every value of an x of the reference. A job that fails so, where the
+# findings of the reference name a value that the language leaves open (a read past an end, an x, an undriven
+# net, a broken case), is run once more with such values free to be any value, as synthesis takes them. A job
+# that still ends undecided is run once more from the reset (every bit of rst_n low for two clocks), which
 # claims less: the two sides agree from the end of a reset on, not from any power-up.
 run_job() {
   local folder=$1 golden_top=$2 candidate_top=$3 budget=$4 boxes=$5
-  local name start line reset width
+  local name start line reset width last=""
   name=$(basename "$folder")
   mkdir -p "$folder/in/lib"
   cp "$std_lib" "${macro_libs[@]}" "$folder/in/lib/"
   [ "$stages" = - ] || cp -r "$stages" "$folder/in/stages"
+  golden_x=free
   write_job "$folder" "$golden_top" "$candidate_top" "$budget" "$boxes" "" ""
   start=$(date +%s)
   run_eqcheck "$folder" ""
   line="$name: $verdict (exit $rc), $(($(date +%s) - start)) s of a $budget s budget"
-  [ "$golden_x" = free ] || line="$line, x of the reference as don't care"
+  if [ $rc -ne 0 ] && grep -qE '^(x|undriven|full_case|parallel_case) ' "$folder/findings.txt"; then
+    golden_x=dont_care
+    write_job "$folder" "$golden_top" "$candidate_top" "$budget" "$boxes" "" _dont_care
+    start=$(date +%s)
+    run_eqcheck "$folder" _dont_care
+    last=_dont_care
+    line="$line; x of the reference as don't care: $verdict (exit $rc), $(($(date +%s) - start)) s"
+  fi
   if [ $rc -eq 2 ]; then
     width=$(sed -nE 's/^\s*input\s+(\[([0-9]+):0\]\s+)?rst_n;.*/\2/p' "$folder/in/ref.v" | head -n 1)
     if grep -qE '^\s*input\s+(\[[0-9]+:0\]\s+)?rst_n;' "$folder/in/ref.v"; then
@@ -290,13 +294,14 @@ run_job() {
       write_job "$folder" "$golden_top" "$candidate_top" "$budget" "$boxes" "$reset" _reset
       start=$(date +%s)
       run_eqcheck "$folder" _reset
-      line="$line; from reset: $verdict (exit $rc), $(($(date +%s) - start)) s of a $budget s budget"
+      line="$line; from reset: $verdict (exit $rc), $(($(date +%s) - start)) s"
+      last=_reset
     fi
   fi
   if [ $rc -eq 0 ]; then
     echo "PASS $line" | tee -a "$summary"
   else
-    tail -n 8 "$folder/run.log"
+    tail -n 8 "$folder/run$last.log"
     echo "FAIL $line" | tee -a "$summary"
   fi
 }
