@@ -20,6 +20,7 @@ module tb_stream;
   localparam int unsigned HALF_W = QWORDS_PER_BEAT * CODE_W / 2;
   localparam int unsigned RX_PAYLOAD_W = BEAT_CODE_W + $bits(rx_tag_code_t);
   localparam int unsigned PAYLOAD_MIN_HITS = 20;
+  localparam int unsigned ERROR_LIMIT = 10;
 
   typedef struct {
     logic [BEAT_W-1:0]     data;
@@ -305,6 +306,12 @@ module tb_stream;
   task automatic fail(string text);
     errors++;
     $error("%s", text);
+
+    // stop early, a broken bridge would otherwise log every beat until the watchdog
+    if (errors >= ERROR_LIMIT) begin
+      $display("TEST FAILED");
+      $fatal(1, "%0d errors, stopped", errors);
+    end
   endtask
 
   // queue one packet with its expected output
