@@ -1090,6 +1090,96 @@ start state tests from a random state. ``top_start_x_s4`` and ``top_start_random
 Verilator, because its build of their testbench did not finish on the shared machine in the time that was
 available.
 
+Planted faults
+--------------
+
+The planted faults of ``mutants/table.tsv`` measure whether the unit tests see a fault in the lines they are
+meant to cover. Each row names a design line, its text, a changed text and the unit test of the line's unit.
+``make mutants`` copies the repository once per row, writes the changed text over the line, and runs the test
+in the simulator of record. A row is killed when its test fails, including through its cycle watchdog. A build
+error, a wall-clock time-out or a line that no longer holds the row's text is no kill and fails the target.
+A surviving row must be killed by a stronger test, proved equal to the design at the ports of its module
+(``make mutants-equiv``) or waived with a written reason. The draws that made the table, and the rows retired
+from it, are recorded in the README of the mutant folder.
+
+The stream unit testbench ends the run at its tenth error, with ``$fatal``, so a mutant that breaks the
+stream bridge fails within a few hundred cycles. The messages of the bound checkers are not counted toward
+that limit.
+
+Every row was run on the design as of commit 2d09c3a, one row at a time. Every line still held the text of
+its row, so no row was retired. The unit tests themselves pass on that design.
+
+.. list-table:: Planted faults per unit test (``make mutants``, ``make mutants-equiv``)
+   :header-rows: 1
+
+   * - unit test
+     - rows
+     - killed
+     - proved equivalent
+     - waived
+   * - ``axi_bridges``
+     - 18
+     - 17
+     - 1 (M15)
+     - 0
+   * - ``axi_sub_payload``
+     - 1
+     - 1
+     - 0
+     - 0
+   * - ``crc32``, ``secded``, ``fifo``, ``regs``, ``reset_sync``, ``retry_ecc``, ``retry_scrub``
+     - 2 each
+     - 2 each
+     - 0
+     - 0
+   * - ``flit``
+     - 8
+     - 6
+     - 1 (M88)
+     - 1 (M64)
+   * - ``flit_buffer``
+     - 3
+     - 3
+     - 0
+     - 0
+   * - ``lane_rx_two_bad``
+     - 15
+     - 15
+     - 0
+     - 0
+   * - ``link_sberr``
+     - 4
+     - 3
+     - 1 (M21)
+     - 0
+   * - ``link_watchdog``
+     - 10
+     - 10
+     - 0
+     - 0
+   * - ``retry_errors``
+     - 4
+     - 4
+     - 0
+     - 0
+   * - ``stream``
+     - 4
+     - 4
+     - 0
+     - 0
+   * - all
+     - 81
+     - 77
+     - 3
+     - 1
+
+The three survivors that are proved equal keep the ports of their modules unchanged. In M15 a count equal to
+the segment length is clipped to that length either way. In M21 the changed signal only feeds the bound
+checker of ``ptd_sb_engine``. In M88 a remainder equal to the deficit floor is loaded as the floor either way.
+M64 changes the reset value of the credit report's copy of link-up, which is never read, because the link
+state machine holds link-up low through the whole training after a reset (reason in ``mutants/waived.tsv``).
+The three proofs took 4.5 minutes together.
+
 Formal proofs
 -------------
 
