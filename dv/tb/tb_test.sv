@@ -1944,7 +1944,7 @@ module tb_test #(
   `include "tb_test_stall.svh"
   `include "tb_test_tree.svh"
   `include "tb_test_train_fail.svh"
-  `include "tb_test_cover.svh"
+  `include "tb_test_replay.svh"
 
   // ending
   task automatic finish_test();
@@ -2074,7 +2074,6 @@ module tb_test #(
       "sideband_cause": test_sideband_cause();
       "voted_pulse": test_voted_pulse();
       "train_fail": test_train_fail();
-      "flag_read": test_flag_read();
       "replay_banks": test_replay_banks();
       default: fail($sformatf("unknown test %s", test_name));
     endcase

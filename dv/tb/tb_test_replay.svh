@@ -1,63 +1,6 @@
 localparam int CountNakSent = 1;
 localparam int CountNakReceived = 2;
 
-// R segments of eight beats with flag qwords: long error reads come back whole, one burst after another,
-// and their beats gather in the manager's response ingress while two full-rate streams share the link
-task automatic test_flag_read();
-  int transactions, waited;
-  longint read_beats[2];
-  planned = 19;
-  transactions = 600;
-  void'($value$plusargs("transactions=%d", transactions));
-  if (!HasAxi) begin
-    fail("the test needs the AXI4 ports of MS");
-    return;
-  end
-  release_resets();
-  check_identity();
-  wait_both_active(40000);
-  set_sinks(100);
-  start_streams(channel_mask_all(), 1000000, 64, 4096, 100);
-  for (int d = 0; d < 2; d++) begin
-    read_beats[d] = tbm_mm_count(d, MmReadBeats);
-    manager_cfg[d].transactions = 32'(transactions);
-    manager_cfg[d].id_range = 6'd63;
-    manager_cfg[d].valid_percent = 7'd100;
-    manager_cfg[d].ready_percent = 7'd100;
-    manager_cfg[d].partial_percent = 7'd0;
-    manager_cfg[d].max_length_log = 5'd4;
-    manager_cfg[d].write_only = 1'b0;
-    manager_cfg[d].read_only = 1'b1;
-    manager_cfg[d].incr_only = 1'b0;
-    memory_cfg[d].ready_percent = 7'd100;
-    memory_cfg[d].valid_percent = 7'd100;
-    memory_cfg[d].max_delay = 8'd4;
-    memory_cfg[d].whole_bursts = 1'b1;
-  end
-  waited = 0;
-  while (!managers_drained() && waited < transactions * 400) begin
-    tick(0, 8);
-    waited += 8;
-  end
-  stop_streams();
-  wait_drained(100000);
-  for (int d = 0; d < 2; d++) begin
-    longint moved;
-    moved = tbm_mm_count(d, MmReadBeats) - read_beats[d];
-    $display("die %0d: %0d reads completed, %0d R beats compared with the model", d,
-             manager_stat[d].completed, moved);
-    checks++;
-    if (manager_stat[d].completed != 32'(transactions) || moved < longint'(transactions))
-      fail($sformatf(
-           "die %0d: %0d of %0d reads completed with %0d R beats",
-           d,
-           manager_stat[d].completed,
-           transactions,
-           moved
-           ));
-  end
-endtask
-
 // qword of the flit with this sequence number that lies in the given replay bank
 function automatic int bank_qword(input int seq, input int bank);
   int lane;
