@@ -91,7 +91,8 @@ Features and tests
    * - NAK arriving mid-replay, lost NAK
      - ``retry_midreplay``, ``top_nak_wrap_*``
    * - upset in the very word being replayed, single and double
-     - ``retry_ecc``, ``top_replay_upset_*`` (single), ``top_replay_double_*`` (double, a predicted loss)
+     - ``retry_ecc``, ``top_replay_upset_*`` (single), ``top_replay_double_*`` (double, a predicted loss),
+       ``top_replay_banks_*`` (single and double in each bank)
    * - single upsets in live and idle replay slots, double upsets in acknowledged and idle slots, a poisoned
        slot written again and replayed
      - ``top_replay_upset_*``

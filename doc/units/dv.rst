@@ -376,6 +376,11 @@ sources valid 80%, and on MS reads and writes with IDs 0 to 63 and 32 of each ou
      - the same timing with a double upset: the flit must go out with its CRC inverted, both dies must set the
        loss bit, raise the interrupt and count the loss, a new session must start at sequence 0, and the model
        predicts every error; once from each die
+   * - ``top_replay_banks``
+     - with the scrubber walk stopped, a flit corrupted on the wire and, when its NAK reaches the sender, a single
+       and then a double upset in its word of each of the four replay banks, on each die. Every counter named
+       for a single error must step by exactly one on its die and no other may move, and each double must cut
+       the session as in ``top_replay_double``
    * - ``top_tmr``
      - one copy of the link state machine upset at random cycles in every step of the first training and of a
        retrain, and in the active state; one copy of the retry window upset 40 times under bit errors; each
