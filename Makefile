@@ -68,7 +68,9 @@ $(addprefix pnr-,$(BUILDS)): pnr-%:
 	$(call PNR_CMD,syn/config_$*.mk,$(BUILD)/pnr/$*)
 	python3 scripts/pnr_report.py $(BUILD)/pnr/$*
 
-drc: $(addprefix drc-,$(BUILDS))
+# every build also after one fails, one after the other, since each takes the whole machine
+drc:
+	@status=0; for b in $(BUILDS); do $(MAKE) --no-print-directory drc-$$b || status=1; done; exit $$status
 
 $(addprefix drc-,$(BUILDS)): drc-%:
 	bash scripts/drc.sh $(BUILD)/pnr/$*/results/6_final.gds ptd_top_$* $(BUILD)/drc/$*
