@@ -3,7 +3,7 @@
 # DRC_CORES (6) sets the parts that run at once, DRC_PARTS (DRC_CORES) how many parts the tables are dealt to,
 # DRC_MEM_GB (22) the memory that the running parts may hold together, DRC_PART_MEM_GB (6) the free memory a
 # part needs before it starts, DRC_TIME_LIMIT_S (0, none) the wall time after which a part is stopped, and
-# DRC_RUN_MODE (deep) the deck's run mode, and DRC_PREPARE=0 hands the layout to the deck as it is
+# DRC_RUN_MODE (deep) the deck's run mode
 set -u
 gds=$(realpath "$1")
 top=$2
@@ -20,12 +20,13 @@ mkdir -p "$out"
 # The flow draws the block's pins on the pin datatype (2) and on the drawing datatype (0) of each metal, so
 # no shape is added. The deck's Pin rules flag a pin shape without drawing below it.
 
-# The deck's hierarchical mode spends its time on the millions of via and fill cells that the top places
-# one by one. The vias are flattened into the top and each run of abutting fill cells becomes one cell, which
-# leaves every shape where it was and cut the deck's time to about half on a sample of the layout.
+# DRC_PREPARE=1 flattens the router's vias into the top and puts each run of abutting fill cells into one
+# cell, which leaves every shape where it was and takes the top from millions of instances to a few hundred
+# thousand. The deck then read its layers faster on a sample of the layout, but its rules took about as long,
+# so it is off by default. Markers inside a fill run count once for each distinct run.
 export DRC_START_S=$(date +%s)
 checked=$gds
-if [ "${DRC_PREPARE:-1}" = 1 ]; then
+if [ "${DRC_PREPARE:-0}" = 1 ]; then
   checked=$out/$top.gds
   if ! /usr/bin/time -f "prepare_time %e %M" -o "$out/prepare_time.txt" \
       python3 - "$gds" "$top" "$checked" >"$out/prepare.log" 2>&1 <<'PY'
