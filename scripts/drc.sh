@@ -1,9 +1,9 @@
 #!/usr/bin/env bash
 # drc.sh GDS TOP OUT_DIR: the kit's KLayout DRC deck on one routed layout, its tables split over parallel parts
 # DRC_CORES (6) sets the parts that run at once, DRC_PARTS (DRC_CORES) how many parts the tables are dealt to,
-# DRC_MEM_GB (22) the memory that the running parts may hold together, DRC_PART_MEM_GB (6) the free memory a
-# part needs before it starts, DRC_TIME_LIMIT_S (0, none) the wall time after which a part is stopped, and
-# DRC_RUN_MODE (deep) the deck's run mode
+# DRC_MEM_GB (22) the memory that the running parts may hold together, DRC_PART_MEM_GB (8 times the layout's
+# file size, 1 at least) the memory set aside for each running part, DRC_TIME_LIMIT_S (0, none) the wall time
+# after which a part is stopped, and DRC_RUN_MODE (deep) the deck's run mode
 set -u
 gds=$(realpath "$1")
 top=$2
@@ -130,7 +130,9 @@ gds, top, out, drc_dir = sys.argv[1], sys.argv[2], Path(sys.argv[3]), Path(sys.a
 cores = int(os.environ.get("DRC_CORES", "6"))
 parts = int(os.environ.get("DRC_PARTS", str(cores)))
 mem_bound_mb = float(os.environ.get("DRC_MEM_GB", "22")) * 1024
-part_mem_mb = float(os.environ.get("DRC_PART_MEM_GB", "6")) * 1024
+# a part of the deck held about 6 times the file size after reading the layers, and a part with the
+# connectivity derivations 21 times
+part_mem_mb = float(os.environ.get("DRC_PART_MEM_GB", max(1.0, 8 * os.path.getsize(gds) / 1024**3))) * 1024
 time_limit = float(os.environ.get("DRC_TIME_LIMIT_S", "0"))
 run_mode = os.environ.get("DRC_RUN_MODE", "deep")
 
@@ -245,7 +247,8 @@ while waiting or running:
     if ready and waiting[0]["alone"]:
         ready = not running
     elif ready:
-        ready = not running or available_mb() > part_mem_mb
+        reserved = part_mem_mb * (len(running) + 1)
+        ready = not running or (reserved <= mem_bound_mb and available_mb() > part_mem_mb)
     if ready:
         job = waiting.pop(0)
         for stale in job["dir"].iterdir():
