@@ -20,13 +20,13 @@ mkdir -p "$out"
 # The flow draws the block's pins on the pin datatype (2) and on the drawing datatype (0) of each metal, so
 # no shape is added. The deck's Pin rules flag a pin shape without drawing below it.
 
-# DRC_PREPARE=1 flattens the router's vias into the top and puts each run of abutting fill cells into one
-# cell, which leaves every shape where it was and takes the top from millions of instances to a few hundred
-# thousand. The deck then read its layers faster on a sample of the layout, but its rules took about as long,
-# so it is off by default. Markers inside a fill run count once for each distinct run.
+# The router's vias are flattened into the top and each run of abutting fill cells goes into one cell, which
+# leaves every shape where it was and takes the top from millions of instances to a few hundred thousand.
+# The deck took a fifth less processor time on a sample of the layout that way. Markers inside a fill run
+# count once for each distinct run. DRC_PREPARE=0 hands the layout to the deck as it is.
 export DRC_START_S=$(date +%s)
 checked=$gds
-if [ "${DRC_PREPARE:-0}" = 1 ]; then
+if [ "${DRC_PREPARE:-1}" = 1 ]; then
   checked=$out/$top.gds
   if ! /usr/bin/time -f "prepare_time %e %M" -o "$out/prepare_time.txt" \
       python3 - "$gds" "$top" "$checked" >"$out/prepare.log" 2>&1 <<'PY'
