@@ -758,49 +758,59 @@ instead. A branch is a point of type branch (both arms of an ``if`` without ``el
 point that opens an ``if``, ``else if``, ``else`` or ``case`` arm. Points of every instance of a module are added
 together. Each unit must reach 90% of its lines and 90% of its branches.
 
-The figures in the README are those of the last full coverage run, over 135 of the 143 tests then in the list,
-on the design before the registered offers and the moves off the voted net. The figures below are
-those of an earlier run of ``make coverage`` over 35 of the 128 tests then in the list, the unit tests of
-the AXI4 bridges (without ``axi_bridges``), CRC, FIFO, RAM, the flit path (without ``flit``), the lane receiver
-and the link state machine (without ``link_disable``), and ``regs_header``. The other tests had not finished on
-Verilator when this was written, so the units ``retry``, ``ctrl`` and ``top`` and the stream bridges are not yet
-measured, and the figures of ``common`` will rise with the tests that use its other modules. These tests ran
-with an earlier form of the checkers, in which the link state, transition, attempt, retrain, restart cause,
-burst, segment length, packet size and NAK points were covergroups, so those points have no counts yet.
+The figures below are those of ``make coverage`` on commit b194a19, the design of the layouts, merged over 130 of
+the 160 tests. Every test of the run that finished passed on Verilator, and the report was cut short of the end
+of the run, whose last top-level builds were still compiling. 5 of the merged tests (``top_train_fail_lane_ms``,
+``top_train_fail_lane_s4``, ``top_train_fail_link_up_s4``, ``top_train_fail_report_ms`` and
+``top_train_fail_report_s4``) had not yet been reached by the run and were run with its own coverage builds and
+the arguments of their test files, one at a time. The tests ``top_credit_rtt_s4``, ``top_reset_tree_ms``,
+``top_reset_tree_s4``, ``top_sideband_cause_ms``, ``top_sideband_cause_s4``, ``top_stream_one_ms``,
+``top_stream_one_s4``, ``top_stuck_traffic_ms``, ``top_stuck_traffic_s4``, ``top_tmr_ms``, ``top_tmr_s4``,
+``top_tmr_window_ms``, ``top_tmr_window_s4``, ``top_train_fail_link_up_ms``, ``top_train_fail_messages_ms``,
+``top_train_fail_messages_s4``, ``top_train_ms``, ``top_train_s4``, ``top_upset_ms``, ``top_upset_s4``,
+``top_upset_sites_ms``, ``top_upset_sites_s4``, ``top_voted_pulse_ms``, ``top_voted_pulse_s4``,
+``top_voted_sideband_ms``, ``top_voted_sideband_s4``, ``top_watchdog_report_ms``, ``top_watchdog_report_s4``,
+``top_watchdog_retrain_ms`` and ``top_watchdog_retrain_s4`` are not merged.
 
-The cover points of payload positions, flag qwords and replay banks were measured with ``make coverage``
-over ``top_voted_pulse_ms``, ``top_reset_tree_ms``, ``top_voted_pulse_s4`` and ``top_reset_tree_s4``, the
-top-level tests whose Verilator builds had finished. Over these four tests 133 of the 236 cover points have a
-hit. The points without a hit are mostly reached by other tests of the list, and the line and branch figures
-of four tests are not compared with the limits. R segments with flag qwords had at most six beats in these
-tests, and none of them injects an error into a replayed word.
+Every unit reaches both limits except ``common``, whose lines stay below 90% because the matrix function of the
+CRC unit runs only at elaboration (a known issue).
 
-.. list-table:: Line and branch coverage per unit (``make coverage``, 35 tests)
+.. list-table:: Line and branch coverage per unit (``make coverage``, 130 tests)
    :header-rows: 1
 
    * - unit
      - lines covered
      - branches covered
    * - ``bridge``
-     - 521 of 521 (100.0%)
-     - 232 of 232 (100.0%)
+     - 680 of 680 (100.0%)
+     - 307 of 307 (100.0%)
    * - ``common``
-     - 52 of 68 (76.5%)
-     - 31 of 33 (93.9%)
+     - 72 of 88 (81.8%)
+     - 40 of 42 (95.2%)
+   * - ``ctrl``
+     - 60 of 60 (100.0%)
+     - 35 of 35 (100.0%)
    * - ``flit``
-     - 408 of 409 (99.8%)
-     - 139 of 140 (99.3%)
+     - 456 of 456 (100.0%)
+     - 160 of 160 (100.0%)
    * - ``lane``
      - 174 of 174 (100.0%)
-     - 95 of 97 (97.9%)
+     - 97 of 97 (100.0%)
    * - ``link``
-     - 299 of 301 (99.3%)
-     - 120 of 123 (97.6%)
+     - 315 of 316 (99.7%)
+     - 131 of 132 (99.2%)
+   * - ``retry``
+     - 311 of 311 (100.0%)
+     - 170 of 173 (98.3%)
    * - ``sideband``
-     - 77 of 77 (100.0%)
-     - 36 of 36 (100.0%)
+     - 68 of 68 (100.0%)
+     - 32 of 32 (100.0%)
+   * - ``top``
+     - 46 of 46 (100.0%)
+     - 2 of 2 (100.0%)
 
-The reasons below were judged from the code and are not yet confirmed by a test.
+Every line and branch that this run left unreached is listed below. The reasons were read from the code and
+the tests.
 
 .. list-table:: Lines and branches not covered
    :header-rows: 1
@@ -808,37 +818,21 @@ The reasons below were judged from the code and are not yet confirmed by a test.
 
    * - file, line and point
      - reason
-   * - ``rtl/common/ptd_crc32.sv`` lines 18 to 36, both arms of line 34
+   * - ``rtl/common/ptd_crc32.sv`` lines 18 to 36 (16 lines) and both arms of line 34
      - the matrix function is a constant function, evaluated once at elaboration and never in simulation
-   * - ``rtl/flit/ptd_flit_unpacker.sv:243 line``
-     - default arm of the parse phase, reached only from an encoding that no phase uses
-   * - ``rtl/flit/ptd_flit_unpacker.sv:243:11 branch case``
-     - default arm of the parse phase, reached only from an encoding that no phase uses
-   * - ``rtl/lane/ptd_lane_deskew.sv:59:7 branch if``
-     - deskew overflow, which needs more lane skew than the three words the tests apply
-   * - ``rtl/lane/ptd_prbs_check.sv:64:8 branch else``
-     - error count of a lane saturated, which needs more errors on one lane than a test makes
-   * - ``rtl/link/ptd_link_fsm_core.sv:125 line``
-     - a sideband request of a type the state machine does not know, which no test sends
-   * - ``rtl/link/ptd_link_fsm_core.sv:181 line``
-     - the retrain bit in FAILED. Test ``link_fail`` leaves FAILED by that bit, yet the point is not counted,
-       which is not resolved
-   * - ``rtl/link/ptd_link_fsm_core.sv:186:14 branch if`` and line 187 (check run)
-     - a HELLO without a session from the peer after this side's own HELLO step while it still holds a session,
-       which needs a peer reset in the middle of training, and no test makes one there
-   * - ``rtl/retry/ptd_retry_rx.sv:339:15 branch else`` (check run)
-     - the NAK timer saturating, which the NAK timeout always ends first
-   * - ``rtl/retry/ptd_retry_tx.sv:478:15 branch else`` (check run)
-     - the replay timer saturating, which the replay timeout always ends first
-   * - ``rtl/retry/ptd_scrubber.sv:228:15 branch else`` (check run)
-     - the pass timer saturating, which the end of a scrub pass always ends first
-   * - ``rtl/link/ptd_link_fsm_core.sv:66:28 branch cond_then``
-     - a state timer reaching 65,535 cycles, beyond every step and watchdog limit
-   * - ``rtl/link/ptd_link_fsm_core.sv:125:9 branch case``
-     - a sideband request of a type the state machine does not know, which no test sends
-   * - ``rtl/link/ptd_link_fsm_core.sv:180:14 branch if``
-     - the retrain bit in FAILED. Test ``link_fail`` leaves FAILED by that bit, yet the point is not counted,
-       which is not resolved
+   * - ``rtl/link/ptd_link_fsm_core.sv`` line 127 and its branch ``127:9 case``
+     - default arm of the received request type. The sideband engine delivers any message with a good CRC-8, but
+       the link state machines send only the six defined types, and the PHY model only drops messages or inverts
+       bit 58, which the CRC-8 catches, so no test delivers a request of another type.
+   * - ``rtl/retry/ptd_retry_rx.sv:338:15 branch else``
+     - the NAK timer held at its all-ones value. The 16-bit timer is cleared at the NAK timeout, and no test sets
+       that timeout to zero (off) or near 65,535 cycles.
+   * - ``rtl/retry/ptd_retry_tx.sv:478:15 branch else``
+     - the replay timer held at its all-ones value. The 16-bit timer is cleared at the replay timeout, and no test
+       sets that timeout to zero (off) or near 65,535 cycles.
+   * - ``rtl/retry/ptd_scrubber.sv:228:15 branch else``
+     - the pass timer held at its largest value, about four times the pass budget. The end of a scrub pass clears
+       it first in every test, the starved scrubber of ``retry_scrub_starve`` included.
 
 Reset nets and start state
 --------------------------
@@ -1085,10 +1079,8 @@ abort marker, filled to 125 words in the second session, and stored exactly one 
 packets of the stream ended with the abort beat after the release, and no other packet differed from the
 reference model.
 
-``top_reset_tree_ms``, ``top_reset_tree_s4`` and ``top_start_x_ms`` also pass on Verilator, which runs the
-start state tests from a random state. ``top_start_x_s4`` and ``top_start_random_s4`` have not been run on
-Verilator, because its build of their testbench did not finish on the shared machine in the time that was
-available.
+``top_reset_tree_ms`` and ``top_reset_tree_s4`` also pass on Verilator, and so do the four start state tests
+(``make coverage``), which it runs from a random state because it holds no unknown values.
 
 Formal proofs
 -------------
@@ -1366,6 +1358,11 @@ bridges and the receive buffers, of each channel of the die. The list of points 
 and the tests that hit them is ``build/coverage/coverage/points.txt``. The target fails on a point without a hit that
 neither the known issues of the README nor the table of points without a hit below names.
 
+The tests below are those that hit each point in ``make coverage`` over the whole suite (see Coverage). A name
+ending in ``_*`` stands for its MS and S4 tests. "Both dies" means that the top-level tests named hit the point on
+die 0 and on die 1. A stream bridge is numbered by its stream (``u_axis_tx0`` is stream 0) and a receive buffer by
+its channel, which is 0 to 3 on S4 and 2 and 3 for the streams of MS.
+
 .. list-table:: Cover points
    :header-rows: 1
    :widths: 44 22 34
@@ -1375,90 +1372,177 @@ neither the known issues of the README nor the table of points without a hit bel
      - tests that hit it
    * - every state of the link state machine
      - ``ptd_link_fsm_chk``, ``c_state_*``
-     - not yet measured
-   * - every transition: each training step to the next, BACKOFF to HELLO, each step to BACKOFF and to FAILED
-       (every training step's failure), a restart from every state past HELLO, and the enable bit cleared in
-       every state
+     - every state in ``link_disable`` and ``link_fail``; every state but BACKOFF and FAILED in every top-level test
+       and every test of the link testbench, both dies; BACKOFF and FAILED at the top level in ``top_train_fail_*``,
+       ``top_loss_traffic_*`` and ``top_repair_second_*``, both dies
+   * - every transition: each training step to the next, BACKOFF to HELLO, each step to BACKOFF and to FAILED (every
+       training step's failure), a restart from every state past HELLO, and the enable bit cleared in every state
      - ``ptd_link_fsm_chk``, ``c_<from>_to_<to>``
-     - not yet measured
+     - each step to the next and DISABLED to HELLO: every top-level test and every test of the link testbench, both
+       dies; the enable bit cleared (every state to DISABLED): ``link_disable`` only, ACTIVE also ``link_watchdog``;
+       HELLO to BACKOFF: ``link_disable``, ``link_sb_upset``, ``link_watchdog``; HELLO to FAILED, DESKEW to HELLO:
+       ``link_disable``; LINK_UP to HELLO: ``link_disable``, ``link_sb_upset``; LANE_REPORT to BACKOFF and to
+       FAILED: ``link_disable``, ``link_fail``, ``top_loss_traffic_*``, ``top_repair_second_*`` (both dies); FAILED
+       to HELLO: the same tests and ``top_train_fail_lane_*``, ``top_train_fail_link_up_s4`` and
+       ``top_train_fail_report_*``; BACKOFF to HELLO: those, ``link_sb_upset`` and ``link_watchdog``; LANE_TEST to
+       BACKOFF: ``link_disable``, ``link_sb_upset`` and ``top_train_fail_lane_*`` (both dies); LANE_TEST to FAILED:
+       ``top_train_fail_lane_*`` (both dies); LANE_TEST to HELLO: ``top_train_fail_lane_*`` (die 0); LANE_REPORT to
+       HELLO: ``top_train_fail_report_*`` (both dies); DESKEW to BACKOFF and to FAILED: ``top_train_fail_report_*``
+       (both dies); LINK_UP to BACKOFF and to FAILED: ``top_train_fail_link_up_s4`` (both dies); ACTIVE to HELLO:
+       the link testbench, the retrain, loss and reset tests and ``top_train_fail_lane_*``,
+       ``top_train_fail_link_up_s4`` and ``top_train_fail_report_*``
    * - a step failure at each attempt number from 1 to 8
      - ``ptd_link_fsm_chk``, ``c_fail_attempt_*``
-     - not yet measured
+     - every attempt in ``link_disable`` and ``link_fail``, and at the top level in ``top_loss_traffic_*``,
+       ``top_repair_second_*`` and ``top_train_fail_lane_*``, ``top_train_fail_link_up_s4`` and
+       ``top_train_fail_report_*``, both dies; attempt 1 also ``link_watchdog``, attempt 2 also ``link_sb_upset``
    * - the watchdog firing during a retrain: a step timing out while the session is held, for every step
      - ``ptd_link_fsm_chk``, ``c_retrain_fail_*``
-     - not yet measured
+     - HELLO: ``link_disable``, ``link_watchdog``; LANE_TEST: ``top_train_fail_lane_*``; LANE_REPORT:
+       ``link_disable``, ``link_fail``, ``top_loss_traffic_*``, ``top_repair_second_*``; DESKEW:
+       ``top_train_fail_report_*``; LINK_UP: ``top_train_fail_link_up_s4``; at the top level on both dies
    * - a retrain by each cause (acknowledge watchdog, receive watchdog, control bit, replay loss), and a retrain
        requested while the acknowledge watchdog counts
      - ``ptd_link_fsm_chk``, ``c_restart_*``, ``c_retrain_watchdog_counting``
-     - no hit yet: ``c_retrain_watchdog_counting``
+     - watchdog (``c_restart_watchdog_ack`` and ``c_restart_watchdog_rx`` count the same event, see the known
+       issues): ``link_disable``, ``link_watchdog``, ``top_idle_stuck_*``, ``top_loss_traffic_*``,
+       ``top_repair_second_*``, ``top_train_fail_report_*``; control bit: the link testbench and
+       ``top_train_fail_lane_*``, ``top_train_fail_link_up_s4`` and ``top_train_fail_report_*``; replay loss:
+       ``link_watchdog``, ``top_ecc_ingress_*``, ``top_ecc_manager_ms``, ``top_ecc_mm_receive_ms``,
+       ``top_replay_double_*``, ``top_stall_losses_*``; a retrain requested while the watchdog counts:
+       ``top_train_fail_lane_*``, ``top_train_fail_link_up_s4`` and ``top_train_fail_report_*``; both dies
    * - each loss cause: the enable bit, a peer HELLO without a session (peer reset), a peer LOSS, a local loss and
        FAILED, and each local source (uncorrectable replay, memory-mapped receive word, segment header, stream
        ingress word, subordinate and manager bridge words)
      - ``ptd_link_fsm_chk``, ``c_cut_*``; ``c_loss_*`` in ``ptd_retry_tx_chk``, ``ptd_rx_vc_buffer_chk``,
        ``ptd_flit_unpacker_chk``, ``ptd_axis_tx_chk``, ``ptd_axi_sub_chk``, ``ptd_axi_mgr_chk``
-     - ``axi_mgr_ecc``, ``axi_sub_payload``, ``flit_buffer``, ``flit_payload_upset``, ``link_fail``,
-       ``link_reset``, ``link_watchdog``
+     - enable bit: ``link_disable``, ``link_watchdog``; peer reset: ``link_disable``, ``link_reset``,
+       ``link_watchdog``, ``top_reset_die_*``, ``top_reset_traffic0_*`` (die 1), ``top_reset_traffic1_*`` (die 0),
+       ``top_stall_losses_*``, ``top_train_fail_lane_*`` and ``top_train_fail_report_*``; peer LOSS and local loss:
+       ``link_watchdog``, ``top_ecc_ingress_*``, ``top_ecc_manager_ms``, ``top_ecc_mm_receive_ms``,
+       ``top_replay_double_*``, ``top_stall_losses_*``; FAILED: ``link_disable``, ``link_fail``,
+       ``top_loss_traffic_*``, ``top_repair_second_*``, ``top_train_fail_lane_*``, ``top_train_fail_link_up_s4`` and
+       ``top_train_fail_report_*``; uncorrectable replay: ``retry_ecc``, ``retry_new_double``, ``retry_scrub``,
+       ``top_replay_double_*``, ``top_stall_losses_*``; receive word: ``flit_buffer``, ``top_ecc_mm_receive_ms``
+       (channel 1 of die 0, channel 0 of die 1); segment header: ``flit_payload_upset`` only; ingress word:
+       ``stream``, ``top_ecc_ingress_*`` (one stream of each die); subordinate word: ``axi_sub_payload`` only;
+       manager word: ``axi_mgr_ecc``, ``top_ecc_manager_ms`` (die 1)
    * - one lane repaired, a second lane failing while one is repaired, and a third leaving the link failed
      - ``ptd_link_fsm_chk``, ``c_repair_one_lane``, ``c_repair_second_lane``, ``c_repair_third_lane_failed``
-     - ``link_train``; no hit yet: ``c_repair_second_lane``, ``c_repair_third_lane_failed``
+     - one lane: ``link_train``, ``top_idle_stuck_*``, ``top_repair1_*``, ``top_repair_second_s4``; second lane:
+       ``top_repair_second_s4`` only; third lane: ``top_repair_second_*``; both dies
    * - a NAK for every sequence number modulo 32
      - ``ptd_retry_tx_chk``, ``c_nak_slot_*``
-     - not yet measured
-   * - a NAK at the sequence wrap (NAK of flit 255, so the replay starts at 0) and a NAK with the window across
-       the wrap
+     - every slot in ``retry_errors``, ``retry_payload_upset`` and ``retry_stress``, and at the top level on both
+       dies in ``top_bit_errors_*``, ``top_nak_wrap_*``, ``top_replay_upset_*`` and other fault tests
+   * - a NAK at the sequence wrap (NAK of flit 255, so the replay starts at 0) and a NAK with the window across the
+       wrap
      - ``ptd_retry_tx_chk``, ``c_nak_wrap``, ``c_nak_across_wrap``
-     - not yet measured
+     - ``c_nak_wrap``: ``retry_wrap`` and ``top_nak_wrap_*`` (both dies); ``c_nak_across_wrap``: ``retry_errors``,
+       ``retry_payload_upset``, ``retry_stress``, ``retry_wrap``, ``top_bit_errors_*``, ``top_nak_wrap_*`` and other
+       fault tests, both dies
    * - a NAK during a replay, and in each replay beat read
      - ``ptd_retry_tx_chk``, ``c_nak_during_replay``, ``c_nak_replay_beat_*``
-     - not yet measured
+     - a NAK during a replay: ``retry_errors``, ``retry_midreplay``, ``retry_payload_upset``, ``retry_resume``,
+       ``retry_stress``, and at the top level ``top_bit_errors_ms`` (die 1), ``top_nak_wrap_*`` (both dies),
+       ``top_repair_second_*`` (die 0), ``top_train_fail_lane_*`` (die 1) and ``top_train_fail_link_up_s4`` (die 1);
+       beat 0: ``retry_errors``, ``retry_stress``, ``top_nak_wrap_s4`` (die 0); beat 1: ``retry_errors``,
+       ``retry_midreplay``, ``retry_payload_upset``, ``retry_resume``, ``retry_stress``, ``top_bit_errors_ms`` (die
+       1), ``top_nak_wrap_ms`` (both dies); beat 2: ``top_nak_wrap_s4`` (die 1) only; beat 3: no hit (see below)
    * - a full replay window, and a replay timeout with a full window
      - ``ptd_retry_tx_chk``, ``c_window_full``, ``c_replay_timeout_full``
-     - not yet measured
+     - ``c_window_full``: ``retry_errors``, ``retry_midreplay``, ``retry_payload_upset``, ``retry_scrub`` and the
+       top-level tests with losses or NAKs under traffic, both dies; ``c_replay_timeout_full``: ``retry_scrub``,
+       ``top_loss_traffic_*`` and ``top_repair_second_*``, die 1 only
    * - a single and a double upset in the very word being replayed
      - ``ptd_retry_tx_chk``, ``c_replay_single``, ``c_replay_double``
-     - not yet measured
-   * - a single and a double error found by the scrubber in each bank, and a scrubber write-back dropped for a
-       newer write of its row
+     - ``c_replay_single``: ``retry_ecc``, ``retry_payload_upset``, ``top_replay_upset_*`` (both dies);
+       ``c_replay_double``: ``retry_ecc``, ``retry_scrub``, ``top_replay_double_*`` (both dies),
+       ``top_stall_losses_*`` (die 1)
+   * - a single and a double error found by the scrubber in each bank, and a scrubber write-back dropped for a newer
+       write of its row
      - ``ptd_scrubber_chk``, ``c_scrub_single_bank*``, ``c_scrub_double_bank*``, ``c_writeback_dropped``
-     - not yet measured
+     - single errors in every bank: ``retry_scrub``, ``retry_scrub_race``, ``retry_scrub_starve``, ``retry_upset``,
+       ``retry_payload_upset`` and ``top_replay_upset_*`` (both dies); double errors: bank 0 ``retry_new_double``,
+       bank 1 ``retry_new_double``, ``retry_scrub``, ``retry_scrub_race``, ``top_replay_double_s4``,
+       ``top_replay_upset_s4``, ``top_stall_losses_ms``, bank 2 ``top_replay_upset_*`` only, bank 3
+       ``retry_scrub_race``, ``top_replay_double_*``, ``top_stall_losses_s4``; write-back dropped:
+       ``retry_payload_upset``, ``retry_scrub_race``, ``retry_upset``, ``top_replay_upset_*`` (both dies)
    * - credits exhausted on every channel while data waits, and a segment of every length from 1 to 8 beats
      - ``ptd_tx_arbiter_chk``, ``c_credits_exhausted_vc*``, ``c_segment_beats_*``
-     - ``flit_payload_upset``, ``flit_seed11``, ``flit_upset``
+     - ``flit``, ``flit_arbiter``, ``flit_payload_upset``, ``flit_seed11``, ``flit_upset``; at the top level every
+       length in every test but ``top_short_*`` (1 to 3 beats), and credits exhausted on both dies in the fault
+       tests under traffic (``top_loss_traffic_*``, ``top_replay_double_*``, ``top_reset_traffic*``, ``top_ecc_*``
+       and others), on channel 1 of MS only in ``top_ecc_manager_ms`` (die 1)
    * - every AXI4 burst type with lengths 1, 2, 16 and 256 (FIXED up to 16, WRAP 2 and 16), for writes and reads,
        narrow transfers and partial strobes
      - ``ptd_axi_sub_chk``, ``c_sub_write_*``, ``c_sub_read_*``, ``c_sub_narrow_*``, ``c_sub_partial_strobe``
-     - ``axi_bridges_slow``, ``axi_mgr_ecc``, ``axi_mgr_runs``, ``axi_mgr_upset``, ``axi_sub_payload``,
-       ``axi_sub_upset``
-   * - 32 outstanding reads and 32 outstanding writes, a request behind an outstanding one of the same ID, and a
-       cut with reads, writes and write data outstanding
-     - ``ptd_axi_sub_chk``, ``c_sub_reads_32``, ``c_sub_writes_32``, ``c_sub_*_same_id``,
-       ``c_sub_cut_outstanding``
-     - ``axi_bridges_slow``, ``axi_mgr_ecc``, ``axi_mgr_runs``, ``axi_mgr_upset``, ``axi_sub_payload``,
-       ``axi_sub_upset``
+     - every point in ``axi_bridges``, ``axi_mgr_ecc`` and ``top_axi_ms``; the other ``axi_*`` unit tests and the MS
+       fault tests under traffic (``top_loss_traffic_ms``, ``top_ecc_*_ms``, ``top_replay_*_ms`` and others) hit all
+       but some of the 16-beat and the 256-beat bursts, on both dies; 256-beat bursts also in ``axi_sub_payload``
+       (reads), ``axi_sub_upset`` (reads) and ``top_axi_rate_256_ms`` (both dies)
+   * - 32 outstanding reads and 32 outstanding writes, a request behind an outstanding one of the same ID, and a cut
+       with reads, writes and write data outstanding
+     - ``ptd_axi_sub_chk``, ``c_sub_reads_32``, ``c_sub_writes_32``, ``c_sub_*_same_id``, ``c_sub_cut_outstanding``
+     - ``axi_bridges``, ``axi_mgr_ecc``, ``axi_sub_payload``, and the other ``axi_*`` unit tests but for some
+       points, and the MS top-level tests with AXI4 traffic on both dies; the cut in ``axi_bridges``,
+       ``axi_bridges_slow``, ``axi_mgr_ecc``, ``axi_mgr_upset``, ``axi_sub_payload``, ``axi_sub_upset`` and the MS
+       loss tests ``top_loss_traffic_ms``, ``top_replay_double_ms``, ``top_ecc_ingress_ms``, ``top_ecc_manager_ms``,
+       ``top_ecc_mm_receive_ms``, ``top_reset_traffic0_ms`` (die 1), ``top_reset_traffic1_ms`` (die 0),
+       ``top_repair_second_ms`` and ``top_stall_losses_ms``
    * - stream packets below 64 bytes, at 64, between and at 4,096 bytes
      - ``ptd_axis_tx_chk``, ``c_packet_*``
-     - not yet measured
-   * - backpressure on every fabric port: stream input and output, the five channels of the subordinate and of
-       the manager port
+     - below 64 bytes: ``stream`` and ``top_short_*``, every stream of both dies; at 64 bytes: ``stream``,
+       ``top_short_*`` (every stream of both dies), ``top_goodput_s4`` (die 0, stream 1) and ``top_goodput_one_ms``
+       (die 0, stream 0); between: ``stream`` and every top-level test with stream traffic, every stream of both
+       dies; at 4,096 bytes: ``stream`` and one packet each in ``top_bit_errors_s4`` (die 1, stream 0),
+       ``top_credit_pair_ms`` (die 0, stream 1), ``top_goodput_one_ms`` (die 1, stream 0), ``top_stream_all_ms``
+       (die 1, stream 1) and ``top_train_fail_report_s4`` (die 0, stream 0)
+   * - backpressure on every fabric port: stream input and output, the five channels of the subordinate and of the
+       manager port
      - ``ptd_axis_tx_chk``, ``ptd_axis_rx_chk``, ``ptd_axi_sub_chk``, ``ptd_axi_mgr_chk``, ``c_*_backpressure``
-     - ``axi_bridges_slow``, ``axi_mgr_ecc``, ``axi_mgr_runs``, ``axi_mgr_upset``, ``axi_sub_payload``,
-       ``axi_sub_upset``
+     - the AXI4 channels in every ``axi_*`` unit test and most MS top-level tests with AXI4 traffic, both dies;
+       stream input in ``stream`` and every top-level test with stream traffic, every stream of both dies; stream
+       output in ``stream``, ``top_stream_*_bp_*``, ``top_credit_pair_*`` and the fault tests, every stream of both
+       dies
    * - a stream receive buffer full at a cut, and a cut with the stream receive buffer empty
      - ``ptd_rx_vc_buffer_chk``, ``c_stream_full_at_cut``, ``c_stream_cut_empty``
-     - ``flit_buffer``, ``flit_payload_upset``, ``flit_seed11``, ``flit_upset``
+     - full at a cut: ``flit``, ``flit_seed11``, ``flit_upset``, and ``top_stall_losses_*`` on die 0 only (channel 2
+       of MS, channel 0 of S4); empty at a cut: ``flit``, ``flit_buffer``, ``flit_payload_upset``, ``flit_seed11``,
+       ``flit_upset`` and the top-level loss and reset tests on every channel of both dies
    * - a reset of die 0 and of die 1 under traffic, with a transfer offered at the first clock edge after it
      - ``tb_reset_check`` (testbench), ``c_reset_traffic_access_die0``, ``c_reset_traffic_access_die1``
-     - not yet measured
+     - die 0: ``top_reset_traffic0_*``, ``top_train_fail_lane_s4`` and ``top_train_fail_report_ms``; die 1:
+       ``top_reset_die_*``, ``top_reset_traffic1_*``, ``top_stall_losses_*``, ``top_train_fail_lane_*`` and
+       ``top_train_fail_report_s4``
    * - a segment header in each of the 15 payload positions of a flit, and padding in each position
      - ``ptd_flit_unpacker_chk``, ``c_header_pos_*``, ``c_padding_pos_*``
-     - ``top_voted_pulse_*``, ``top_reset_tree_*``, on both dies, except ``c_padding_pos_0`` (see below)
+     - every header position in ``flit``, ``flit_seed11``, ``flit_upset``, ``flit_payload_upset`` and every
+       top-level test, both dies; padding in positions 1 to 14 on both dies, in ``flit_payload_upset`` and, for
+       positions 10 to 14, in nearly every top-level test, for positions 1 to 4 only in tests whose segments end
+       early in a flit (such as ``top_short_ms``, ``top_stream_all_bp_*``, ``top_goodput_s4`` and
+       ``top_repair2_ms``); no hit of ``c_padding_pos_0`` (see below)
    * - a flag qword after each beat of a segment (beats 1 to 8), for W and for R
      - ``ptd_flit_unpacker_chk``, ``c_flag_write_beat_*``, ``c_flag_read_beat_*``
-     - ``top_voted_pulse_ms``, ``top_reset_tree_ms``: W after beats 1 to 8 on both dies, R after beats 1 to 4 on
-       both dies and 5 and 6 on die 1; no hit yet: ``c_flag_read_beat_7``, ``c_flag_read_beat_8``
+     - W after beats 1 to 8 and R after beats 1 to 6: ``flit``, ``flit_seed11``, ``flit_upset``,
+       ``flit_payload_upset`` and the MS top-level tests with AXI4 traffic, both dies; R after beat 7: the same unit
+       tests and ``top_axi_ms`` (both dies), ``top_axi_rate_ms`` (die 0), ``top_ecc_ingress_ms`` (die 0),
+       ``top_ecc_manager_ms`` (both dies), ``top_ecc_mm_receive_ms`` (both dies), ``top_idle_stuck_ms`` (die 1),
+       ``top_loss_traffic_ms`` (both dies), ``top_nak_wrap_ms`` (die 1), ``top_payload_sides_ms`` (die 1),
+       ``top_payload_upset_ms`` (die 1), ``top_repair2_ms`` (die 1), ``top_repair_second_ms`` (die 0),
+       ``top_replay_double_ms`` (die 0), ``top_replay_upset_ms`` (both dies), ``top_stall_losses_ms`` (die 1),
+       ``top_train_fail_lane_ms`` (die 0) and ``top_train_fail_report_ms`` (die 0); R after beat 8: the same unit
+       tests and ``top_axi_ms`` (both dies), ``top_ecc_mm_receive_ms`` (die 0), ``top_idle_stuck_ms`` (die 1),
+       ``top_loss_traffic_ms`` (die 0), ``top_payload_upset_ms`` (die 1), ``top_repair2_ms`` (die 1),
+       ``top_replay_double_ms`` (die 0), ``top_replay_upset_ms`` (die 1), ``top_stall_losses_ms`` (die 1) and
+       ``top_train_fail_lane_ms`` (die 0)
    * - a single and a double error found during a replay, in each of the four banks
      - ``ptd_retry_tx_chk``, ``c_replay_single_bank*``, ``c_replay_double_bank*``
-     - no hit yet, the tests that inject errors into replayed words have not run on Verilator
+     - single errors: bank 0 ``retry_payload_upset``, ``top_replay_upset_*`` (both dies); bank 1 ``retry_ecc`` and
+       ``retry_payload_upset`` only; bank 2 ``retry_payload_upset``, ``top_replay_upset_*`` (die 0); bank 3
+       ``retry_payload_upset``, ``top_replay_upset_*`` (both dies); double errors: bank 1 ``retry_ecc``,
+       ``retry_scrub``, ``top_replay_double_s4`` (die 1), ``top_stall_losses_ms`` (die 1); bank 3
+       ``top_replay_double_*`` (both dies), ``top_stall_losses_s4`` (die 1); banks 0 and 2 no hit (see below)
 
 The payload positions are counted at the unpacker's decode stage. Position 4b + q is qword q of beat b of the
 flit, and the last qword of beat 3 holds the flit header. A padding qword is a zero qword where a segment header
@@ -1478,22 +1562,16 @@ Verilator 5.052 samples the signals of the first instance of a module in the cov
      - A DATA flit starts only when the packer holds payload (assertion ``flit_start_available`` of the packer's
        checker), so the first payload qword of a flit is a segment header or data and never padding. Judged
        from the code.
-   * - ``ptd_link_fsm_chk.c_deskew_to_failed``
-     - pending, no test yet fails this training step
-   * - ``ptd_link_fsm_chk.c_lane_report_to_hello``
-     - pending, no test yet fails this training step
-   * - ``ptd_link_fsm_chk.c_lane_test_to_failed``
-     - pending, no test yet fails this training step
-   * - ``ptd_link_fsm_chk.c_lane_test_to_hello``
-     - pending, no test yet fails this training step
-   * - ``ptd_link_fsm_chk.c_link_up_to_backoff``
-     - pending, no test yet fails this training step
-   * - ``ptd_link_fsm_chk.c_link_up_to_failed``
-     - pending, no test yet fails this training step
-   * - ``ptd_link_fsm_chk.c_retrain_fail_lane_test``
-     - pending, no test yet fails this training step
-   * - ``ptd_link_fsm_chk.c_retrain_fail_link_up``
-     - pending, no test yet fails this training step
+   * - ``ptd_retry_tx_chk.c_nak_replay_beat_3``
+     - No test aims a NAK at a beat of a replay. ``retry_midreplay`` and ``top_nak_wrap_*`` only require a NAK
+       during a replay, and the NAKs of this run that arrived during a replay fell on beats 0 to 2.
+   * - ``ptd_retry_tx_chk.c_replay_double_bank0``
+     - The unit tests ``retry_ecc`` and ``retry_scrub`` put their double error into a fixed word, which lies in
+       bank 1. ``top_replay_double_*`` and ``top_stall_losses_*`` put one double error per direction into a
+       qword of the first replayed flit drawn at random, and the draws of this run fell in banks 1 and 3.
+   * - ``ptd_retry_tx_chk.c_replay_double_bank2``
+     - As for bank 0: the fixed words of the unit tests lie in bank 1, and the random draws of the top-level
+       tests fell in banks 1 and 3.
 
 Not yet covered
 ---------------
