@@ -758,24 +758,25 @@ instead. A branch is a point of type branch (both arms of an ``if`` without ``el
 point that opens an ``if``, ``else if``, ``else`` or ``case`` arm. Points of every instance of a module are added
 together. Each unit must reach 90% of its lines and 90% of its branches.
 
-The figures below are those of ``make coverage`` on commit b194a19, the design of the layouts, merged over 130 of
-the 160 tests. Every test of the run that finished passed on Verilator, and the report was cut short of the end
-of the run, whose last top-level builds were still compiling. 5 of the merged tests (``top_train_fail_lane_ms``,
-``top_train_fail_lane_s4``, ``top_train_fail_link_up_s4``, ``top_train_fail_report_ms`` and
-``top_train_fail_report_s4``) had not yet been reached by the run and were run with its own coverage builds and
-the arguments of their test files, one at a time. The tests ``top_credit_rtt_s4``, ``top_reset_tree_ms``,
-``top_reset_tree_s4``, ``top_sideband_cause_ms``, ``top_sideband_cause_s4``, ``top_stream_one_ms``,
-``top_stream_one_s4``, ``top_stuck_traffic_ms``, ``top_stuck_traffic_s4``, ``top_tmr_ms``, ``top_tmr_s4``,
-``top_tmr_window_ms``, ``top_tmr_window_s4``, ``top_train_fail_link_up_ms``, ``top_train_fail_messages_ms``,
-``top_train_fail_messages_s4``, ``top_train_ms``, ``top_train_s4``, ``top_upset_ms``, ``top_upset_s4``,
-``top_upset_sites_ms``, ``top_upset_sites_s4``, ``top_voted_pulse_ms``, ``top_voted_pulse_s4``,
-``top_voted_sideband_ms``, ``top_voted_sideband_s4``, ``top_watchdog_report_ms``, ``top_watchdog_report_s4``,
-``top_watchdog_retrain_ms`` and ``top_watchdog_retrain_s4`` are not merged.
+The figures below are those of ``make coverage`` on commit b194a19, merged over 147 of the 160 tests. The report
+was taken before the run had ended, because the coverage builds of the reset tree testbenches were still
+compiling on the shared machine. Every test that the run finished passed on Verilator except
+``top_credit_rtt_s4``, whose coverage build was stopped by its one-hour limit. 18 of the merged tests
+(``top_tmr_window_ms``, ``top_tmr_window_s4``, ``top_train_fail_lane_ms``, ``top_train_fail_lane_s4``,
+``top_train_fail_link_up_ms``, ``top_train_fail_link_up_s4``, ``top_train_fail_report_ms``,
+``top_train_fail_report_s4``, ``top_train_ms``, ``top_train_s4``, ``top_upset_ms``, ``top_upset_s4``,
+``top_upset_sites_ms``, ``top_upset_sites_s4``, ``top_watchdog_report_ms``, ``top_watchdog_report_s4``,
+``top_watchdog_retrain_ms`` and ``top_watchdog_retrain_s4``) had not yet been reached by the run and were run
+with its own coverage builds and the arguments of their test files, one at a time. The tests
+``top_credit_rtt_s4``, ``top_reset_tree_ms``, ``top_reset_tree_s4``, ``top_sideband_cause_ms``,
+``top_sideband_cause_s4``, ``top_tmr_ms``, ``top_tmr_s4``, ``top_train_fail_messages_ms``,
+``top_train_fail_messages_s4``, ``top_voted_pulse_ms``, ``top_voted_pulse_s4``, ``top_voted_sideband_ms`` and
+``top_voted_sideband_s4`` are not merged.
 
 Every unit reaches both limits except ``common``, whose lines stay below 90% because the matrix function of the
 CRC unit runs only at elaboration (a known issue).
 
-.. list-table:: Line and branch coverage per unit (``make coverage``, 130 tests)
+.. list-table:: Line and branch coverage per unit (``make coverage``, 147 tests)
    :header-rows: 1
 
    * - unit
@@ -1373,8 +1374,12 @@ its channel, which is 0 to 3 on S4 and 2 and 3 for the streams of MS.
    * - every state of the link state machine
      - ``ptd_link_fsm_chk``, ``c_state_*``
      - every state in ``link_disable`` and ``link_fail``; every state but BACKOFF and FAILED in every top-level test
-       and every test of the link testbench, both dies; BACKOFF and FAILED at the top level in ``top_train_fail_*``,
-       ``top_loss_traffic_*`` and ``top_repair_second_*``, both dies
+       and every test of the link testbench, both dies; BACKOFF in ``link_disable``, ``link_fail``,
+       ``link_sb_upset``, ``link_watchdog``, ``top_loss_traffic_*``, ``top_repair_second_*``,
+       ``top_train_fail_lane_*``, ``top_train_fail_link_up_*``, ``top_train_fail_report_*`` and
+       ``top_watchdog_report_*``; FAILED in ``link_disable``, ``link_fail``, ``top_loss_traffic_*``,
+       ``top_repair_second_*``, ``top_train_fail_lane_*``, ``top_train_fail_link_up_*`` and
+       ``top_train_fail_report_*``; both dies
    * - every transition: each training step to the next, BACKOFF to HELLO, each step to BACKOFF and to FAILED (every
        training step's failure), a restart from every state past HELLO, and the enable bit cleared in every state
      - ``ptd_link_fsm_chk``, ``c_<from>_to_<to>``
@@ -1383,45 +1388,55 @@ its channel, which is 0 to 3 on S4 and 2 and 3 for the streams of MS.
        HELLO to BACKOFF: ``link_disable``, ``link_sb_upset``, ``link_watchdog``; HELLO to FAILED, DESKEW to HELLO:
        ``link_disable``; LINK_UP to HELLO: ``link_disable``, ``link_sb_upset``; LANE_REPORT to BACKOFF and to
        FAILED: ``link_disable``, ``link_fail``, ``top_loss_traffic_*``, ``top_repair_second_*`` (both dies); FAILED
-       to HELLO: the same tests and ``top_train_fail_lane_*``, ``top_train_fail_link_up_s4`` and
-       ``top_train_fail_report_*``; BACKOFF to HELLO: those, ``link_sb_upset`` and ``link_watchdog``; LANE_TEST to
-       BACKOFF: ``link_disable``, ``link_sb_upset`` and ``top_train_fail_lane_*`` (both dies); LANE_TEST to FAILED:
-       ``top_train_fail_lane_*`` (both dies); LANE_TEST to HELLO: ``top_train_fail_lane_*`` (die 0); LANE_REPORT to
-       HELLO: ``top_train_fail_report_*`` (both dies); DESKEW to BACKOFF and to FAILED: ``top_train_fail_report_*``
-       (both dies); LINK_UP to BACKOFF and to FAILED: ``top_train_fail_link_up_s4`` (both dies); ACTIVE to HELLO:
-       the link testbench, the retrain, loss and reset tests and ``top_train_fail_lane_*``,
-       ``top_train_fail_link_up_s4`` and ``top_train_fail_report_*``
+       to HELLO: ``link_disable``, ``link_fail``, ``top_loss_traffic_*``, ``top_repair_second_*``,
+       ``top_train_fail_lane_*``, ``top_train_fail_link_up_*`` and ``top_train_fail_report_*``; BACKOFF to HELLO:
+       ``link_disable``, ``link_fail``, ``link_sb_upset``, ``link_watchdog``, ``top_loss_traffic_*``,
+       ``top_repair_second_*``, ``top_train_fail_lane_*``, ``top_train_fail_link_up_*``, ``top_train_fail_report_*``
+       and ``top_watchdog_report_*``; LANE_TEST to BACKOFF: ``link_disable``, ``link_sb_upset`` and
+       ``top_train_fail_lane_*`` (both dies); LANE_TEST to FAILED: ``top_train_fail_lane_*`` (both dies); LANE_TEST
+       to HELLO: ``top_train_fail_lane_*`` (die 0); LANE_REPORT to HELLO: ``top_train_fail_report_*`` (both dies);
+       DESKEW to BACKOFF and to FAILED: ``top_train_fail_report_*`` (both dies); LINK_UP to BACKOFF and to FAILED:
+       ``top_train_fail_link_up_*`` (both dies); ACTIVE to HELLO: the link testbench, the retrain, loss and reset
+       tests and ``top_train_fail_lane_*``, ``top_train_fail_link_up_*`` and ``top_train_fail_report_*``
    * - a step failure at each attempt number from 1 to 8
      - ``ptd_link_fsm_chk``, ``c_fail_attempt_*``
      - every attempt in ``link_disable`` and ``link_fail``, and at the top level in ``top_loss_traffic_*``,
-       ``top_repair_second_*`` and ``top_train_fail_lane_*``, ``top_train_fail_link_up_s4`` and
-       ``top_train_fail_report_*``, both dies; attempt 1 also ``link_watchdog``, attempt 2 also ``link_sb_upset``
+       ``top_repair_second_*`` and ``top_train_fail_lane_*``, ``top_train_fail_link_up_*`` and
+       ``top_train_fail_report_*``, both dies; attempt 1: ``link_disable``, ``link_fail``, ``link_watchdog``,
+       ``top_loss_traffic_*``, ``top_repair_second_*``, ``top_train_fail_lane_*``, ``top_train_fail_link_up_*``,
+       ``top_train_fail_report_*`` and ``top_watchdog_report_*``; attempt 2: ``link_disable``, ``link_fail``,
+       ``link_sb_upset``, ``top_loss_traffic_*``, ``top_repair_second_*``, ``top_train_fail_lane_*``,
+       ``top_train_fail_link_up_*`` and ``top_train_fail_report_*``
    * - the watchdog firing during a retrain: a step timing out while the session is held, for every step
      - ``ptd_link_fsm_chk``, ``c_retrain_fail_*``
      - HELLO: ``link_disable``, ``link_watchdog``; LANE_TEST: ``top_train_fail_lane_*``; LANE_REPORT:
        ``link_disable``, ``link_fail``, ``top_loss_traffic_*``, ``top_repair_second_*``; DESKEW:
-       ``top_train_fail_report_*``; LINK_UP: ``top_train_fail_link_up_s4``; at the top level on both dies
+       ``top_train_fail_report_*``; LINK_UP: ``top_train_fail_link_up_*``; at the top level on both dies
    * - a retrain by each cause (acknowledge watchdog, receive watchdog, control bit, replay loss), and a retrain
        requested while the acknowledge watchdog counts
      - ``ptd_link_fsm_chk``, ``c_restart_*``, ``c_retrain_watchdog_counting``
      - watchdog (``c_restart_watchdog_ack`` and ``c_restart_watchdog_rx`` count the same event, see the known
        issues): ``link_disable``, ``link_watchdog``, ``top_idle_stuck_*``, ``top_loss_traffic_*``,
-       ``top_repair_second_*``, ``top_train_fail_report_*``; control bit: the link testbench and
-       ``top_train_fail_lane_*``, ``top_train_fail_link_up_s4`` and ``top_train_fail_report_*``; replay loss:
-       ``link_watchdog``, ``top_ecc_ingress_*``, ``top_ecc_manager_ms``, ``top_ecc_mm_receive_ms``,
-       ``top_replay_double_*``, ``top_stall_losses_*``; a retrain requested while the watchdog counts:
-       ``top_train_fail_lane_*``, ``top_train_fail_link_up_s4`` and ``top_train_fail_report_*``; both dies
+       ``top_repair_second_*``, ``top_stuck_traffic_*``, ``top_train_fail_report_*`` and ``top_watchdog_retrain_*``;
+       control bit: ``link_disable``, ``link_fail``, ``link_sb_upset``, ``link_sb_voted``, ``link_tmr``,
+       ``link_watchdog``, ``top_stuck_traffic_*``, ``top_tmr_window_*``, ``top_train_fail_lane_*``,
+       ``top_train_fail_link_up_*``, ``top_train_fail_report_*``, ``top_watchdog_report_*`` and
+       ``top_watchdog_retrain_*``; replay loss: ``link_watchdog``, ``top_ecc_ingress_*``, ``top_ecc_manager_ms``,
+       ``top_ecc_mm_receive_ms``, ``top_replay_double_*`` and ``top_stall_losses_*``; a retrain requested while the
+       watchdog counts: ``top_tmr_window_ms``, ``top_train_fail_lane_*``, ``top_train_fail_link_up_*``,
+       ``top_train_fail_report_s4``, ``top_watchdog_report_*`` and ``top_watchdog_retrain_*``
    * - each loss cause: the enable bit, a peer HELLO without a session (peer reset), a peer LOSS, a local loss and
        FAILED, and each local source (uncorrectable replay, memory-mapped receive word, segment header, stream
        ingress word, subordinate and manager bridge words)
      - ``ptd_link_fsm_chk``, ``c_cut_*``; ``c_loss_*`` in ``ptd_retry_tx_chk``, ``ptd_rx_vc_buffer_chk``,
        ``ptd_flit_unpacker_chk``, ``ptd_axis_tx_chk``, ``ptd_axi_sub_chk``, ``ptd_axi_mgr_chk``
      - enable bit: ``link_disable``, ``link_watchdog``; peer reset: ``link_disable``, ``link_reset``,
-       ``link_watchdog``, ``top_reset_die_*``, ``top_reset_traffic0_*`` (die 1), ``top_reset_traffic1_*`` (die 0),
-       ``top_stall_losses_*``, ``top_train_fail_lane_*`` and ``top_train_fail_report_*``; peer LOSS and local loss:
+       ``link_watchdog``, ``top_reset_die_*``, ``top_reset_traffic0_*``, ``top_reset_traffic1_*``,
+       ``top_stall_losses_*``, ``top_train_fail_lane_*``, ``top_train_fail_report_*`` and ``top_watchdog_retrain_*``
+       (``top_reset_traffic0_*`` on die 1 and ``top_reset_traffic1_*`` on die 0); peer LOSS and local loss:
        ``link_watchdog``, ``top_ecc_ingress_*``, ``top_ecc_manager_ms``, ``top_ecc_mm_receive_ms``,
        ``top_replay_double_*``, ``top_stall_losses_*``; FAILED: ``link_disable``, ``link_fail``,
-       ``top_loss_traffic_*``, ``top_repair_second_*``, ``top_train_fail_lane_*``, ``top_train_fail_link_up_s4`` and
+       ``top_loss_traffic_*``, ``top_repair_second_*``, ``top_train_fail_lane_*``, ``top_train_fail_link_up_*`` and
        ``top_train_fail_report_*``; uncorrectable replay: ``retry_ecc``, ``retry_new_double``, ``retry_scrub``,
        ``top_replay_double_*``, ``top_stall_losses_*``; receive word: ``flit_buffer``, ``top_ecc_mm_receive_ms``
        (channel 1 of die 0, channel 0 of die 1); segment header: ``flit_payload_upset`` only; ingress word:
@@ -1429,7 +1444,8 @@ its channel, which is 0 to 3 on S4 and 2 and 3 for the streams of MS.
        manager word: ``axi_mgr_ecc``, ``top_ecc_manager_ms`` (die 1)
    * - one lane repaired, a second lane failing while one is repaired, and a third leaving the link failed
      - ``ptd_link_fsm_chk``, ``c_repair_one_lane``, ``c_repair_second_lane``, ``c_repair_third_lane_failed``
-     - one lane: ``link_train``, ``top_idle_stuck_*``, ``top_repair1_*``, ``top_repair_second_s4``; second lane:
+     - one lane: ``link_train``, ``top_idle_stuck_*``, ``top_repair1_*``, ``top_repair_second_s4``,
+       ``top_stuck_traffic_*``, ``top_watchdog_report_*`` and ``top_watchdog_retrain_*``; second lane:
        ``top_repair_second_s4`` only; third lane: ``top_repair_second_*``; both dies
    * - a NAK for every sequence number modulo 32
      - ``ptd_retry_tx_chk``, ``c_nak_slot_*``
@@ -1445,15 +1461,21 @@ its channel, which is 0 to 3 on S4 and 2 and 3 for the streams of MS.
      - ``ptd_retry_tx_chk``, ``c_nak_during_replay``, ``c_nak_replay_beat_*``
      - a NAK during a replay: ``retry_errors``, ``retry_midreplay``, ``retry_payload_upset``, ``retry_resume``,
        ``retry_stress``, and at the top level ``top_bit_errors_ms`` (die 1), ``top_nak_wrap_*`` (both dies),
-       ``top_repair_second_*`` (die 0), ``top_train_fail_lane_*`` (die 1) and ``top_train_fail_link_up_s4`` (die 1);
-       beat 0: ``retry_errors``, ``retry_stress``, ``top_nak_wrap_s4`` (die 0); beat 1: ``retry_errors``,
-       ``retry_midreplay``, ``retry_payload_upset``, ``retry_resume``, ``retry_stress``, ``top_bit_errors_ms`` (die
-       1), ``top_nak_wrap_ms`` (both dies); beat 2: ``top_nak_wrap_s4`` (die 1) only; beat 3: no hit (see below)
+       ``top_repair_second_*`` (die 0), ``top_stuck_traffic_*`` (die 1), ``top_tmr_window_*`` (die 1),
+       ``top_train_fail_lane_*`` (die 1), ``top_train_fail_link_up_ms`` (both dies), ``top_train_fail_link_up_s4``
+       (die 1), ``top_watchdog_report_s4`` (both dies), ``top_watchdog_report_ms`` (die 1) and
+       ``top_watchdog_retrain_*`` (both dies); beat 0: ``retry_errors``, ``retry_stress`` and ``top_nak_wrap_s4``
+       (die 0); beat 1: ``retry_errors``, ``retry_midreplay``, ``retry_payload_upset``, ``retry_resume``,
+       ``retry_stress`` and ``top_bit_errors_ms`` (die 1), ``top_nak_wrap_ms`` (both dies) and
+       ``top_watchdog_retrain_ms`` (die 0); beat 2: ``top_nak_wrap_s4`` (die 1); beat 3: ``top_watchdog_retrain_s4``
+       (die 0)
    * - a full replay window, and a replay timeout with a full window
      - ``ptd_retry_tx_chk``, ``c_window_full``, ``c_replay_timeout_full``
      - ``c_window_full``: ``retry_errors``, ``retry_midreplay``, ``retry_payload_upset``, ``retry_scrub`` and the
-       top-level tests with losses or NAKs under traffic, both dies; ``c_replay_timeout_full``: ``retry_scrub``,
-       ``top_loss_traffic_*`` and ``top_repair_second_*``, die 1 only
+       top-level tests with losses or NAKs under traffic, both dies; ``c_replay_timeout_full``: ``retry_scrub`` and
+       ``top_loss_traffic_*`` (die 1), ``top_repair_second_*`` (die 1), ``top_stuck_traffic_*`` (both dies),
+       ``top_train_fail_report_ms`` (die 0), ``top_train_fail_report_s4`` (die 1) and ``top_watchdog_retrain_*``
+       (both dies)
    * - a single and a double upset in the very word being replayed
      - ``ptd_retry_tx_chk``, ``c_replay_single``, ``c_replay_double``
      - ``c_replay_single``: ``retry_ecc``, ``retry_payload_upset``, ``top_replay_upset_*`` (both dies);
@@ -1512,9 +1534,9 @@ its channel, which is 0 to 3 on S4 and 2 and 3 for the streams of MS.
        ``flit_upset`` and the top-level loss and reset tests on every channel of both dies
    * - a reset of die 0 and of die 1 under traffic, with a transfer offered at the first clock edge after it
      - ``tb_reset_check`` (testbench), ``c_reset_traffic_access_die0``, ``c_reset_traffic_access_die1``
-     - die 0: ``top_reset_traffic0_*``, ``top_train_fail_lane_s4`` and ``top_train_fail_report_ms``; die 1:
-       ``top_reset_die_*``, ``top_reset_traffic1_*``, ``top_stall_losses_*``, ``top_train_fail_lane_*`` and
-       ``top_train_fail_report_s4``
+     - die 0: ``top_reset_traffic0_*``, ``top_train_fail_lane_s4``, ``top_train_fail_report_ms`` and
+       ``top_watchdog_retrain_s4``; die 1: ``top_reset_die_*``, ``top_reset_traffic1_*``, ``top_stall_losses_*``,
+       ``top_train_fail_lane_*``, ``top_train_fail_report_s4`` and ``top_watchdog_retrain_ms``
    * - a segment header in each of the 15 payload positions of a flit, and padding in each position
      - ``ptd_flit_unpacker_chk``, ``c_header_pos_*``, ``c_padding_pos_*``
      - every header position in ``flit``, ``flit_seed11``, ``flit_upset``, ``flit_payload_upset`` and every
@@ -1531,11 +1553,14 @@ its channel, which is 0 to 3 on S4 and 2 and 3 for the streams of MS.
        ``top_loss_traffic_ms`` (both dies), ``top_nak_wrap_ms`` (die 1), ``top_payload_sides_ms`` (die 1),
        ``top_payload_upset_ms`` (die 1), ``top_repair2_ms`` (die 1), ``top_repair_second_ms`` (die 0),
        ``top_replay_double_ms`` (die 0), ``top_replay_upset_ms`` (both dies), ``top_stall_losses_ms`` (die 1),
-       ``top_train_fail_lane_ms`` (die 0) and ``top_train_fail_report_ms`` (die 0); R after beat 8: the same unit
+       ``top_tmr_window_ms`` (die 0), ``top_train_ms`` (die 1), ``top_train_fail_lane_ms`` (die 0),
+       ``top_train_fail_link_up_ms`` (both dies), ``top_train_fail_report_ms`` (die 0), ``top_upset_ms`` (die 1),
+       ``top_watchdog_report_ms`` (die 1) and ``top_watchdog_retrain_ms`` (die 0); R after beat 8: the same unit
        tests and ``top_axi_ms`` (both dies), ``top_ecc_mm_receive_ms`` (die 0), ``top_idle_stuck_ms`` (die 1),
        ``top_loss_traffic_ms`` (die 0), ``top_payload_upset_ms`` (die 1), ``top_repair2_ms`` (die 1),
-       ``top_replay_double_ms`` (die 0), ``top_replay_upset_ms`` (die 1), ``top_stall_losses_ms`` (die 1) and
-       ``top_train_fail_lane_ms`` (die 0)
+       ``top_replay_double_ms`` (die 0), ``top_replay_upset_ms`` (die 1), ``top_stall_losses_ms`` (die 1),
+       ``top_tmr_window_ms`` (die 0), ``top_train_fail_lane_ms`` (die 0), ``top_watchdog_report_ms`` (die 1) and
+       ``top_watchdog_retrain_ms`` (die 0)
    * - a single and a double error found during a replay, in each of the four banks
      - ``ptd_retry_tx_chk``, ``c_replay_single_bank*``, ``c_replay_double_bank*``
      - single errors: bank 0 ``retry_payload_upset``, ``top_replay_upset_*`` (both dies); bank 1 ``retry_ecc`` and
@@ -1562,9 +1587,6 @@ Verilator 5.052 samples the signals of the first instance of a module in the cov
      - A DATA flit starts only when the packer holds payload (assertion ``flit_start_available`` of the packer's
        checker), so the first payload qword of a flit is a segment header or data and never padding. Judged
        from the code.
-   * - ``ptd_retry_tx_chk.c_nak_replay_beat_3``
-     - No test aims a NAK at a beat of a replay. ``retry_midreplay`` and ``top_nak_wrap_*`` only require a NAK
-       during a replay, and the NAKs of this run that arrived during a replay fell on beats 0 to 2.
    * - ``ptd_retry_tx_chk.c_replay_double_bank0``
      - The unit tests ``retry_ecc`` and ``retry_scrub`` put their double error into a fixed word, which lies in
        bank 1. ``top_replay_double_*`` and ``top_stall_losses_*`` put one double error per direction into a
