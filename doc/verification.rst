@@ -758,25 +758,25 @@ instead. A branch is a point of type branch (both arms of an ``if`` without ``el
 point that opens an ``if``, ``else if``, ``else`` or ``case`` arm. Points of every instance of a module are added
 together. Each unit must reach 90% of its lines and 90% of its branches.
 
-The figures below are those of ``make coverage`` on commit b194a19, merged over 147 of the 160 tests. The report
+The figures below are those of ``make coverage`` on commit b194a19, merged over 150 of the 160 tests. The report
 was taken before the run had ended, because the coverage builds of the reset tree testbenches were still
 compiling on the shared machine. Every test that the run finished passed on Verilator except
-``top_credit_rtt_s4``, whose coverage build was stopped by its one-hour limit. 18 of the merged tests
-(``top_tmr_window_ms``, ``top_tmr_window_s4``, ``top_train_fail_lane_ms``, ``top_train_fail_lane_s4``,
-``top_train_fail_link_up_ms``, ``top_train_fail_link_up_s4``, ``top_train_fail_report_ms``,
-``top_train_fail_report_s4``, ``top_train_ms``, ``top_train_s4``, ``top_upset_ms``, ``top_upset_s4``,
-``top_upset_sites_ms``, ``top_upset_sites_s4``, ``top_watchdog_report_ms``, ``top_watchdog_report_s4``,
-``top_watchdog_retrain_ms`` and ``top_watchdog_retrain_s4``) had not yet been reached by the run and were run
-with its own coverage builds and the arguments of their test files, one at a time. The tests
-``top_credit_rtt_s4``, ``top_reset_tree_ms``, ``top_reset_tree_s4``, ``top_sideband_cause_ms``,
-``top_sideband_cause_s4``, ``top_tmr_ms``, ``top_tmr_s4``, ``top_train_fail_messages_ms``,
-``top_train_fail_messages_s4``, ``top_voted_pulse_ms``, ``top_voted_pulse_s4``, ``top_voted_sideband_ms`` and
-``top_voted_sideband_s4`` are not merged.
+``top_credit_rtt_s4``, whose coverage build was stopped by its one-hour limit. 20 of the merged tests
+(``top_tmr_ms``, ``top_tmr_window_ms``, ``top_tmr_window_s4``, ``top_train_fail_lane_ms``,
+``top_train_fail_lane_s4``, ``top_train_fail_link_up_ms``, ``top_train_fail_link_up_s4``,
+``top_train_fail_messages_s4``, ``top_train_fail_report_ms``, ``top_train_fail_report_s4``, ``top_train_ms``,
+``top_train_s4``, ``top_upset_ms``, ``top_upset_s4``, ``top_upset_sites_ms``, ``top_upset_sites_s4``,
+``top_watchdog_report_ms``, ``top_watchdog_report_s4``, ``top_watchdog_retrain_ms`` and
+``top_watchdog_retrain_s4``) had not yet been reached by the run and were run with its own coverage builds and
+the arguments of their test files, one at a time. The tests ``top_credit_rtt_s4``, ``top_reset_tree_ms``,
+``top_reset_tree_s4``, ``top_sideband_cause_ms``, ``top_sideband_cause_s4``, ``top_train_fail_messages_ms``,
+``top_voted_pulse_ms``, ``top_voted_pulse_s4``, ``top_voted_sideband_ms`` and ``top_voted_sideband_s4`` are not
+merged.
 
 Every unit reaches both limits except ``common``, whose lines stay below 90% because the matrix function of the
 CRC unit runs only at elaboration (a known issue).
 
-.. list-table:: Line and branch coverage per unit (``make coverage``, 147 tests)
+.. list-table:: Line and branch coverage per unit (``make coverage``, 150 tests)
    :header-rows: 1
 
    * - unit
@@ -1376,10 +1376,10 @@ its channel, which is 0 to 3 on S4 and 2 and 3 for the streams of MS.
      - every state in ``link_disable`` and ``link_fail``; every state but BACKOFF and FAILED in every top-level test
        and every test of the link testbench, both dies; BACKOFF in ``link_disable``, ``link_fail``,
        ``link_sb_upset``, ``link_watchdog``, ``top_loss_traffic_*``, ``top_repair_second_*``,
-       ``top_train_fail_lane_*``, ``top_train_fail_link_up_*``, ``top_train_fail_report_*`` and
-       ``top_watchdog_report_*``; FAILED in ``link_disable``, ``link_fail``, ``top_loss_traffic_*``,
-       ``top_repair_second_*``, ``top_train_fail_lane_*``, ``top_train_fail_link_up_*`` and
-       ``top_train_fail_report_*``; both dies
+       ``top_train_fail_lane_*``, ``top_train_fail_link_up_*``, ``top_train_fail_messages_s4``,
+       ``top_train_fail_report_*`` and ``top_watchdog_report_*``; FAILED in ``link_disable``, ``link_fail``,
+       ``top_loss_traffic_*``, ``top_repair_second_*``, ``top_train_fail_lane_*``, ``top_train_fail_link_up_*``,
+       ``top_train_fail_messages_s4`` and ``top_train_fail_report_*``; both dies
    * - every transition: each training step to the next, BACKOFF to HELLO, each step to BACKOFF and to FAILED (every
        training step's failure), a restart from every state past HELLO, and the enable bit cleared in every state
      - ``ptd_link_fsm_chk``, ``c_<from>_to_<to>``
@@ -1389,13 +1389,16 @@ its channel, which is 0 to 3 on S4 and 2 and 3 for the streams of MS.
        ``link_disable``; LINK_UP to HELLO: ``link_disable``, ``link_sb_upset``; LANE_REPORT to BACKOFF and to
        FAILED: ``link_disable``, ``link_fail``, ``top_loss_traffic_*``, ``top_repair_second_*`` (both dies); FAILED
        to HELLO: ``link_disable``, ``link_fail``, ``top_loss_traffic_*``, ``top_repair_second_*``,
-       ``top_train_fail_lane_*``, ``top_train_fail_link_up_*`` and ``top_train_fail_report_*``; BACKOFF to HELLO:
-       ``link_disable``, ``link_fail``, ``link_sb_upset``, ``link_watchdog``, ``top_loss_traffic_*``,
-       ``top_repair_second_*``, ``top_train_fail_lane_*``, ``top_train_fail_link_up_*``, ``top_train_fail_report_*``
-       and ``top_watchdog_report_*``; LANE_TEST to BACKOFF: ``link_disable``, ``link_sb_upset`` and
-       ``top_train_fail_lane_*`` (both dies); LANE_TEST to FAILED: ``top_train_fail_lane_*`` (both dies); LANE_TEST
-       to HELLO: ``top_train_fail_lane_*`` (die 0); LANE_REPORT to HELLO: ``top_train_fail_report_*`` (both dies);
-       DESKEW to BACKOFF and to FAILED: ``top_train_fail_report_*`` (both dies); LINK_UP to BACKOFF and to FAILED:
+       ``top_train_fail_lane_*``, ``top_train_fail_link_up_*``, ``top_train_fail_messages_s4`` and
+       ``top_train_fail_report_*``; BACKOFF to HELLO: ``link_disable``, ``link_fail``, ``link_sb_upset``,
+       ``link_watchdog``, ``top_loss_traffic_*``, ``top_repair_second_*``, ``top_train_fail_lane_*``,
+       ``top_train_fail_link_up_*``, ``top_train_fail_messages_s4``, ``top_train_fail_report_*`` and
+       ``top_watchdog_report_*``; LANE_TEST to BACKOFF: ``link_disable``, ``link_sb_upset`` and
+       ``top_train_fail_lane_*`` and ``top_train_fail_messages_s4`` (both dies); LANE_TEST to FAILED:
+       ``top_train_fail_lane_*`` and ``top_train_fail_messages_s4`` (both dies); LANE_TEST to HELLO:
+       ``top_train_fail_lane_*`` and ``top_train_fail_messages_s4`` (die 0); LANE_REPORT to HELLO:
+       ``top_train_fail_messages_s4`` and ``top_train_fail_report_*`` (both dies); DESKEW to BACKOFF and to FAILED:
+       ``top_train_fail_messages_s4`` and ``top_train_fail_report_*`` (both dies); LINK_UP to BACKOFF and to FAILED:
        ``top_train_fail_link_up_*`` (both dies); ACTIVE to HELLO: the link testbench, the retrain, loss and reset
        tests and ``top_train_fail_lane_*``, ``top_train_fail_link_up_*`` and ``top_train_fail_report_*``
    * - a step failure at each attempt number from 1 to 8
@@ -1404,27 +1407,31 @@ its channel, which is 0 to 3 on S4 and 2 and 3 for the streams of MS.
        ``top_repair_second_*`` and ``top_train_fail_lane_*``, ``top_train_fail_link_up_*`` and
        ``top_train_fail_report_*``, both dies; attempt 1: ``link_disable``, ``link_fail``, ``link_watchdog``,
        ``top_loss_traffic_*``, ``top_repair_second_*``, ``top_train_fail_lane_*``, ``top_train_fail_link_up_*``,
-       ``top_train_fail_report_*`` and ``top_watchdog_report_*``; attempt 2: ``link_disable``, ``link_fail``,
-       ``link_sb_upset``, ``top_loss_traffic_*``, ``top_repair_second_*``, ``top_train_fail_lane_*``,
-       ``top_train_fail_link_up_*`` and ``top_train_fail_report_*``
+       ``top_train_fail_messages_s4``, ``top_train_fail_report_*`` and ``top_watchdog_report_*``; attempt 2:
+       ``link_disable``, ``link_fail``, ``link_sb_upset``, ``top_loss_traffic_*``, ``top_repair_second_*``,
+       ``top_train_fail_lane_*``, ``top_train_fail_link_up_*``, ``top_train_fail_messages_s4`` and
+       ``top_train_fail_report_*``
    * - the watchdog firing during a retrain: a step timing out while the session is held, for every step
      - ``ptd_link_fsm_chk``, ``c_retrain_fail_*``
-     - HELLO: ``link_disable``, ``link_watchdog``; LANE_TEST: ``top_train_fail_lane_*``; LANE_REPORT:
-       ``link_disable``, ``link_fail``, ``top_loss_traffic_*``, ``top_repair_second_*``; DESKEW:
-       ``top_train_fail_report_*``; LINK_UP: ``top_train_fail_link_up_*``; at the top level on both dies
+     - HELLO: ``link_disable``, ``link_watchdog``; LANE_TEST: ``top_train_fail_lane_*`` and
+       ``top_train_fail_messages_s4``; LANE_REPORT: ``link_disable``, ``link_fail``, ``top_loss_traffic_*``,
+       ``top_repair_second_*``; DESKEW: ``top_train_fail_messages_s4`` and ``top_train_fail_report_*``; LINK_UP:
+       ``top_train_fail_link_up_*``; at the top level on both dies
    * - a retrain by each cause (acknowledge watchdog, receive watchdog, control bit, replay loss), and a retrain
        requested while the acknowledge watchdog counts
      - ``ptd_link_fsm_chk``, ``c_restart_*``, ``c_retrain_watchdog_counting``
      - watchdog (``c_restart_watchdog_ack`` and ``c_restart_watchdog_rx`` count the same event, see the known
        issues): ``link_disable``, ``link_watchdog``, ``top_idle_stuck_*``, ``top_loss_traffic_*``,
-       ``top_repair_second_*``, ``top_stuck_traffic_*``, ``top_train_fail_report_*`` and ``top_watchdog_retrain_*``;
-       control bit: ``link_disable``, ``link_fail``, ``link_sb_upset``, ``link_sb_voted``, ``link_tmr``,
-       ``link_watchdog``, ``top_stuck_traffic_*``, ``top_tmr_window_*``, ``top_train_fail_lane_*``,
-       ``top_train_fail_link_up_*``, ``top_train_fail_report_*``, ``top_watchdog_report_*`` and
+       ``top_repair_second_*``, ``top_stuck_traffic_*``, ``top_train_fail_messages_s4``, ``top_train_fail_report_*``
+       and ``top_watchdog_retrain_*``; control bit: ``link_disable``, ``link_fail``, ``link_sb_upset``,
+       ``link_sb_voted``, ``link_tmr``, ``link_watchdog``, ``top_stuck_traffic_*``, ``top_tmr_*``,
+       ``top_tmr_window_*``, ``top_train_fail_lane_*``, ``top_train_fail_link_up_*``,
+       ``top_train_fail_messages_s4``, ``top_train_fail_report_*``, ``top_watchdog_report_*`` and
        ``top_watchdog_retrain_*``; replay loss: ``link_watchdog``, ``top_ecc_ingress_*``, ``top_ecc_manager_ms``,
        ``top_ecc_mm_receive_ms``, ``top_replay_double_*`` and ``top_stall_losses_*``; a retrain requested while the
-       watchdog counts: ``top_tmr_window_ms``, ``top_train_fail_lane_*``, ``top_train_fail_link_up_*``,
-       ``top_train_fail_report_s4``, ``top_watchdog_report_*`` and ``top_watchdog_retrain_*``
+       watchdog counts: ``top_tmr_*``, ``top_tmr_window_ms``, ``top_train_fail_lane_*``,
+       ``top_train_fail_link_up_*``, ``top_train_fail_messages_s4``, ``top_train_fail_report_s4``,
+       ``top_watchdog_report_*`` and ``top_watchdog_retrain_*``
    * - each loss cause: the enable bit, a peer HELLO without a session (peer reset), a peer LOSS, a local loss and
        FAILED, and each local source (uncorrectable replay, memory-mapped receive word, segment header, stream
        ingress word, subordinate and manager bridge words)
@@ -1461,21 +1468,21 @@ its channel, which is 0 to 3 on S4 and 2 and 3 for the streams of MS.
      - ``ptd_retry_tx_chk``, ``c_nak_during_replay``, ``c_nak_replay_beat_*``
      - a NAK during a replay: ``retry_errors``, ``retry_midreplay``, ``retry_payload_upset``, ``retry_resume``,
        ``retry_stress``, and at the top level ``top_bit_errors_ms`` (die 1), ``top_nak_wrap_*`` (both dies),
-       ``top_repair_second_*`` (die 0), ``top_stuck_traffic_*`` (die 1), ``top_tmr_window_*`` (die 1),
-       ``top_train_fail_lane_*`` (die 1), ``top_train_fail_link_up_ms`` (both dies), ``top_train_fail_link_up_s4``
-       (die 1), ``top_watchdog_report_s4`` (both dies), ``top_watchdog_report_ms`` (die 1) and
-       ``top_watchdog_retrain_*`` (both dies); beat 0: ``retry_errors``, ``retry_stress`` and ``top_nak_wrap_s4``
-       (die 0); beat 1: ``retry_errors``, ``retry_midreplay``, ``retry_payload_upset``, ``retry_resume``,
-       ``retry_stress`` and ``top_bit_errors_ms`` (die 1), ``top_nak_wrap_ms`` (both dies) and
-       ``top_watchdog_retrain_ms`` (die 0); beat 2: ``top_nak_wrap_s4`` (die 1); beat 3: ``top_watchdog_retrain_s4``
-       (die 0)
+       ``top_repair_second_*`` (die 0), ``top_stuck_traffic_*`` (die 1), ``top_tmr_ms`` (die 0), ``top_tmr_s4`` (die
+       1), ``top_tmr_window_*`` (die 1), ``top_train_fail_lane_*`` (die 1), ``top_train_fail_link_up_ms`` (both
+       dies), ``top_train_fail_link_up_s4`` (die 1), ``top_train_fail_messages_s4`` (die 0),
+       ``top_watchdog_report_s4`` (both dies), ``top_watchdog_report_ms`` (die 1) and ``top_watchdog_retrain_*``
+       (both dies); beat 0: ``retry_errors``, ``retry_stress`` and ``top_nak_wrap_s4`` (die 0); beat 1:
+       ``retry_errors``, ``retry_midreplay``, ``retry_payload_upset``, ``retry_resume``, ``retry_stress`` and
+       ``top_bit_errors_ms`` (die 1), ``top_nak_wrap_ms`` (both dies) and ``top_watchdog_retrain_ms`` (die 0); beat
+       2: ``top_nak_wrap_s4`` (die 1); beat 3: ``top_watchdog_retrain_s4`` (die 0)
    * - a full replay window, and a replay timeout with a full window
      - ``ptd_retry_tx_chk``, ``c_window_full``, ``c_replay_timeout_full``
      - ``c_window_full``: ``retry_errors``, ``retry_midreplay``, ``retry_payload_upset``, ``retry_scrub`` and the
        top-level tests with losses or NAKs under traffic, both dies; ``c_replay_timeout_full``: ``retry_scrub`` and
        ``top_loss_traffic_*`` (die 1), ``top_repair_second_*`` (die 1), ``top_stuck_traffic_*`` (both dies),
-       ``top_train_fail_report_ms`` (die 0), ``top_train_fail_report_s4`` (die 1) and ``top_watchdog_retrain_*``
-       (both dies)
+       ``top_train_fail_messages_s4`` (die 0), ``top_train_fail_report_ms`` (die 0), ``top_train_fail_report_s4``
+       (die 1) and ``top_watchdog_retrain_*`` (both dies)
    * - a single and a double upset in the very word being replayed
      - ``ptd_retry_tx_chk``, ``c_replay_single``, ``c_replay_double``
      - ``c_replay_single``: ``retry_ecc``, ``retry_payload_upset``, ``top_replay_upset_*`` (both dies);
@@ -1553,10 +1560,10 @@ its channel, which is 0 to 3 on S4 and 2 and 3 for the streams of MS.
        ``top_loss_traffic_ms`` (both dies), ``top_nak_wrap_ms`` (die 1), ``top_payload_sides_ms`` (die 1),
        ``top_payload_upset_ms`` (die 1), ``top_repair2_ms`` (die 1), ``top_repair_second_ms`` (die 0),
        ``top_replay_double_ms`` (die 0), ``top_replay_upset_ms`` (both dies), ``top_stall_losses_ms`` (die 1),
-       ``top_tmr_window_ms`` (die 0), ``top_train_ms`` (die 1), ``top_train_fail_lane_ms`` (die 0),
-       ``top_train_fail_link_up_ms`` (both dies), ``top_train_fail_report_ms`` (die 0), ``top_upset_ms`` (die 1),
-       ``top_watchdog_report_ms`` (die 1) and ``top_watchdog_retrain_ms`` (die 0); R after beat 8: the same unit
-       tests and ``top_axi_ms`` (both dies), ``top_ecc_mm_receive_ms`` (die 0), ``top_idle_stuck_ms`` (die 1),
+       ``top_tmr_ms`` (die 1), ``top_tmr_window_ms`` (die 0), ``top_train_ms`` (die 1), ``top_train_fail_lane_ms``
+       (die 0), ``top_train_fail_link_up_ms`` (both dies), ``top_train_fail_report_ms`` (die 0), ``top_upset_ms``
+       (die 1), ``top_watchdog_report_ms`` (die 1) and ``top_watchdog_retrain_ms`` (die 0); R after beat 8: the same
+       unit tests and ``top_axi_ms`` (both dies), ``top_ecc_mm_receive_ms`` (die 0), ``top_idle_stuck_ms`` (die 1),
        ``top_loss_traffic_ms`` (die 0), ``top_payload_upset_ms`` (die 1), ``top_repair2_ms`` (die 1),
        ``top_replay_double_ms`` (die 0), ``top_replay_upset_ms`` (die 1), ``top_stall_losses_ms`` (die 1),
        ``top_tmr_window_ms`` (die 0), ``top_train_fail_lane_ms`` (die 0), ``top_watchdog_report_ms`` (die 1) and
