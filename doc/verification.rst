@@ -761,10 +761,11 @@ instead. A branch is a point of type branch (both arms of an ``if`` without ``el
 point that opens an ``if``, ``else if``, ``else`` or ``case`` arm. Points of every instance of a module are added
 together. Each unit must reach 90% of its lines and 90% of its branches.
 
-The figures below are those of ``make coverage`` on commit b194a19, merged over 150 of the 160 tests. The report
-was taken before the run had ended, because the coverage builds of the reset tree testbenches were still
-compiling on the shared machine. Every test that the run finished passed on Verilator except
-``top_credit_rtt_s4``, whose coverage build was stopped by its one-hour limit. 20 of the merged tests
+The figures below are those of ``make coverage`` on commit b194a19, merged over 150 of the 160 tests. The run was
+stopped after 140 minutes on a machine shared with other work, because its coverage build of the credit probe
+testbench had been stopped by the one-hour limit of a test and those of the two reset tree testbenches were about
+to be. Every test that the run finished passed on Verilator except ``top_credit_rtt_s4``, whose build was the one
+stopped. 20 of the merged tests
 (``top_tmr_ms``, ``top_tmr_window_ms``, ``top_tmr_window_s4``, ``top_train_fail_lane_ms``,
 ``top_train_fail_lane_s4``, ``top_train_fail_link_up_ms``, ``top_train_fail_link_up_s4``,
 ``top_train_fail_messages_s4``, ``top_train_fail_report_ms``, ``top_train_fail_report_s4``, ``top_train_ms``,
