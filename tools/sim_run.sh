@@ -83,7 +83,10 @@ verilator)
       # and a few at -O0. Top-level builds without coverage run only short tests, so they are compiled at -O0.
       opt=-O1
       case "$top" in tb_top_*) [ -z "$coverage" ] && opt=-O0 ;; esac
-      timeout 3600 verilator --binary --timing --assert -O2 $coverage -Wno-fatal -Wno-lint -Wno-style \
+      # a coverage build of a top-level testbench took over an hour on a loaded machine
+      build_limit=3600
+      [ -n "$coverage" ] && build_limit=7200
+      timeout "$build_limit" verilator --binary --timing --assert -O2 $coverage -Wno-fatal -Wno-lint -Wno-style \
           --x-assign unique --x-initial unique -j "$(nproc)" --output-split 3000 --output-split-cfuncs 3000 \
           -MAKEFLAGS "OPT_SLOW=$opt OPT_FAST=$opt OPT_GLOBAL=$opt" --top-module "$top" --Mdir "$bin/obj_dir" \
           -f "$files" $def_args $objs ${link:+-LDFLAGS "$link"} -o sim_bin >"$bin/build.log" 2>&1 ||
