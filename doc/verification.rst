@@ -1694,6 +1694,10 @@ Verilator 5.052 samples the signals of the first instance of a module in the cov
      - As for bank 0: the fixed words of the unit tests lie in bank 1, and the random draws of the top-level
        tests fell in banks 1 and 3.
 
+The test ``top_replay_banks_*``, added after that run, aims a single and a double upset at a replayed word of
+each bank on both dies. It passes in the simulator of record, but its coverage build has not finished, so
+``make coverage`` has not counted its hits (a known issue).
+
 Not yet covered
 ---------------
 
