@@ -1695,8 +1695,8 @@ Verilator 5.052 samples the signals of the first instance of a module in the cov
        tests fell in banks 1 and 3.
 
 The test ``top_replay_banks_*``, added after that run, aims a single and a double upset at a replayed word of
-each bank on both dies. It passes in the simulator of record, but its coverage build has not finished, so
-``make coverage`` has not counted its hits (a known issue).
+each bank on both dies. Run alone with coverage on the final design (``make coverage-run``), it hit each of the
+sixteen points ``c_replay_single_bank*`` and ``c_replay_double_bank*`` once on each die of both builds.
 
 Not yet covered
 ---------------
