@@ -80,7 +80,7 @@ module ptd_tx_arbiter
 
   // segment limit per channel
   // The limit min(max, available) is formed from flops only, so the offer, which arrives late from
-  // the bridge, meets a single 4-bit compare and a mux before the round robin.
+  // the bridge, meets a single 4-bit compare and a mux on its way to the segment length.
   always_comb begin
     for (int vc = 0; vc < NUM_VC; vc++) begin
       available[vc] = reported_q[vc] - consumed_q[vc];
@@ -92,12 +92,12 @@ module ptd_tx_arbiter
   end
 
   // segment length and readiness per channel
+  // A channel is ready on any held and credited beat, so a paused source never keeps its beats back.
   always_comb begin
     for (int vc = 0; vc < NUM_VC; vc++) begin
-      seg_full[vc] = br_ta_offer[vc].held >= seg_limit[vc];
-      seg_len[vc] = seg_full[vc] ? seg_limit[vc] : br_ta_offer[vc].held;
-      seg_ready[vc] = (br_ta_offer[vc].held != '0) && (seg_limit[vc] != '0)
-          && (seg_full[vc] || br_ta_offer[vc].eop_held);
+      seg_full[vc]  = br_ta_offer[vc].held >= seg_limit[vc];
+      seg_len[vc]   = seg_full[vc] ? seg_limit[vc] : br_ta_offer[vc].held;
+      seg_ready[vc] = (br_ta_offer[vc].held != '0) && (seg_limit[vc] != '0);
     end
   end
 

@@ -47,9 +47,7 @@ module ptd_tx_arbiter_chk
       if (CREDIT_W'(rule_len[vc]) > available[vc]) begin
         rule_len[vc] = SEG_LEN_W'(available[vc]);
       end
-      rule_ready[vc] = rule_len[vc] != '0 && (rule_len[vc] == max_seg
-          || (br_ta_offer[vc].eop_held && rule_len[vc] == br_ta_offer[vc].held)
-          || CREDIT_W'(rule_len[vc]) == available[vc]);
+      rule_ready[vc] = rule_len[vc] != '0;
     end
   end
 
@@ -83,11 +81,11 @@ module ptd_tx_arbiter_chk
     |ta_br_grant |-> CREDIT_W'(granted_len) <= available[grant_vc])
   else $error("arbiter: grant beyond the available credits");
 
-  grant_whole :
+  grant_longest :
   assert property (@(posedge clk) disable iff (!rst_n)
     |ta_br_grant |-> granted_len == max_seg || CREDIT_W'(granted_len) == available[grant_vc]
-        || (granted_eop_held && granted_len == granted_held))
-  else $error("arbiter: segment granted before it is whole");
+        || granted_len == granted_held)
+  else $error("arbiter: segment shorter than the held beats, the credits and the maximum allow");
 
   grant_channel :
   assert property (@(posedge clk) disable iff (!rst_n) |ta_br_grant |-> ta_br_grant[grant_vc])
@@ -183,7 +181,7 @@ module ptd_tx_arbiter_chk
   no_bubble :
   assert property (@(posedge clk) disable iff (!rst_n)
     (|seg_ready) && queue_count_q < 2'd2 && !fsm_cut |-> |ta_br_grant)
-  else $error("arbiter: a whole credited segment was not granted");
+  else $error("arbiter: a channel with held and credited beats was not granted");
 
   desc_stable :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -5,10 +5,14 @@ module tb_tx_arbiter;
   localparam int unsigned PLENTY = 100;
   localparam int unsigned WARMUP = 400;
   localparam int unsigned WINDOW = 20000;
+  localparam int unsigned PAUSE = 1000;
+  localparam int unsigned IDLE_LIMIT = 20;
+  localparam int unsigned BUSY_LIMIT = 100;
 
   typedef enum int {
     SourceFull,
-    SourceNone
+    SourceNone,
+    SourceHeld
   } source_e;
 
   typedef enum int {
@@ -57,42 +61,46 @@ module tb_tx_arbiter;
   );
 
   // channel sources
-  source_e                source        [NUM_VC];
-  credit_e                credit        [NUM_VC];
-  int                     packet_len    [NUM_VC];
-  int                     fill          [NUM_VC];
-  int                     position      [NUM_VC];
-  int                     slow_period;
+  source_e                  source        [NUM_VC];
+  credit_e                  credit        [NUM_VC];
+  int                       packet_len    [NUM_VC];
+  int                       fill          [NUM_VC];
+  int                       position      [NUM_VC];
+  int                       slow_period;
 
   // credits as the peer would report them
-  logic    [CREDIT_W-1:0] consumed      [NUM_VC];
-  logic    [CREDIT_W-1:0] freed         [NUM_VC];
-  logic    [CREDIT_W-1:0] reported      [NUM_VC];
-  logic    [CREDIT_W-1:0] announced     [NUM_VC];
-  logic    [    VC_W-1:0] report_vc;
+  logic      [CREDIT_W-1:0] consumed      [NUM_VC];
+  logic      [CREDIT_W-1:0] freed         [NUM_VC];
+  logic      [CREDIT_W-1:0] reported      [NUM_VC];
+  logic      [CREDIT_W-1:0] announced     [NUM_VC];
+  logic      [    VC_W-1:0] report_vc;
 
   // packer model, one beat per cycle
-  int                     packer_busy;
-  int                     queued;
+  int                       packer_busy;
+  int                       queued;
+  bit                       packer_hold;
+  seg_desc_t                granted_desc  [     $];
+  seg_desc_t                taken_desc    [     $];
 
   // reference arbiter
-  int                     quantum;
-  int                     deficit       [NUM_VC];
-  int                     turn_vc;
-  bit                     turn_live;
-  bit                     ready_ref     [NUM_VC];
-  int                     length_ref    [NUM_VC];
+  int                       quantum;
+  int                       deficit       [NUM_VC];
+  int                       turn_vc;
+  bit                       turn_live;
+  bit                       ready_ref     [NUM_VC];
+  int                       length_ref    [NUM_VC];
 
   // results
-  longint                 beats         [NUM_VC];
-  longint                 grants        [NUM_VC];
-  longint                 unready       [NUM_VC];
-  longint                 busy_cycles;
-  longint                 window_cycles;
-  bit                     measuring;
-  int                     errors;
-  int                     checks;
-  longint                 cycle;
+  longint                   beats         [NUM_VC];
+  longint                   grants        [NUM_VC];
+  longint                   unready       [NUM_VC];
+  longint                   packet_ends   [NUM_VC];
+  longint                   busy_cycles;
+  longint                   window_cycles;
+  bit                       measuring;
+  int                       errors;
+  int                       checks;
+  longint                   cycle;
 
   task automatic fail(string message);
     $error("%0d: %s", cycle, message);
@@ -122,7 +130,7 @@ module tb_tx_arbiter;
     end
   end
 
-  assign pk_ta_ready = ta_pk_valid && packer_busy == 0;
+  assign pk_ta_ready = ta_pk_valid && packer_busy == 0 && !packer_hold;
 
   // segment rule and turn order of the specification
   always_comb begin
@@ -135,8 +143,7 @@ module tb_tx_arbiter;
       if (held > 15) held = 15;
       available = int'(CREDIT_W'(reported[vc] - consumed[vc]));
       length_ref[vc] = min3(held, available, quantum);
-      ready_ref[vc] = length_ref[vc] >= 1 && (length_ref[vc] == quantum
-          || length_ref[vc] == available || (fill[vc] >= in_packet && length_ref[vc] == held));
+      ready_ref[vc] = length_ref[vc] >= 1;
     end
   end
 
@@ -206,6 +213,15 @@ module tb_tx_arbiter;
                length_ref[granted]
                ));
         reference_grant(granted, length);
+        begin
+          seg_desc_t desc;
+          desc = '0;
+          desc.vc = VC_W'(granted);
+          desc.len = SEG_LEN_W'(length);
+          desc.sop = position[granted] == 0;
+          desc.eop = position[granted] + length == packet_len[granted];
+          granted_desc.push_back(desc);
+        end
         consumed[granted] = consumed[granted] + CREDIT_W'(length);
         next_fill[granted] -= length;
         next_position[granted] += length;
@@ -217,12 +233,39 @@ module tb_tx_arbiter;
       end
       if (fsm_cut) reference_clear();
 
-      // descriptor queue and packer
+      // descriptor queue and packer, descriptors taken in grant order with their granted length
       next_busy = packer_busy;
       if (next_busy > 0) next_busy--;
-      if (ta_pk_valid && pk_ta_ready) next_busy = int'(ta_pk_desc.len) - 1;
+      if (ta_pk_valid && pk_ta_ready) begin
+        next_busy = int'(ta_pk_desc.len) - 1;
+        checks++;
+        if (granted_desc.size() == 0) begin
+          fail("descriptor taken without a grant");
+        end else begin
+          seg_desc_t desc;
+          desc = granted_desc.pop_front();
+          if (ta_pk_desc.vc != desc.vc || ta_pk_desc.len != desc.len || ta_pk_desc.sop != desc.sop
+              || ta_pk_desc.eop != desc.eop)
+            fail($sformatf(
+                 "descriptor channel %0d, %0d beats, sop %b, eop %b, granted %0d, %0d, %b, %b",
+                 ta_pk_desc.vc,
+                 ta_pk_desc.len,
+                 ta_pk_desc.sop,
+                 ta_pk_desc.eop,
+                 desc.vc,
+                 desc.len,
+                 desc.sop,
+                 desc.eop
+                 ));
+          if (desc.eop) packet_ends[desc.vc]++;
+          taken_desc.push_back(desc);
+        end
+      end
       queued = queued + (granted >= 0 ? 1 : 0) - (ta_pk_valid && pk_ta_ready ? 1 : 0);
-      if (fsm_cut) queued = 0;
+      if (fsm_cut) begin
+        queued = 0;
+        granted_desc.delete();
+      end
 
       // sources at one beat per cycle
       for (int vc = 0; vc < NUM_VC; vc++)
@@ -270,8 +313,11 @@ module tb_tx_arbiter;
       beats[vc] = 0;
       grants[vc] = 0;
       unready[vc] = 0;
+      packet_ends[vc] = 0;
     end
     packer_busy = 0;
+    packer_hold = 1'b0;
+    taken_desc.delete();
     reg_ta_max_seg = SEG_LEN_W'(max_segment);
     quantum = max_segment;
     busy_cycles = 0;
@@ -374,6 +420,99 @@ module tb_tx_arbiter;
            ));
   endtask
 
+  // beats of channel 0 held in one step, then granted within the limit
+  task automatic hand_over(input string phase, input int count, input int limit);
+    int     waited;
+    longint granted_before;
+    granted_before = beats[0];
+    fill[0] = fill[0] + count;
+    waited = 0;
+    while (beats[0] < granted_before + count && waited < limit) begin
+      @(negedge clk);
+      waited++;
+    end
+    checks++;
+    if (beats[0] != granted_before + count)
+      fail($sformatf(
+           "%s: %0d of %0d held beats granted in %0d cycles",
+           phase,
+           beats[0] - granted_before,
+           count,
+           limit
+           ));
+  endtask
+
+  // the head of a 20-beat packet, then a pause, then the rest of the packet
+  task automatic phase_paused(input bit busy);
+    int      heads  [11] = '{1, 2, 3, 4, 5, 6, 7, 8, 9, 12, 16};
+    int      limit;
+    source_e others;
+    string   phase;
+    others = busy ? SourceFull : SourceNone;
+    limit  = busy ? BUSY_LIMIT : IDLE_LIMIT;
+    foreach (heads[i]) begin
+      phase = $sformatf("%0d of 20 beats held, %s", heads[i],
+                        busy ? "beside busy channels" : "link idle");
+      configure('{SourceHeld, others, others, others},
+                '{CreditPlenty, CreditPlenty, CreditPlenty, CreditPlenty}, '{20, 8, 3, 64}, 8);
+      repeat (busy ? WARMUP : 8) @(negedge clk);
+      measuring = 1'b1;
+
+      hand_over(phase, heads[i], limit);
+      checks++;
+      if (grants[0] != (heads[i] + 7) / 8)
+        fail($sformatf("%s: %0d segments, expected %0d", phase, grants[0], (heads[i] + 7) / 8));
+
+      repeat (PAUSE) @(negedge clk);
+      checks++;
+      if (beats[0] != heads[i] || packet_ends[0] != 0)
+        fail($sformatf(
+             "%s: %0d beats and %0d packet ends during the pause", phase, beats[0], packet_ends[0]
+             ));
+
+      hand_over({phase, ", rest"}, 20 - heads[i], limit);
+      repeat (limit) @(negedge clk);
+      checks++;
+      if (packet_ends[0] != 1)
+        fail($sformatf("%s: %0d segments ended the packet", phase, packet_ends[0]));
+      measuring = 1'b0;
+      $display("%s: %0d beats in %0d segments", phase, beats[0], grants[0]);
+    end
+  endtask
+
+  // a MAX_SEGMENT write while two full segments wait for a held packer
+  task automatic phase_max_write();
+    int taken;
+    configure('{SourceFull, SourceFull, SourceFull, SourceFull},
+              '{CreditPlenty, CreditPlenty, CreditPlenty, CreditPlenty}, '{64, 64, 64, 64}, 8);
+    repeat (WARMUP) @(negedge clk);
+    packer_hold = 1'b1;
+    repeat (50) @(negedge clk);
+    checks++;
+    if (queued != 2) fail($sformatf("%0d descriptors wait with the packer held", queued));
+    reg_ta_max_seg = SEG_LEN_W'(3);
+    quantum = 3;
+    taken = taken_desc.size();
+    repeat (50) @(negedge clk);
+    checks++;
+    if (taken_desc.size() != taken) fail("descriptor taken while the packer is held");
+    packer_hold = 1'b0;
+    repeat (200) @(negedge clk);
+    for (int i = taken; i < taken_desc.size(); i++) begin
+      checks++;
+      // the two granted before the write keep their length, a shorter one later ends a packet
+      if (i < taken + 2 ? taken_desc[i].len != SEG_LEN_W'(8) : taken_desc[i].len > SEG_LEN_W'(3)
+          || (taken_desc[i].len != SEG_LEN_W'(3) && !taken_desc[i].eop))
+        fail(
+            $sformatf(
+            "descriptor %0d after the MAX_SEGMENT write has %0d beats", i - taken, taken_desc[i].len
+            ));
+    end
+    checks++;
+    if (taken_desc.size() < taken + 20)
+      fail($sformatf("%0d descriptors after the packer resumed", taken_desc.size() - taken));
+  endtask
+
   initial begin
     errors = 0;
     checks = 0;
@@ -382,6 +521,7 @@ module tb_tx_arbiter;
     fsm_cut = 1'b0;
     queued = 0;
     packer_busy = 0;
+    packer_hold = 1'b0;
     report_vc = '0;
     slow_period = 10;
     reg_ta_max_seg = SEG_LEN_W'(MAX_SEG_BEATS);
@@ -402,10 +542,16 @@ module tb_tx_arbiter;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
-    phase_pair();
-    phase_mixed(8);
-    phase_mixed(5);
-    phase_credits();
+    if ($test$plusargs("pause")) begin
+      phase_paused(1'b0);
+      phase_paused(1'b1);
+      phase_max_write();
+    end else begin
+      phase_pair();
+      phase_mixed(8);
+      phase_mixed(5);
+      phase_credits();
+    end
 
     $display("%0d checks", checks);
     if (errors == 0 && checks > 0) $display("TEST PASSED");

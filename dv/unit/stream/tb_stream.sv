@@ -475,7 +475,7 @@ module tb_stream;
         end
       end
 
-      // link: one beat per cycle, whole segments only
+      // link: one beat per cycle, a segment of every held and credited beat up to the maximum
       for (int c = 0; c < NCH; c++) begin
         grant[c] = 1'b0;
         pop[c]   = 1'b0;
@@ -510,7 +510,7 @@ module tb_stream;
           len = held;
           if (room < len) len = room;
           if (max_seg < len) len = max_seg;
-          if (len >= 1 && (len == max_seg || (offer[c].eop_held && len == held) || len == room)) begin
+          if (len >= 1) begin
             checks++;
             if (offer[c].sop !== !granted_mid[c] || offer[c].flag_mask !== '0 || offer[c].id !== '0 ||
                 offer[c].kind !== KIND_WRITE) begin
@@ -1480,6 +1480,35 @@ module tb_stream;
         fail($sformatf("channel %0d: flips or losses outside the payload upset phases", c));
       end
     end
+
+    // the head of a packet leaves while its source pauses
+    set_rates(100, 100, 100, 100, 0, 0, 8);
+    begin
+      int heads  [11];
+      int waited;
+      heads = '{1, 2, 3, 4, 5, 6, 7, 8, 9, 12, 16};
+      foreach (heads[i]) begin
+        for (int b = 0; b < heads[i]; b++) send_raw(0, '1, 1'b0);
+        while (src_q[0].size() != 0) @(negedge clk);
+        waited = 0;
+        while (exp_q[0].size() != 0 && waited < 40) begin
+          @(negedge clk);
+          waited++;
+        end
+        checks++;
+        if (exp_q[0].size() != 0)
+          fail($sformatf(
+               "paused packet: %0d of %0d held beats out after %0d cycles",
+               heads[i] - exp_q[0].size(),
+               heads[i],
+               waited
+               ));
+        repeat (200) @(negedge clk);
+        for (int b = heads[i]; b < 20; b++) send_raw(0, '1, b == 19);
+        wait_idle($sformatf("paused packet after %0d beats", heads[i]));
+      end
+    end
+
     checks++;
     if (pop_checks < 1000) fail($sformatf("only %0d popped beats checked", pop_checks));
 
