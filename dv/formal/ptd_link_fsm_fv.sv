@@ -32,6 +32,7 @@ module ptd_link_fsm_fv
   logic clean_fsm_rt_resume;
   logic clean_fsm_rr_accept_en;
   logic clean_fsm_cut;
+  logic clean_fsm_rx_restart;
   logic clean_fsm_link_up;
   logic clean_fsm_failed;
   logic clean_lf_sb_req_valid;
@@ -58,6 +59,7 @@ module ptd_link_fsm_fv
   logic upset_fsm_rt_resume;
   logic upset_fsm_rr_accept_en;
   logic upset_fsm_cut;
+  logic upset_fsm_rx_restart;
   logic upset_fsm_link_up;
   logic upset_fsm_failed;
   logic upset_lf_sb_req_valid;
@@ -108,6 +110,7 @@ module ptd_link_fsm_fv
       .fsm_rt_resume        (clean_fsm_rt_resume),
       .fsm_rr_accept_en     (clean_fsm_rr_accept_en),
       .fsm_cut              (clean_fsm_cut),
+      .fsm_rx_restart       (clean_fsm_rx_restart),
       .fsm_link_up          (clean_fsm_link_up),
       .fsm_failed           (clean_fsm_failed),
       .lf_sb_req_valid      (clean_lf_sb_req_valid),
@@ -155,6 +158,7 @@ module ptd_link_fsm_fv
       .fsm_rt_resume        (upset_fsm_rt_resume),
       .fsm_rr_accept_en     (upset_fsm_rr_accept_en),
       .fsm_cut              (upset_fsm_cut),
+      .fsm_rx_restart       (upset_fsm_rx_restart),
       .fsm_link_up          (upset_fsm_link_up),
       .fsm_failed           (upset_fsm_failed),
       .lf_sb_req_valid      (upset_lf_sb_req_valid),
@@ -199,6 +203,7 @@ module ptd_link_fsm_fv
       a_fsm_rt_resume : assert (upset_fsm_rt_resume == clean_fsm_rt_resume);
       a_fsm_rr_accept_en : assert (upset_fsm_rr_accept_en == clean_fsm_rr_accept_en);
       a_fsm_cut : assert (upset_fsm_cut == clean_fsm_cut);
+      a_fsm_rx_restart : assert (upset_fsm_rx_restart == clean_fsm_rx_restart);
       a_fsm_link_up : assert (upset_fsm_link_up == clean_fsm_link_up);
       a_fsm_failed : assert (upset_fsm_failed == clean_fsm_failed);
       a_lf_sb_req_valid : assert (upset_lf_sb_req_valid == clean_lf_sb_req_valid);

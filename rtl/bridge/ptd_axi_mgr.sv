@@ -57,8 +57,9 @@ module ptd_axi_mgr
     output logic br_vb_ready,
     // control
     input logic fsm_cut,
+    input logic fsm_rx_restart,
+    input logic fsm_link_up,
     // verilator lint_off UNUSEDSIGNAL
-    input logic fsm_link_up,  // requests arrive only while the link is up
     input logic fsm_failed,
     // verilator lint_on UNUSEDSIGNAL
     output logic [1:0] br_reg_corrected,
@@ -148,6 +149,7 @@ module ptd_axi_mgr
   logic [TRACK_W-1:0] read_total_next, write_total_next, write_orphan_total_next;
 
   logic hold, ar_free, aw_free, w_free;
+  logic session_q, session_d;
   logic ar_load, aw_load, w_load, fill_load;
   logic r_take, b_take, r_orphan, b_orphan, r_done;
   rsp_port_t rsp_port_q, rsp_port_d;
@@ -156,6 +158,7 @@ module ptd_axi_mgr
   // upset reports
   logic [2:0] ar_valid_mismatch, aw_valid_mismatch, w_port_mismatch;
   logic [2:0] w_open_mismatch, w_left_mismatch, filler_mismatch, rsp_port_mismatch;
+  logic [2:0] session_mismatch;
   logic [2:0] read_track_mismatch, write_track_mismatch;
   logic [2:0] read_total_mismatch, write_total_mismatch, write_orphan_total_mismatch;
   logic [2:0] ar_id_mismatch, aw_id_mismatch, ecc_mismatch;
@@ -181,13 +184,26 @@ module ptd_axi_mgr
       .head_bad      (in_bad),
       .head_report   (in_report),
       .head_corrected(in_head_corrected),
-      .fsm_cut       (fsm_cut),
+      .fsm_cut       (fsm_rx_restart),
       .push_corrected(in_push_corrected),
       .reg_mismatch  (in_reg_mismatch)
   );
 
+  // Requests taken in LINK_UP wait for the session to start, because a LINK_UP step that ends without one
+  // takes them back, and their responses must not reach the next session.
+  assign session_d = fsm_link_up || (session_q && !fsm_cut);
+
+  ptd_tmr_reg u_session (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (1'b1),
+      .d       (session_d),
+      .q       (session_q),
+      .mismatch(session_mismatch)
+  );
+
   // dispatch by kind, new requests wait for every orphaned write
-  assign hold = fsm_cut || filler_q || write_orphan_total_q != '0 || in_bad;
+  assign hold = fsm_rx_restart || !session_q || filler_q || write_orphan_total_q != '0 || in_bad;
   assign ar_free = !m_axi_arvalid || m_axi_arready;
   assign aw_free = !m_axi_awvalid || m_axi_awready;
   assign w_free = !m_axi_wvalid || m_axi_wready;
@@ -363,12 +379,12 @@ module ptd_axi_mgr
     end
     if (fill_load && w_left_q == BURST_W'(1)) begin
       filler_d = 1'b0;
-    end else if (fsm_cut && (w_open_q || aw_load)) begin
+    end else if (fsm_rx_restart && (w_open_q || aw_load)) begin
       filler_d = 1'b1;
     end
   end
 
-  assign w_packet_en = aw_load || w_load || fill_load || fsm_cut;
+  assign w_packet_en = aw_load || w_load || fill_load || fsm_rx_restart;
 
   ptd_tmr_reg u_w_open (
       .clk     (clk),
@@ -441,6 +457,7 @@ module ptd_axi_mgr
       .mismatch(rsp_port_mismatch)
   );
 
+  // queued responses restart with the transmit side at the cut, the request side with the receive side
   ptd_axi_mgr_rsp #(
       .DEPTH(RSP_DEPTH)
   ) u_rsp (
@@ -470,7 +487,7 @@ module ptd_axi_mgr
     read_total_next = read_total_q + TRACK_W'(ar_load) - TRACK_W'(r_done);
     write_total_next = write_total_q + TRACK_W'(aw_load) - TRACK_W'(b_take);
     write_orphan_total_next = write_orphan_total_q - TRACK_W'(b_take && b_orphan);
-    if (fsm_cut) write_orphan_total_next = write_total_next;
+    if (fsm_rx_restart) write_orphan_total_next = write_total_next;
   end
 
   always_comb begin
@@ -483,16 +500,16 @@ module ptd_axi_mgr
       read_track_d[i].count = read_track_q[i].count + TRACK_W'(ar_hit) - TRACK_W'(r_hit);
       read_track_d[i].orphan = read_track_q[i].orphan -
           TRACK_W'(r_hit && read_track_q[i].orphan != '0);
-      if (fsm_cut) read_track_d[i].orphan = read_track_d[i].count;
+      if (fsm_rx_restart) read_track_d[i].orphan = read_track_d[i].count;
       write_track_d[i].count = write_track_q[i].count + TRACK_W'(aw_hit) - TRACK_W'(b_hit);
       write_track_d[i].orphan = write_track_q[i].orphan -
           TRACK_W'(b_hit && write_track_q[i].orphan != '0);
-      if (fsm_cut) write_track_d[i].orphan = write_track_d[i].count;
+      if (fsm_rx_restart) write_track_d[i].orphan = write_track_d[i].count;
     end
   end
 
-  assign read_track_en  = fsm_cut || ar_load || r_done;
-  assign write_track_en = fsm_cut || aw_load || b_take;
+  assign read_track_en  = fsm_rx_restart || ar_load || r_done;
+  assign write_track_en = fsm_rx_restart || aw_load || b_take;
 
   ptd_tmr_reg #(
       .WIDTH(TRACK_W)
@@ -560,7 +577,7 @@ module ptd_axi_mgr
     ecc_d.corrected = (in_pop && in_head_corrected) || in_push_corrected || port_single;
     ecc_d.uncorrectable = (in_report && !ecc_q.lost) || port_double;
     ecc_d.loss = (in_report || port_double) && !ecc_q.lost;
-    ecc_d.lost = !fsm_cut && (ecc_q.lost || in_report || port_double);
+    ecc_d.lost = !fsm_rx_restart && (ecc_q.lost || in_report || port_double);
   end
 
   ptd_tmr_reg #(
@@ -580,8 +597,9 @@ module ptd_axi_mgr
   assign br_fsm_loss = ecc_q.loss || rsp_loss;
 
   assign br_reg_mismatch = |{ar_valid_mismatch, aw_valid_mismatch, w_port_mismatch,
-      w_open_mismatch, w_left_mismatch, filler_mismatch, rsp_port_mismatch, read_total_mismatch,
-      write_total_mismatch, write_orphan_total_mismatch, read_track_mismatch, write_track_mismatch,
-      ar_id_mismatch, aw_id_mismatch, ecc_mismatch} || in_reg_mismatch || rsp_reg_mismatch;
+      w_open_mismatch, w_left_mismatch, filler_mismatch, session_mismatch, rsp_port_mismatch,
+      read_total_mismatch, write_total_mismatch, write_orphan_total_mismatch, read_track_mismatch,
+      write_track_mismatch, ar_id_mismatch, aw_id_mismatch, ecc_mismatch} || in_reg_mismatch ||
+      rsp_reg_mismatch;
 
 endmodule

@@ -15,6 +15,7 @@ module ptd_rx_vc_buffer
     input  logic                              br_vb_ready,
     // control
     input  logic                              fsm_cut,
+    output logic                              vb_held,
     output logic                              vb_fsm_loss,
     output logic                              vb_reg_corrected,
     output logic                              vb_reg_uncorrectable,
@@ -402,6 +403,7 @@ module ptd_rx_vc_buffer
   end
 
   assign vb_br_valid = out_count_q != '0 && (STREAM || !out_bad[0]);
+  assign vb_held = ram_count != '0 || inflight_q || out_count_q != '0;
   assign vb_fsm_loss = !STREAM && (|out_bad);
 
   // a stream buffer rebases to its free space less the reserve, and a full one to zero with its next release

@@ -26,6 +26,7 @@ module ptd_link_fsm
     output logic fsm_rr_accept_en,
     // session
     output logic fsm_cut,
+    output logic fsm_rx_restart,
     output logic fsm_link_up,
     output logic fsm_failed,
     // sideband engine (ports below are the designer's)
@@ -182,6 +183,7 @@ module ptd_link_fsm
   assign fsm_rt_resume = voted_q.resume;
   assign fsm_rr_accept_en = voted_q.state inside {LINK_LINK_UP, LINK_ACTIVE};
   assign fsm_cut = voted_q.cut;
+  assign fsm_rx_restart = voted_q.rx_restart;
   assign fsm_link_up = voted_q.state == LINK_ACTIVE;
   assign fsm_failed = voted_q.state == LINK_FAILED;
 

@@ -16,6 +16,7 @@ module ptd_link_fsm_chk
     input logic fsm_rt_resume,
     input logic fsm_rr_accept_en,
     input logic fsm_cut,
+    input logic fsm_rx_restart,
     input logic fsm_link_up,
     input logic fsm_failed,
     input logic lf_sb_req_valid,
@@ -31,6 +32,7 @@ module ptd_link_fsm_chk
     input logic fsm_reg_link_up,
     input logic fsm_reg_train_attempt,
     input logic fsm_reg_link_failed,
+    input logic fsm_reg_sb_error,
     input logic reg_enable,
     input logic rt_fsm_loss,
     input logic rt_fsm_outstanding,
@@ -181,6 +183,15 @@ module ptd_link_fsm_chk
       voted_q.state == LINK_DISABLED |-> !fsm_reg_session)
   else $error("ptd_link_fsm: session held while disabled");
 
+  // the receive side restarts at a cut and when a LINK_UP step ends without a session
+  a_rx_restart :
+  assert property (@(posedge clk) disable iff (!rst_n) fsm_rx_restart == (fsm_cut || ($past(
+      voted_q.state
+  ) == LINK_LINK_UP && !$past(
+      fsm_reg_session
+  ) && !(voted_q.state inside {LINK_LINK_UP, LINK_ACTIVE}))))
+  else $error("ptd_link_fsm: receive restart does not follow the cut and the end of LINK_UP");
+
   a_peer_no_session_cut :
   assert property (@(posedge clk) disable iff (!rst_n)
       sb_lf_rx_valid && sb_lf_rx_msg.mtype == SB_HELLO && !sb_lf_rx_msg.session &&
@@ -266,6 +277,30 @@ module ptd_link_fsm_chk
       (voted_q.state == LINK_FAILED && lf_sb_req_msg.mtype == SB_LOSS &&
        lf_sb_req_msg.cause == CAUSE_LINK_FAILED))
   else $error("ptd_link_fsm: request in state %0d", voted_q.state);
+
+  // step requests of the current or the previous step are answered, the others dropped and counted
+  logic [2:0] current_step;
+  logic [2:0] request_step;
+  logic step_request;
+  logic step_request_expected;
+
+  assign current_step = step_of(voted_q.state);
+  assign request_step = sb_lf_rx_msg.mtype[2:0];
+  assign step_request = sb_lf_rx_valid && !sb_lf_rx_msg.answer &&
+      sb_lf_rx_msg.mtype inside {SB_LANE_REPORT, SB_DESKEW_DONE, SB_LINK_UP};
+  assign step_request_expected = current_step != STEP_NONE &&
+      (request_step == current_step || request_step + 3'd1 == current_step);
+
+  a_step_request_answered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      step_request && step_request_expected && reg_enable |=> lf_sb_ans_valid && !fsm_reg_sb_error)
+  else $error("ptd_link_fsm: request of the current or the previous step not answered");
+
+  a_step_request_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      step_request && !step_request_expected && voted_q.state != LINK_DISABLED |=>
+      !lf_sb_ans_valid && fsm_reg_sb_error)
+  else $error("ptd_link_fsm: request outside the current and the previous step not dropped");
 
   a_silent_disabled :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -589,6 +624,7 @@ bind ptd_link_fsm ptd_link_fsm_chk u_link_fsm_chk (
     .fsm_rt_resume        (fsm_rt_resume),
     .fsm_rr_accept_en     (fsm_rr_accept_en),
     .fsm_cut              (fsm_cut),
+    .fsm_rx_restart       (fsm_rx_restart),
     .fsm_link_up          (fsm_link_up),
     .fsm_failed           (fsm_failed),
     .lf_sb_req_valid      (lf_sb_req_valid),
@@ -600,6 +636,7 @@ bind ptd_link_fsm ptd_link_fsm_chk u_link_fsm_chk (
     .fsm_reg_link_up      (fsm_reg_link_up),
     .fsm_reg_train_attempt(fsm_reg_train_attempt),
     .fsm_reg_link_failed  (fsm_reg_link_failed),
+    .fsm_reg_sb_error     (fsm_reg_sb_error),
     .reg_enable           (reg_enable),
     .rt_fsm_loss          (rt_fsm_loss),
     .rt_fsm_outstanding   (rt_fsm_outstanding),

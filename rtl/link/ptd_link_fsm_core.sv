@@ -59,6 +59,7 @@ module ptd_link_fsm_core
   logic attempt_clear;
   logic fresh_training;
   logic cut_event;
+  logic link_up_abort;
   logic tx_mask_usable;
 
   assign cur = voted_state;
@@ -107,9 +108,10 @@ module ptd_link_fsm_core
           peer_restart = cur.state inside {LINK_DESKEW, LINK_LINK_UP, LINK_ACTIVE, LINK_FAILED};
         end
         SB_LANE_REPORT, SB_DESKEW_DONE, SB_LINK_UP: begin
-          // a request of the previous, current or next step
+          // a request of the current or the previous step, because one of the next step can be left over
+          // from an earlier attempt
           if ((training || cur.state == LINK_ACTIVE) && (msg_step + 3'd1 >= step) &&
-              (msg_step <= step + 3'd1)) begin
+              (msg_step <= step)) begin
             msg_expected = 1'b1;
             msg_answer   = 1'b1;
             set_report   = sb_lf_rx_msg.mtype == SB_LANE_REPORT;
@@ -191,6 +193,7 @@ module ptd_link_fsm_core
 
     // pulses last one cycle
     nxt.cut = 1'b0;
+    nxt.rx_restart = 1'b0;
     nxt.resume = 1'b0;
     nxt.link_up = 1'b0;
     nxt.retrain = 1'b0;
@@ -400,6 +403,13 @@ module ptd_link_fsm_core
     if (cut_event) begin
       nxt.session = 1'b0;
       nxt.cut = 1'b1;
+    end
+
+    // DATA taken in a LINK_UP step that ends without a session belongs to no session, so the receive
+    // side starts over as at a cut
+    link_up_abort = cur.state == LINK_LINK_UP && !cur.session && (!reg_enable || restart || fail);
+    if (cut_event || link_up_abort) begin
+      nxt.rx_restart = 1'b1;
     end
 
     // sideband request

@@ -48,6 +48,7 @@ package ptd_link_fsm_pkg;
     lane_tx_mode_e        tx_mode;
     lane_rx_mode_e        rx_mode;
     logic                 cut;
+    logic                 rx_restart;
     logic                 resume;
     logic                 link_up;
     logic                 retrain;

@@ -37,6 +37,7 @@ module ptd_link_core
     input  logic               [      NUM_VC-1:0]                br_vb_ready,
     // session state for the bridges
     output logic                                                 fsm_cut,
+    output logic                                                 fsm_rx_restart,
     output logic                                                 fsm_link_up,
     output logic                                                 fsm_failed,
     input  logic                                                 br_reg_keep_error,
@@ -153,6 +154,7 @@ module ptd_link_core
   logic                                           up_uncorrectable;
   logic          [      NUM_VC-1:0]               vb_reg_mismatch;
   logic                                           any_mismatch;
+  logic          [      NUM_VC-1:0]               vb_held;
   logic          [      NUM_VC-1:0]               vb_fsm_loss;
   logic                                           any_fsm_loss;
 
@@ -232,6 +234,7 @@ module ptd_link_core
       .fsm_rt_resume        (fsm_rt_resume),
       .fsm_rr_accept_en     (fsm_rr_accept_en),
       .fsm_cut              (fsm_cut),
+      .fsm_rx_restart       (fsm_rx_restart),
       .fsm_link_up          (fsm_link_up),
       .fsm_failed           (fsm_failed),
       .lf_sb_req_valid      (lf_sb_req_valid),
@@ -314,7 +317,7 @@ module ptd_link_core
       .rr_ta_credit_vc     (rr_ta_credit_vc),
       .rr_ta_credit_count  (rr_ta_credit_count),
       .fsm_rr_accept_en    (fsm_rr_accept_en),
-      .fsm_cut             (fsm_cut),
+      .fsm_cut             (fsm_rx_restart),
       .rr_fsm_good_flit    (rr_fsm_good_flit),
       .rr_fsm_crc_error    (rr_fsm_crc_error),
       .reg_rr_nak_timeout  (reg_nak_timeout),
@@ -369,7 +372,7 @@ module ptd_link_core
       .cr_rt_vc        (cr_rt_vc),
       .cr_rt_count     (cr_rt_count),
       .rt_cr_sent      (rt_cr_sent),
-      .fsm_cut         (fsm_cut),
+      .fsm_cut         (fsm_rx_restart),
       .fsm_link_up     (fsm_link_up),
       .up_reg_corrected(up_reg_corrected),
       .up_fsm_loss     (up_fsm_loss),
@@ -391,7 +394,8 @@ module ptd_link_core
         .vb_br_entry         (vb_br_entry[vc]),
         .vb_br_valid         (vb_br_valid[vc]),
         .br_vb_ready         (br_vb_ready[vc]),
-        .fsm_cut             (fsm_cut),
+        .fsm_cut             (fsm_rx_restart),
+        .vb_held             (vb_held[vc]),
         .vb_reg_corrected    (vb_reg_corrected[vc]),
         .vb_reg_uncorrectable(vb_reg_uncorrectable[vc]),
         .vb_reg_mismatch     (vb_reg_mismatch[vc]),
@@ -399,7 +403,7 @@ module ptd_link_core
     );
 
     // a channel counts a loss when the cut finds data of it in either direction, and for every bad stream entry
-    assign loss_vc[vc] = (fsm_cut && (br_ta_offer[vc].held != '0 || vb_br_valid[vc] || vb_fsm_loss[vc]))
+    assign loss_vc[vc] = (fsm_cut && (br_ta_offer[vc].held != '0 || vb_held[vc] || vb_fsm_loss[vc]))
         || br_reg_loss[vc];
   end
 

@@ -142,6 +142,7 @@ module ptd_top_ms (
   logic                [ptd_pkg::NUM_VC-1:0]                         vb_br_valid;
   logic                [ptd_pkg::NUM_VC-1:0]                         br_vb_ready;
   logic                                                              fsm_cut;
+  logic                                                              fsm_rx_restart;
   logic                                                              fsm_link_up;
   logic                                                              fsm_failed;
   logic                [        STREAMS-1:0]                         keep_error;
@@ -188,6 +189,7 @@ module ptd_top_ms (
       .vb_br_valid         (vb_br_valid),
       .br_vb_ready         (br_vb_ready),
       .fsm_cut             (fsm_cut),
+      .fsm_rx_restart      (fsm_rx_restart),
       .fsm_link_up         (fsm_link_up),
       .fsm_failed          (fsm_failed),
       .br_reg_keep_error   (|keep_error),
@@ -319,6 +321,7 @@ module ptd_top_ms (
       .vb_br_valid         (vb_br_valid[0]),
       .br_vb_ready         (br_vb_ready[0]),
       .fsm_cut             (fsm_cut),
+      .fsm_rx_restart      (fsm_rx_restart),
       .fsm_link_up         (fsm_link_up),
       .fsm_failed          (fsm_failed),
       .br_reg_mismatch     (bridge_mismatch[1]),

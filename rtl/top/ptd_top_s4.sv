@@ -91,6 +91,11 @@ module ptd_top_s4 (
   logic                [        BRIDGES-1:0]                         bridge_uncorrectable;
   logic                [        BRIDGES-1:0]                         bridge_loss;
 
+  // the stream receive bridges end an aborted packet at the abort marker and need no restart
+  // verilator lint_off UNUSEDSIGNAL
+  logic                                                              fsm_rx_restart;
+  // verilator lint_on UNUSEDSIGNAL
+
   ptd_reset_sync u_reset_sync (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -130,6 +135,7 @@ module ptd_top_s4 (
       .vb_br_valid         (vb_br_valid),
       .br_vb_ready         (br_vb_ready),
       .fsm_cut             (fsm_cut),
+      .fsm_rx_restart      (fsm_rx_restart),
       .fsm_link_up         (fsm_link_up),
       .fsm_failed          (fsm_failed),
       .br_reg_keep_error   (|keep_error),

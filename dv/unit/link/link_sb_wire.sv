@@ -8,6 +8,7 @@ module link_sb_wire #(
     input  logic        pin_data,
     input  int          corrupt_msg,
     input  int          corrupt_request,
+    input  int          corrupt_answer,
     input  int unsigned corrupt_bit,
     // cycles added to DELAY, changed only while the wire is idle
     input  int unsigned extra_delay,
@@ -45,7 +46,8 @@ module link_sb_wire #(
           if (rises <= 5) head[rises-1] = pin_data;
           // the type and answer bits are known from bit 4 on, so corrupt_bit must be above 4
           if (rises == 5) begin
-            head_match = corrupt_request >= 0 && !head[4] && head[3:0] == 4'(corrupt_request);
+            head_match = (corrupt_request >= 0 && !head[4] && head[3:0] == 4'(corrupt_request)) ||
+                (corrupt_answer >= 0 && head[4] && head[3:0] == 4'(corrupt_answer));
           end
         end
         low = 0;

@@ -40,6 +40,8 @@ module tb_link;
   int corrupt_ba_msg = -1;
   int corrupt_ab_request = -1;
   int corrupt_ba_request = -1;
+  int corrupt_ab_answer = -1;
+  int corrupt_ba_answer = -1;
   int unsigned corrupt_bit = 20;
   int unsigned ab_extra_delay = 0;
   int unsigned ba_extra_delay = 0;
@@ -92,7 +94,7 @@ module tb_link;
   lane_rx_mode_e a_fsm_lr_mode;
   logic [PHY_LANES-1:0] a_fsm_lt_lane_mask, a_fsm_lr_lane_mask, a_good_mask;
   logic a_test_done, a_deskew_done, a_good_flit;
-  logic a_data_en, a_resume, a_accept_en, a_cut, a_link_up, a_failed;
+  logic a_data_en, a_resume, a_accept_en, a_cut, a_rx_restart, a_link_up, a_failed;
   link_state_e a_state;
   logic a_session;
   logic [PHY_LANES-1:0] a_tx_mask, a_rx_mask;
@@ -108,7 +110,7 @@ module tb_link;
   lane_rx_mode_e b_fsm_lr_mode;
   logic [PHY_LANES-1:0] b_fsm_lt_lane_mask, b_fsm_lr_lane_mask, b_good_mask;
   logic b_test_done, b_deskew_done, b_good_flit;
-  logic b_data_en, b_resume, b_accept_en, b_cut, b_link_up, b_failed;
+  logic b_data_en, b_resume, b_accept_en, b_cut, b_rx_restart, b_link_up, b_failed;
   link_state_e b_state;
   logic b_session;
   logic [PHY_LANES-1:0] b_tx_mask, b_rx_mask;
@@ -123,7 +125,7 @@ module tb_link;
   logic [PHY_LANES-1:0] s_fsm_lt_lane_mask, s_fsm_lr_lane_mask;
   logic s_req_valid, s_ans_valid;
   sb_msg_t s_req_msg, s_ans_msg;
-  logic s_data_en, s_resume, s_accept_en, s_cut, s_link_up, s_failed;
+  logic s_data_en, s_resume, s_accept_en, s_cut, s_rx_restart, s_link_up, s_failed;
   link_state_e s_state;
   logic s_session;
   logic [PHY_LANES-1:0] s_tx_mask, s_rx_mask;
@@ -207,6 +209,7 @@ module tb_link;
       .fsm_rt_resume        (a_resume),
       .fsm_rr_accept_en     (a_accept_en),
       .fsm_cut              (a_cut),
+      .fsm_rx_restart       (a_rx_restart),
       .fsm_link_up          (a_link_up),
       .fsm_failed           (a_failed),
       .lf_sb_req_valid      (a_req_valid),
@@ -254,6 +257,7 @@ module tb_link;
       .fsm_rt_resume        (s_resume),
       .fsm_rr_accept_en     (s_accept_en),
       .fsm_cut              (s_cut),
+      .fsm_rx_restart       (s_rx_restart),
       .fsm_link_up          (s_link_up),
       .fsm_failed           (s_failed),
       .lf_sb_req_valid      (s_req_valid),
@@ -333,6 +337,7 @@ module tb_link;
       .fsm_rt_resume        (b_resume),
       .fsm_rr_accept_en     (b_accept_en),
       .fsm_cut              (b_cut),
+      .fsm_rx_restart       (b_rx_restart),
       .fsm_link_up          (b_link_up),
       .fsm_failed           (b_failed),
       .lf_sb_req_valid      (b_req_valid),
@@ -387,6 +392,7 @@ module tb_link;
       .pin_data       (a_sb_tx_data),
       .corrupt_msg    (corrupt_ab_msg),
       .corrupt_request(corrupt_ab_request),
+      .corrupt_answer (corrupt_ab_answer),
       .corrupt_bit    (corrupt_bit),
       .extra_delay    (ab_extra_delay),
       .wire_clk       (b_sb_rx_clk),
@@ -404,6 +410,7 @@ module tb_link;
       .pin_data       (b_sb_tx_data),
       .corrupt_msg    (corrupt_ba_msg),
       .corrupt_request(corrupt_ba_request),
+      .corrupt_answer (corrupt_ba_answer),
       .corrupt_bit    (corrupt_bit),
       .extra_delay    (ba_extra_delay),
       .wire_clk       (a_sb_rx_clk),
@@ -643,11 +650,13 @@ module tb_link;
       checks++;
       if (u_fsm_a.voted_q != u_fsm_shadow.voted_q ||
           {a_fsm_lt_mode, a_fsm_lr_mode, a_fsm_lt_lane_mask, a_fsm_lr_lane_mask, a_req_valid,
-           a_req_msg, a_ans_valid, a_ans_msg, a_data_en, a_resume, a_accept_en, a_cut, a_link_up,
+           a_req_msg, a_ans_valid, a_ans_msg, a_data_en, a_resume, a_accept_en, a_cut, a_rx_restart,
+           a_link_up,
            a_failed, a_state, a_session, a_tx_mask, a_rx_mask, a_attempt, a_ev_retrain,
            a_ev_repair, a_ev_attempt, a_ev_sb_error, a_ev_loss, a_ev_failed, a_ev_link_up} !==
           {s_fsm_lt_mode, s_fsm_lr_mode, s_fsm_lt_lane_mask, s_fsm_lr_lane_mask, s_req_valid,
-           s_req_msg, s_ans_valid, s_ans_msg, s_data_en, s_resume, s_accept_en, s_cut, s_link_up,
+           s_req_msg, s_ans_valid, s_ans_msg, s_data_en, s_resume, s_accept_en, s_cut, s_rx_restart,
+           s_link_up,
            s_failed, s_state, s_session, s_tx_mask, s_rx_mask, s_attempt, s_ev_retrain,
            s_ev_repair, s_ev_attempt, s_ev_sb_error, s_ev_loss, s_ev_failed, s_ev_link_up}) begin
         errors++;
@@ -708,6 +717,42 @@ module tb_link;
   link_state_e b_step_last = LINK_DISABLED;
   int unsigned n_hello_end_a = 0, n_hello_end_b = 0;
   int unsigned n_deskew_req_a = 0, n_deskew_req_b = 0;
+  logic a_peer_report = 1'b0, b_peer_report = 1'b0;
+  logic a_report_in_hello = 1'b0, b_report_in_hello = 1'b0;
+  logic a_session_last = 1'b0, b_session_last = 1'b0;
+  int unsigned n_report_end_a = 0, n_report_end_b = 0;
+  int unsigned n_report_in_hello_a = 0, n_report_in_hello_b = 0;
+  int unsigned n_restart_a = 0, n_restart_b = 0;
+  int unsigned n_link_up_abort_a = 0, n_link_up_abort_b = 0;
+  int unsigned n_early_request_a = 0, n_early_request_b = 0;
+
+  // sideband steps in training order, the lane test sends no request and belongs to the report step
+  function automatic int step_number(input link_state_e state);
+    unique case (state)
+      LINK_HELLO: return 1;
+      LINK_LANE_TEST, LINK_LANE_REPORT: return 2;
+      LINK_DESKEW: return 3;
+      LINK_LINK_UP: return 4;
+      LINK_ACTIVE: return 5;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic int request_step(input sb_type_e mtype);
+    unique case (mtype)
+      SB_LANE_REPORT: return 2;
+      SB_DESKEW_DONE: return 3;
+      SB_LINK_UP: return 4;
+      default: return 0;
+    endcase
+  endfunction
+
+  // a step request received ahead of its step, which the rules drop and count
+  function automatic logic early_request(input logic rx_valid, input sb_msg_t rx_msg,
+                                         input link_state_e state);
+    return rx_valid && !rx_msg.answer && step_number(state) != 0 &&
+        request_step(rx_msg.mtype) > step_number(state);
+  endfunction
 
   always @(posedge clk_a) begin
     logic deskew_req;
@@ -715,6 +760,7 @@ module tb_link;
     if (!rst_a_n) begin
       a_peer_hello = 1'b0;
       a_flit_ok = 1'b0;
+      a_report_in_hello = 1'b0;
     end else begin
       if (a_state == LINK_LANE_TEST && a_step_last == LINK_HELLO) begin
         check(a_peer_hello, "die a leaves HELLO after the peer's HELLO request");
@@ -731,7 +777,42 @@ module tb_link;
         n_deskew_req_a++;
       end
       if (a_good_flit && a_state inside {LINK_LANE_REPORT, LINK_DESKEW}) a_flit_ok = 1'b1;
+
+      // the peer's mask must be one of this attempt
+      if (a_state == LINK_DESKEW && a_step_last == LINK_LANE_REPORT) begin
+        check(a_peer_report, "die a leaves LANE_REPORT after the peer's report of the attempt");
+        n_report_end_a++;
+      end
+      if (!(a_state inside {LINK_LANE_TEST, LINK_LANE_REPORT})) a_peer_report = 1'b0;
+      if (a_rx_valid && !a_rx_msg.answer && a_rx_msg.mtype == SB_LANE_REPORT &&
+          a_state inside {LINK_LANE_TEST, LINK_LANE_REPORT})
+        a_peer_report = 1'b1;
+
+      // a request of the next step is dropped and counted, the answer and count follow a cycle later
+      if (a_report_in_hello) begin
+        check(!(a_ans_valid && a_ans_msg.mtype == SB_LANE_REPORT),
+              "die a leaves a LANE_REPORT request received in HELLO unanswered");
+        check(a_ev_sb_error, "die a counts a LANE_REPORT request received in HELLO");
+      end
+      a_report_in_hello = a_rx_valid && !a_rx_msg.answer &&
+          a_rx_msg.mtype == SB_LANE_REPORT && a_state == LINK_HELLO;
+      if (a_report_in_hello) n_report_in_hello_a++;
+      if (early_request(a_rx_valid, a_rx_msg, a_state)) n_early_request_a++;
+
+      // the receive side restarts at a cut and when LINK_UP ends without a session
+      begin
+        logic abort;
+        abort = a_step_last == LINK_LINK_UP && !a_session_last &&
+            !(a_state inside {LINK_LINK_UP, LINK_ACTIVE});
+        check(a_rx_restart == (a_cut || abort), $sformatf(
+              "die a restarts its receive side exactly at a cut or an aborted LINK_UP (cycle %0d)",
+              cycle_a
+              ));
+        n_restart_a += a_rx_restart;
+        n_link_up_abort_a += abort;
+      end
     end
+    a_session_last = a_session;
     a_deskew_req_last = deskew_req;
     a_step_last = a_state;
   end
@@ -742,6 +823,7 @@ module tb_link;
     if (!rst_b_n) begin
       b_peer_hello = 1'b0;
       b_flit_ok = 1'b0;
+      b_report_in_hello = 1'b0;
     end else begin
       if (b_state == LINK_LANE_TEST && b_step_last == LINK_HELLO) begin
         check(b_peer_hello, "die b leaves HELLO after the peer's HELLO request");
@@ -758,7 +840,42 @@ module tb_link;
         n_deskew_req_b++;
       end
       if (b_good_flit && b_state inside {LINK_LANE_REPORT, LINK_DESKEW}) b_flit_ok = 1'b1;
+
+      // the peer's mask must be one of this attempt
+      if (b_state == LINK_DESKEW && b_step_last == LINK_LANE_REPORT) begin
+        check(b_peer_report, "die b leaves LANE_REPORT after the peer's report of the attempt");
+        n_report_end_b++;
+      end
+      if (!(b_state inside {LINK_LANE_TEST, LINK_LANE_REPORT})) b_peer_report = 1'b0;
+      if (b_rx_valid && !b_rx_msg.answer && b_rx_msg.mtype == SB_LANE_REPORT &&
+          b_state inside {LINK_LANE_TEST, LINK_LANE_REPORT})
+        b_peer_report = 1'b1;
+
+      // a request of the next step is dropped and counted, the answer and count follow a cycle later
+      if (b_report_in_hello) begin
+        check(!(b_ans_valid && b_ans_msg.mtype == SB_LANE_REPORT),
+              "die b leaves a LANE_REPORT request received in HELLO unanswered");
+        check(b_ev_sb_error, "die b counts a LANE_REPORT request received in HELLO");
+      end
+      b_report_in_hello = b_rx_valid && !b_rx_msg.answer &&
+          b_rx_msg.mtype == SB_LANE_REPORT && b_state == LINK_HELLO;
+      if (b_report_in_hello) n_report_in_hello_b++;
+      if (early_request(b_rx_valid, b_rx_msg, b_state)) n_early_request_b++;
+
+      // the receive side restarts at a cut and when LINK_UP ends without a session
+      begin
+        logic abort;
+        abort = b_step_last == LINK_LINK_UP && !b_session_last &&
+            !(b_state inside {LINK_LINK_UP, LINK_ACTIVE});
+        check(b_rx_restart == (b_cut || abort), $sformatf(
+              "die b restarts its receive side exactly at a cut or an aborted LINK_UP (cycle %0d)",
+              cycle_a
+              ));
+        n_restart_b += b_rx_restart;
+        n_link_up_abort_b += abort;
+      end
     end
+    b_session_last = b_session;
     b_deskew_req_last = deskew_req;
     b_step_last = b_state;
   end
@@ -1188,14 +1305,20 @@ module tb_link;
     int unsigned cycles;
     corrupt_ab_msg = 1;
     corrupt_ba_msg = 5;
+    n_early_request_a = 0;
+    n_early_request_b = 0;
     train_from_reset("sberr");
     wait_a(500);
     check(ab_flips == 1 && ba_flips == 1, "two bits flipped on the wires");
-    check(n_sberr_a == 1 && n_sberr_b == 1, "each corrupted message counted once");
+    // a request of the next step that overtakes a lost answer is dropped and counted as well
+    check(n_sberr_a == 1 + n_early_request_a && n_sberr_b == 1 + n_early_request_b,
+          "each corrupted message and each request of a later step counted once");
     check(n_cut_a == 0 && n_cut_b == 0 && n_up_a == 1 && n_up_b == 1, "training completed");
     check(n_attempt_a == 1 && n_attempt_b == 1, "the repeats recovered within the first attempt");
-    $display("sberr: sideband errors a %0d b %0d, messages %0d %0d, flips %0d %0d", n_sberr_a,
-             n_sberr_b, ab_msg_count, ba_msg_count, ab_flips, ba_flips);
+    $display(
+        "sberr: sideband errors a %0d b %0d, early requests %0d %0d, messages %0d %0d, flips %0d %0d",
+        n_sberr_a, n_sberr_b, n_early_request_a, n_early_request_b, ab_msg_count, ba_msg_count,
+        ab_flips, ba_flips);
   endtask
 
   task automatic run_tmr();
@@ -1389,6 +1512,86 @@ module tb_link;
     check(a_link_up && b_link_up, "FAILED left on the HELLO of die b");
   endtask
 
+  task automatic clear_restart_counts();
+    n_restart_a = 0;
+    n_restart_b = 0;
+    n_link_up_abort_a = 0;
+    n_link_up_abort_b = 0;
+  endtask
+
+  task automatic wait_link_up_abort(input bit on_a, input bit on_b);
+    int unsigned cycles = 0;
+    while (!((!on_a || n_link_up_abort_a != 0) && (!on_b || n_link_up_abort_b != 0)) &&
+           cycles < 2 * TRAIN_BUDGET) begin
+      @(posedge clk_a);
+      cycles++;
+    end
+    wait_a(4);
+  endtask
+
+  task automatic run_link_up_abort();
+    int unsigned cycles;
+
+    // every LINK_UP request of die a lost, so both LINK_UP steps time out
+    corrupt_ab_request = int'(SB_LINK_UP);
+    reset_both();
+    clear_restart_counts();
+    wait_link_up_abort(1'b1, 1'b1);
+    corrupt_ab_request = -1;
+    $display("link_up_abort: both LINK_UP steps ended at cycle %0d", cycle_a);
+    check(n_link_up_abort_a == 1 && n_link_up_abort_b == 1,
+          "both LINK_UP steps end without a session");
+    check(n_restart_a == 1 && n_restart_b == 1, "each die restarts its receive side once");
+    check(n_cut_a == 0 && n_cut_b == 0 && !a_session && !b_session, "no session and no cut");
+    wait_both_active(2 * TRAIN_BUDGET, cycles);
+    check(a_link_up && b_link_up, "both dies ACTIVE after the aborted LINK_UP");
+    check(n_restart_a == 1 && n_restart_b == 1, "a LINK_UP that ends in ACTIVE restarts nothing");
+    check(n_resume_a == 0 && n_resume_b == 0, "the first session is not resumed");
+
+    // die a reset, then its LINK_UP answers lost: die b goes ACTIVE and die a times out
+    wait_a(1000);
+    clear_counts();
+    clear_restart_counts();
+    corrupt_ba_answer = int'(SB_LINK_UP);
+    @(negedge clk_a) rst_a_n = 1'b0;
+    wait_a(20);
+    @(negedge clk_a) rst_a_n = 1'b1;
+    wait_link_up_abort(1'b1, 1'b0);
+    corrupt_ba_answer = -1;
+    $display("link_up_abort: die a LINK_UP ended at cycle %0d, die b %s", cycle_a, b_state.name());
+    check(n_link_up_abort_a == 1 && n_restart_a == 1 && n_cut_a == 0,
+          "die a restarts its receive side once, without a cut");
+    check(n_up_b == 1, "die b went ACTIVE while die a was in LINK_UP");
+    wait_both_active(2 * TRAIN_BUDGET, cycles);
+    wait_a(100);
+    check(a_link_up && b_link_up, "both dies ACTIVE again");
+    check(n_cut_b == 2 && n_restart_b == 2 && n_link_up_abort_b == 0,
+          "die b cuts at die a's reset and at its HELLO after the timeout");
+    check(n_restart_a == 1, "die a restarts only at its aborted LINK_UP");
+    check(n_resume_a == 0 && n_resume_b == 0, "a new session");
+    check(a_session && b_session, "both hold the new session");
+  endtask
+
+  task automatic run_report_hello();
+    int unsigned cycles = 0;
+
+    // die a retrains as die b starts to send its report, which then reaches die a in HELLO
+    reset_both();
+    while (!(b_req_valid && b_req_msg.mtype == SB_LANE_REPORT) && cycles < TRAIN_BUDGET) begin
+      @(posedge clk_a);
+      cycles++;
+    end
+    check(a_state inside {LINK_LANE_TEST, LINK_LANE_REPORT}, "die a is past HELLO");
+    pulse_retrain_a();
+    wait_both_active(2 * TRAIN_BUDGET, cycles);
+    $display("report_hello: %0d reports of die b in die a's HELLO, both ACTIVE after %0d cycles",
+             n_report_in_hello_a, cycles);
+    check(n_report_in_hello_a != 0, "a LANE_REPORT request of die b reached die a in HELLO");
+    check(n_report_end_a != 0 && n_report_end_b != 0, "both dies passed LANE_REPORT");
+    check(a_link_up && b_link_up, "both dies ACTIVE after the retrain");
+    check(n_cut_a == 0 && n_cut_b == 0, "no cut");
+  endtask
+
   initial begin
     string scenario;
     int unsigned seed;
@@ -1406,6 +1609,8 @@ module tb_link;
       "sb_voted": run_sb_voted();
       "disable": run_disable();
       "loss_answer": run_loss_answer();
+      "link_up_abort": run_link_up_abort();
+      "report_hello": run_report_hello();
       default: check(0, "unknown scenario");
     endcase
     wait_a(10);
