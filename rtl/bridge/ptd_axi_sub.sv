@@ -75,6 +75,7 @@ module ptd_axi_sub
   logic [HDR_CODE_W-1:0] aw_code, ar_code;
   txc_beat_t w_code;
   logic aw_take, ar_take, w_last_take;
+  logic cut;
   logic req_reg_mismatch, rsp_reg_mismatch;
   logic [2:0] loss_mismatch;
   logic req_corrected, req_uncorrectable, rsp_corrected, rsp_uncorrectable, rsp_loss;
@@ -90,6 +91,10 @@ module ptd_axi_sub
   assign aw_take = s_axi_awvalid && s_axi_awready;
   assign ar_take = s_axi_arvalid && s_axi_arready;
   assign w_last_take = s_axi_wvalid && s_axi_wready && s_axi_wlast;
+
+  // A failed link acts as a cut for as long as it lasts. Every waiting request then completes with
+  // SLVERR and leaves the queues, also when the link fails without a session and so without a cut.
+  assign cut = fsm_cut || fsm_failed;
 
   always_comb begin
     aw_hdr = '0;
@@ -165,8 +170,7 @@ module ptd_axi_sub
       .ta_br_grant      (ta_br_grant),
       .ta_br_grant_len  (ta_br_grant_len),
       .pk_br_pop        (pk_br_pop),
-      .fsm_cut          (fsm_cut),
-      .fsm_failed       (fsm_failed),
+      .cut              (cut),
       .reg_corrected    (req_corrected),
       .reg_uncorrectable(req_uncorrectable),
       .reg_mismatch     (req_reg_mismatch)
@@ -197,8 +201,7 @@ module ptd_axi_sub
       .vb_br_entry      (vb_br_entry),
       .vb_br_valid      (vb_br_valid),
       .br_vb_ready      (br_vb_ready),
-      .fsm_cut          (fsm_cut),
-      .fsm_failed       (fsm_failed),
+      .cut              (cut),
       .reg_corrected    (rsp_corrected),
       .reg_uncorrectable(rsp_uncorrectable),
       .reg_loss         (rsp_loss),

@@ -43,6 +43,7 @@ module ptd_axi_sub_chk
     input logic                                       ar_staged,
     input logic                                       w_staged,
     input logic                                       w_count_match,
+    input logic                                       w_grant_drop,
     input logic                                       seg_full_match,
     input logic                                       write_head_match,
     input logic                                       read_head_match,
@@ -63,7 +64,11 @@ module ptd_axi_sub_chk
     input logic       [                          1:0] s_axi_arburst,
     input logic       [                          2:0] s_axi_arsize,
     input logic                                       br_fsm_loss,
-    input logic                                       fsm_cut
+    input logic                                       fsm_cut,
+    input logic                                       fsm_failed,
+    input logic                                       read_all_doomed,
+    input logic                                       write_all_doomed,
+    input logic                                       queues_empty
 );
 
   // registered readies
@@ -169,6 +174,10 @@ module ptd_axi_sub_chk
   assert property (@(posedge clk) disable iff (!rst_n) w_count_match)
   else $error("ptd_axi_sub: uncommitted W count differs from the buffer pointers");
 
+  a_w_grant_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) !w_grant_drop)
+  else $error("ptd_axi_sub: write segment granted while W beats are dropped");
+
   a_seg_full :
   assert property (@(posedge clk) disable iff (!rst_n) seg_full_match)
   else $error("ptd_axi_sub: segment order full flag differs from its pointers");
@@ -180,6 +189,24 @@ module ptd_axi_sub_chk
   a_read_head :
   assert property (@(posedge clk) disable iff (!rst_n) read_head_match)
   else $error("ptd_axi_sub: read head differs from the AR entry at the commit pointer");
+
+  // failed link
+  logic failed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) failed_q <= 1'b0;
+    else failed_q <= fsm_failed;
+  end
+
+  a_failed_doomed :
+  assert property (@(posedge clk) disable iff (!rst_n) failed_q |-> read_all_doomed &&
+      write_all_doomed)
+  else $error("ptd_axi_sub: transaction not doomed while the link is failed");
+
+  a_failed_unsent :
+  assert property (@(posedge clk) disable iff (!rst_n) failed_q |-> queues_empty &&
+      br_ta_offer.held == '0)
+  else $error("ptd_axi_sub: request left to send while the link is failed");
 
   // cover points
   localparam logic [2:0] FULL_SIZE = 3'($clog2(AXI_STRB_W));
@@ -339,6 +366,7 @@ bind ptd_axi_sub ptd_axi_sub_chk u_ptd_axi_sub_chk (
     .ar_staged(u_req.ar_head_valid_q),
     .w_staged(u_req.w_head_valid_q),
     .w_count_match(u_req.w_uncommitted == u_req.w_wr_q - u_req.w_commit_q),
+    .w_grant_drop(u_req.w_grant && u_req.drop_w),
     .seg_full_match(u_req.seg_full == (u_req.seg_wr_q - u_req.seg_rd_q == 4'(8))),
     .write_head_match(u_req.write_head_q.valid == (u_req.aw_commit_q != u_req.aw_wr_q) &&
         (!u_req.write_head_q.valid ||
@@ -365,5 +393,10 @@ bind ptd_axi_sub ptd_axi_sub_chk u_ptd_axi_sub_chk (
     .s_axi_arburst(s_axi_arburst),
     .s_axi_arsize(s_axi_arsize),
     .br_fsm_loss(br_fsm_loss),
-    .fsm_cut(fsm_cut)
+    .fsm_cut(fsm_cut),
+    .fsm_failed(fsm_failed),
+    .read_all_doomed(u_rsp.u_read_tracker.doomed_q == u_rsp.u_read_tracker.count_q),
+    .write_all_doomed(u_rsp.u_write_tracker.doomed_q == u_rsp.u_write_tracker.count_q),
+    .queues_empty(u_req.aw_wr_q == u_req.aw_commit_q && u_req.ar_wr_q == u_req.ar_commit_q &&
+        u_req.seg_wr_q == u_req.seg_rd_q)
 );

@@ -28,8 +28,7 @@ module ptd_axi_sub_req
     input  logic               [ SEG_LEN_W-1:0] ta_br_grant_len,
     input  logic                                pk_br_pop,
     // control
-    input  logic                                fsm_cut,
-    input  logic                                fsm_failed,
+    input  logic                                cut,
     output logic                                reg_corrected,
     output logic                                reg_uncorrectable,
     output logic                                reg_mismatch
@@ -174,11 +173,11 @@ module ptd_axi_sub_req
   seg_entry_t seg_head;
   logic [W_IDX_W:0] w_uncommitted, w_used_next;
   logic w_ready_keep, w_ready_free;
-  logic write_exists, write_header, write_eop, write_whole, read_next_valid;
+  logic write_exists, write_header, write_eop, write_data, read_next_valid;
   logic [BURST_W-1:0] write_remaining, write_avail, open_left_base;
   logic [SEG_LEN_W-1:0] write_held;
   logic [MAX_SEG_BEATS-1:0] write_flags;
-  logic grant_take, pop_take, pop_w, drop_w;
+  logic grant_take, pop_take, pop_w, drop_w, w_grant;
   logic [BURST_W-1:0] open_left_next;
   logic [BURST_SEQ_W-1:0] aw_count_next;
   logic [W_IDX_W:0] w_commit_base, w_uncommitted_base;
@@ -187,8 +186,8 @@ module ptd_axi_sub_req
   logic [SEG_LEN_W-1:0] write_clip, write_count;
   logic write_one_segment, write_fits;
 
-  assign aw_push = axi_aw_take && !fsm_failed && !fsm_cut;
-  assign ar_push = axi_ar_take && !fsm_failed && !fsm_cut;
+  assign aw_push = axi_aw_take && !cut;
+  assign ar_push = axi_ar_take && !cut;
   assign w_push = axi_w_valid && axi_w_ready_q;
 
   assign seg_full = seg_state_q.full;
@@ -231,7 +230,7 @@ module ptd_axi_sub_req
   assign write_held = (write_avail > BURST_W'(MAX_SEG_BEATS)) ? SEG_LEN_W'(MAX_SEG_BEATS) :
       SEG_LEN_W'(write_avail);
   assign write_eop = write_one_segment && !write_fits;
-  assign write_whole = (write_held == SEG_LEN_W'(MAX_SEG_BEATS)) || write_eop;
+  assign write_data = w_uncommitted != '0;
 
   always_comb begin
     for (int j = 0; j < MAX_SEG_BEATS; j++) begin
@@ -242,13 +241,15 @@ module ptd_axi_sub_req
     end
   end
 
-  // read offer, preferred after a write segment or while the write waits for data
+  // read offer, after a write segment or while the write holds no W beat
+  // A write that holds W beats is offered with what it holds, so a paused burst never keeps its
+  // beats back, and the turn after each write segment lets a read pass a burst that waits on it.
   function automatic offer_state_t offer_pick(logic read_valid, logic [AXI_ID_W-1:0] read_id,
                                               logic prefer_read, logic full);
     offer_state_t pick;
     logic read, write;
     write = write_exists && !full;
-    read = read_valid && !full && (!write || prefer_read || !write_whole);
+    read = read_valid && !full && (!write || prefer_read || !write_data);
     pick = '0;
     pick.port.last_bytes = FULL_BEAT;
     if (read) begin
@@ -283,7 +284,7 @@ module ptd_axi_sub_req
 
   always_comb begin
     offer_d = offer_pick(read_head_q.valid, read_head_q.id, prefer_read_q, seg_full);
-    if (fsm_cut) begin
+    if (cut) begin
       offer_d = '0;
     end else if (grant_take) begin
       offer_d = '0;
@@ -311,8 +312,8 @@ module ptd_axi_sub_req
 
   assign br_ta_offer = offer_q.port;
 
-  assign grant_take = ta_br_grant && !fsm_cut;
-  assign pop_take = pk_br_pop && !fsm_cut;
+  assign grant_take = ta_br_grant && !cut;
+  assign pop_take = pk_br_pop && !cut;
 
   // Bases that do not depend on the grant come from the registered offer, so the late grant length
   // meets one subtraction. The packet closes exactly when all held beats of its end are granted.
@@ -355,7 +356,7 @@ module ptd_axi_sub_req
   always_comb begin
     aw_ptr_d = aw_ptr_q;
     ar_ptr_d = ar_ptr_q;
-    if (fsm_cut) begin
+    if (cut) begin
       aw_ptr_d = '0;
       ar_ptr_d = '0;
     end else begin
@@ -451,7 +452,7 @@ module ptd_axi_sub_req
   end
 
   always_comb begin
-    if (fsm_cut) begin
+    if (cut) begin
       write_head_d = '0;
       read_head_d  = '0;
     end else begin
@@ -496,7 +497,7 @@ module ptd_axi_sub_req
       .push_ptr         (aw_wr_q),
       .push_code        (axi_aw_code),
       .pop              (aw_pop),
-      .flush            (fsm_cut),
+      .flush            (cut),
       .head_code_q      (aw_head_code_q),
       .head_valid_q     (aw_head_valid_q),
       .reg_corrected    (aw_corrected),
@@ -514,7 +515,7 @@ module ptd_axi_sub_req
       .push_ptr         (ar_wr_q),
       .push_code        (axi_ar_code),
       .pop              (ar_pop),
-      .flush            (fsm_cut),
+      .flush            (cut),
       .head_code_q      (ar_head_code_q),
       .head_valid_q     (ar_head_valid_q),
       .reg_corrected    (ar_corrected),
@@ -531,20 +532,24 @@ module ptd_axi_sub_req
     w_ready_free = w_used_next <= (W_IDX_W + 1)'(W_DEPTH);
   end
 
+  // The late grant selects last. No write is offered while bursts are dropped, so a write grant
+  // never meets a drop.
+  assign w_grant = grant_take && !offer_q.read;
+
   always_comb begin
     w_state_d = w_state_q;
     w_state_d.ready = (pop_w || drop_w) ? w_ready_free : w_ready_keep;
     if (w_push) w_state_d.wr = w_wr_q + 1'b1;
     w_state_d.uncommitted = w_uncommitted + (W_IDX_W + 1)'(w_push);
-    if (fsm_cut) begin
+    if (w_grant) begin
+      w_state_d.commit = w_commit_base + (W_IDX_W + 1)'(ta_br_grant_len);
+      w_state_d.uncommitted = w_uncommitted_base - (W_IDX_W + 1)'(ta_br_grant_len);
+    end else if (cut) begin
       w_state_d.commit = w_rd_q + (W_IDX_W + 1)'(drop_w);
       w_state_d.uncommitted = w_used_next - (W_IDX_W + 1)'(drop_w);
     end else if (drop_w) begin
       w_state_d.commit = w_commit_q + 1'b1;
       w_state_d.uncommitted = w_uncommitted + (W_IDX_W + 1)'(w_push) - 1'b1;
-    end else if (grant_take && !offer_q.read) begin
-      w_state_d.commit = w_commit_base + (W_IDX_W + 1)'(ta_br_grant_len);
-      w_state_d.uncommitted = w_uncommitted_base - (W_IDX_W + 1)'(ta_br_grant_len);
     end
     if (pop_w || drop_w) w_state_d.rd = w_rd_q + 1'b1;
   end
@@ -609,8 +614,7 @@ module ptd_axi_sub_req
 
   always_comb begin
     drop_count_next = drop_count_q - BURST_SEQ_W'(drop_w && w_out_last);
-    if (fsm_failed && axi_aw_take) drop_count_next = drop_count_next + 1'b1;
-    if (fsm_cut) drop_count_next = aw_count_next - w_out_count_next;
+    if (cut) drop_count_next = aw_count_next - w_out_count_next;
   end
 
   always_comb begin
@@ -662,7 +666,7 @@ module ptd_axi_sub_req
   always_comb begin
     open_state_d = open_state_q;
     seg_state_d  = seg_state_q;
-    if (fsm_cut) begin
+    if (cut) begin
       open_state_d.open = 1'b0;
       open_state_d.left = '0;
       seg_state_d = '0;
@@ -697,7 +701,7 @@ module ptd_axi_sub_req
   ) u_open_state (
       .clk     (clk),
       .rst_n   (rst_n),
-      .en      (fsm_cut || grant_take),
+      .en      (cut || grant_take),
       .d       (open_state_d),
       .q       (open_state_q),
       .mismatch(open_state_mismatch)
@@ -708,7 +712,7 @@ module ptd_axi_sub_req
   ) u_seg_state (
       .clk     (clk),
       .rst_n   (rst_n),
-      .en      (fsm_cut || grant_take || pop_take),
+      .en      (cut || grant_take || pop_take),
       .d       (seg_state_d),
       .q       (seg_state_q),
       .mismatch(seg_state_mismatch)

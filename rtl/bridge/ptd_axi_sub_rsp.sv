@@ -32,8 +32,7 @@ module ptd_axi_sub_rsp
     input  logic                                vb_br_valid,
     output logic                                br_vb_ready,
     // control
-    input  logic                                fsm_cut,
-    input  logic                                fsm_failed,
+    input  logic                                cut,
     output logic                                reg_corrected,
     output logic                                reg_uncorrectable,
     output logic                                reg_loss,
@@ -137,20 +136,20 @@ module ptd_axi_sub_rsp
 
   assign in_valid = in_wr_q != in_rd_q;
   assign in_head  = in_meta_q[in_rd_q[IN_IDX_W-1:0]];
-  assign in_push  = vb_br_valid && br_vb_ready && !fsm_cut;
+  assign in_push  = vb_br_valid && br_vb_ready && !cut;
 
   always_comb begin
     in_used_next = in_wr_q - in_rd_q;
     if (in_push) in_used_next = in_used_next + 1'b1;
     if (in_pop) in_used_next = in_used_next - 1'b1;
-    if (fsm_cut) in_used_next = '0;
+    if (cut) in_used_next = '0;
   end
 
   always_comb begin
     in_state_d.wr = in_wr_q;
     in_state_d.rd = in_rd_q;
     in_state_d.ready = in_used_next < (IN_IDX_W + 1)'(IN_DEPTH);
-    if (fsm_cut) begin
+    if (cut) begin
       in_state_d.wr = '0;
       in_state_d.rd = '0;
     end else begin
@@ -206,7 +205,7 @@ module ptd_axi_sub_rsp
   );
 
   // data and flag codes, flag above the data
-  assign in_head_next = fsm_cut ? '0 : in_rd_q + (IN_IDX_W + 1)'(in_pop);
+  assign in_head_next = cut ? '0 : in_rd_q + (IN_IDX_W + 1)'(in_pop);
 
   ptd_axi_sub_queue #(
       .WORDS(IN_DEPTH),
@@ -217,7 +216,7 @@ module ptd_axi_sub_rsp
       .push         (in_push),
       .push_ptr     (in_wr_q),
       .push_code    ({vb_br_entry.flag, vb_br_entry.data}),
-      .head_move    (in_pop || fsm_cut),
+      .head_move    (in_pop || cut),
       .head_ptr_next(in_head_next),
       .head_code    (in_head_code),
       .reg_mismatch (in_queue_mismatch)
@@ -246,11 +245,10 @@ module ptd_axi_sub_rsp
   ) u_read_tracker (
       .clk         (clk),
       .rst_n       (rst_n),
-      .fsm_cut     (fsm_cut),
+      .cut         (cut),
       .alloc_valid (axi_ar_take),
       .alloc_id    (axi_ar_id),
       .alloc_info  (READ_INFO_W'(axi_ar_len) + 1'b1),
-      .alloc_doomed(fsm_failed),
       .held_next   (r_held_next),
       .room_q      (read_room),
       .look_id     (in_head.id),
@@ -276,11 +274,10 @@ module ptd_axi_sub_rsp
   ) u_write_tracker (
       .clk         (clk),
       .rst_n       (rst_n),
-      .fsm_cut     (fsm_cut),
+      .cut         (cut),
       .alloc_valid (axi_aw_take),
       .alloc_id    (axi_aw_id),
       .alloc_info  (aw_seq_q),
-      .alloc_doomed(fsm_failed),
       .held_next   (b_held_next),
       .room_q      (write_room),
       .look_id     (in_head.id),
@@ -346,10 +343,10 @@ module ptd_axi_sub_rsp
   assign b_free = !axi_b_valid_q || axi_b_ready;
 
   assign r_drain_go = read_drain_valid && r_free;
-  assign r_resp_go = in_valid && in_head.kind == KIND_READ && !fsm_cut && r_free && !r_drain_go &&
+  assign r_resp_go = in_valid && in_head.kind == KIND_READ && !cut && r_free && !r_drain_go &&
       !read_doomed && !in_bad;
   assign b_drain_go = write_drain_valid && write_data_done && b_free;
-  assign b_resp_go = in_valid && in_head.kind == KIND_WRITE && !fsm_cut && b_free &&
+  assign b_resp_go = in_valid && in_head.kind == KIND_WRITE && !cut && b_free &&
       !b_drain_go && !write_doomed && !in_bad;
   assign in_pop = r_resp_go || b_resp_go;
 

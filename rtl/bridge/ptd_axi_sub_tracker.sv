@@ -6,12 +6,11 @@ module ptd_axi_sub_tracker
 ) (
     input  logic                                       clk,
     input  ptd_pkg::rst_tree_t                         rst_n,
-    input  logic                                       fsm_cut,
+    input  logic                                       cut,
     // allocation
     input  logic                                       alloc_valid,
     input  logic               [         AXI_ID_W-1:0] alloc_id,
     input  logic               [           INFO_W-1:0] alloc_info,
-    input  logic                                       alloc_doomed,
     input  logic                                       held_next,
     output logic                                       room_q,
     // lookup by id
@@ -46,6 +45,7 @@ module ptd_axi_sub_tracker
     logic                  valid;
     logic [AXI_ID_W-1:0]   id;
     logic [SLOT_IDX_W-1:0] slot;
+    logic [AXI_ID_W-1:0]   start;
   } drain_t;
 
   // slot and id tables, all voted
@@ -65,6 +65,7 @@ module ptd_axi_sub_tracker
   logic [SLOT_IDX_W-1:0] alloc_slot;
   logic [  AXI_ID_W-1:0] update_id;
   logic [  AXI_ID_W-1:0] drain_first;
+  logic [  AXI_ID_W-1:0] drain_first_late;
   logic [SLOT_IDX_W-1:0] update_slot;
   logic [   TRACK_W-1:0] update_count;
   logic [   TRACK_W-1:0] update_doomed;
@@ -74,6 +75,7 @@ module ptd_axi_sub_tracker
   logic [TRACK_W-1:0] alloc_doomed_next, pop_doomed_next;
   logic [TRACK_W-1:0] total_next;
   logic [    IDS-1:0] drain_ready;
+  logic [    IDS-1:0] drain_late;
 
   // free slot
   always_comb begin
@@ -102,10 +104,20 @@ module ptd_axi_sub_tracker
     end
   end
 
+  // round robin from the id after the last one drained
+  // An id then waits for at most one transaction of each other id, whatever ids keep arriving.
+  always_comb begin
+    for (int i = 0; i < IDS; i++) begin
+      drain_late[i] = drain_ready[i] && AXI_ID_W'(i) >= drain_q.start;
+    end
+  end
+
   always_comb begin
     drain_first = '0;
+    drain_first_late = '0;
     for (int i = IDS - 1; i >= 0; i--) begin
       if (drain_ready[i]) drain_first = AXI_ID_W'(i);
+      if (drain_late[i]) drain_first_late = AXI_ID_W'(i);
     end
   end
 
@@ -114,8 +126,10 @@ module ptd_axi_sub_tracker
   // id just popped with its old head or with no doomed transaction left
   always_comb begin
     drain_d.valid = (|drain_ready) && !(do_pop && update_drain);
-    drain_d.id = drain_first;
-    drain_d.slot = head_q[drain_first];
+    drain_d.id = (|drain_late) ? drain_first_late : drain_first;
+    drain_d.slot = head_q[drain_d.id];
+    drain_d.start = drain_q.start;
+    if (do_pop && update_drain) drain_d.start = drain_q.id + 1'b1;
   end
 
   ptd_tmr_reg #(
@@ -139,12 +153,11 @@ module ptd_axi_sub_tracker
     total_next = total_q + TRACK_W'(alloc_valid) - TRACK_W'(do_pop);
     alloc_count_next = count_q[alloc_id] + 1'b1 - TRACK_W'(do_pop && same_id);
     pop_count_next = update_count - 1'b1 + TRACK_W'(alloc_valid && same_id);
-    alloc_doomed_next = doomed_q[alloc_id] + TRACK_W'(alloc_doomed);
+    alloc_doomed_next = doomed_q[alloc_id];
     if (do_pop && same_id && update_doomed != '0) alloc_doomed_next = alloc_doomed_next - 1'b1;
     pop_doomed_next = update_doomed;
     if (update_doomed != '0) pop_doomed_next = pop_doomed_next - 1'b1;
-    if (alloc_valid && same_id && alloc_doomed) pop_doomed_next = pop_doomed_next + 1'b1;
-    if (fsm_cut) begin
+    if (cut) begin
       alloc_doomed_next = alloc_count_next;
       pop_doomed_next   = pop_count_next;
     end
@@ -154,7 +167,7 @@ module ptd_axi_sub_tracker
   always_comb begin
     count_d  = count_q;
     doomed_d = doomed_q;
-    if (fsm_cut) doomed_d = count_q;
+    if (cut) doomed_d = count_q;
     if (do_pop) begin
       count_d[update_id]  = pop_count_next;
       doomed_d[update_id] = pop_doomed_next;
@@ -166,7 +179,7 @@ module ptd_axi_sub_tracker
   end
 
   assign count_en  = do_pop || alloc_valid;
-  assign doomed_en = fsm_cut || do_pop || alloc_valid;
+  assign doomed_en = cut || do_pop || alloc_valid;
 
   always_comb begin
     total_state_d.total = total_next;

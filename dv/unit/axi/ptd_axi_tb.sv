@@ -31,6 +31,9 @@ module ptd_axi_tb;
     bit may_fail;
     bit must_fail;
     bit done;
+    longint unsigned taken_at;
+    longint unsigned data_at;
+    longint unsigned done_at;
   endclass
 
   logic clk = 1'b0;
@@ -191,6 +194,7 @@ module ptd_axi_tb;
       .vb_br_valid         (req_entry_valid),
       .br_vb_ready         (req_entry_ready),
       .fsm_cut             (fsm_cut),
+      .fsm_rx_restart      (fsm_cut),
       .fsm_link_up         (fsm_link_up),
       .fsm_failed          (fsm_failed),
       .br_reg_corrected    (mgr_corrected),
@@ -473,6 +477,7 @@ module ptd_axi_tb;
         txn_c t;
         t = aw_queue.pop_front();
         if (fsm_failed) t.must_fail = 1'b1;
+        t.taken_at = cycle;
         exp_b[t.id].push_back(t);
         port_writes++;
         aw_wait = 0;
@@ -481,12 +486,16 @@ module ptd_axi_tb;
         txn_c t;
         t = ar_queue.pop_front();
         if (fsm_failed) t.must_fail = 1'b1;
+        t.taken_at = cycle;
         exp_r[t.id].push_back(t);
         port_reads++;
       end
       if (s_wvalid && s_wready) begin
         w_queue[0].w_sent++;
-        if (w_queue[0].w_sent == w_queue[0].len + 1) void'(w_queue.pop_front());
+        if (w_queue[0].w_sent == w_queue[0].len + 1) begin
+          w_queue[0].data_at = cycle;
+          void'(w_queue.pop_front());
+        end
       end
       if (s_bvalid && s_bready) check_b();
       if (s_rvalid && s_rready) check_r();
@@ -581,6 +590,7 @@ module ptd_axi_tb;
       end
     end
     t.done = 1'b1;
+    t.done_at = cycle;
     unlock(t);
     completed++;
     port_writes--;
@@ -627,6 +637,7 @@ module ptd_axi_tb;
       void'(exp_r[s_rid].pop_front());
       port_reads--;
       t.done = 1'b1;
+      t.done_at = cycle;
       unlock(t);
       completed++;
     end
@@ -666,6 +677,7 @@ module ptd_axi_tb;
   int mem_reads_open = 0, mem_writes_open = 0;
   int unsigned zero_strobe_beats = 0;
   int unsigned slow_aw_seen = 0;
+  int unsigned mem_requests = 0;
   int unsigned r_choice;
   bit r_active;
 
@@ -708,6 +720,7 @@ module ptd_axi_tb;
         c.size = m_awsize;
         c.burst = m_awburst;
         mem_aw.push_back(c);
+        mem_requests++;
         mem_pending++;
         mem_writes_open++;
         if (m_awid == SLOW_ID) slow_aw_seen++;
@@ -745,6 +758,7 @@ module ptd_axi_tb;
         end
         r.due = cycle + 64'(mem_latency());
         mem_r[c.id].push_back(r);
+        mem_requests++;
         mem_pending++;
         mem_reads_open++;
       end
@@ -1197,6 +1211,93 @@ module ptd_axi_tb;
     $display("order case done at cycle %0d, %0d grants", cycle, grant_kinds.size());
   endtask
 
+  // request segments while a write burst pauses beside waiting reads
+  typedef struct {
+    bit read;
+    int unsigned len;
+    bit sop;
+    bit eop;
+  } grant_log_t;
+
+  bit trickle_watch = 1'b0;
+  grant_log_t trickle_grants[$];
+
+  always @(posedge clk) begin
+    if (trickle_watch && req_grant && !fsm_cut) begin
+      trickle_grants.push_back('{read: req_offer.kind == KIND_READ, len: int'(req_grant_len),
+                               sop: req_offer.sop,
+                               eop: req_offer.eop_held && req_grant_len == req_offer.held});
+    end
+  end
+
+  // The first three W beats of a 16-beat write are held with 24 reads queued behind them. The
+  // beats held must go out at once, in one segment of the header and three beats, and the reads
+  // must not wait for the rest of the burst.
+  task automatic run_trickle();
+    txn_c w;
+    int unsigned first_write, reads_before, pause_reads;
+    bit found;
+    req_grant_stop = 1'b1;
+    w = make_txn(1'b1, 5, 16);
+    w.burst = BURST_INCR;
+    w.size = 5;
+    w.len = 15;
+    w.addr = page_base(5);
+    w.data = new[16];
+    w.strb = new[16];
+    w.resp = new[16];
+    for (int i = 0; i < 16; i++) begin
+      for (int k = 0; k < word_count; k++) w.data[i][32*k+:32] = xorshift(rng_gen);
+      w.strb[i] = '1;
+      w.resp[i] = RESP_OKAY;
+    end
+    w.aw_delay = 0;
+    w.w_gate   = 3;
+    issue(w);
+    for (int k = 0; k < 24; k++) issue(make_txn(1'b0, 6 + k, 1));
+    while (w.w_sent < 3 || aw_queue.size() != 0 || ar_queue.size() != 0) @(posedge clk);
+    wait_cycles(10);
+    trickle_grants.delete();
+    trickle_watch  = 1'b1;
+    req_grant_stop = 1'b0;
+
+    // the reads and the held beats go out while the burst pauses
+    wait_cycles(300);
+    found = 1'b0;
+    first_write = 0;
+    foreach (trickle_grants[k]) begin
+      if (!found && !trickle_grants[k].read) begin
+        found = 1'b1;
+        first_write = k;
+      end
+    end
+    reads_before = found ? first_write : trickle_grants.size();
+    pause_reads  = 0;
+    foreach (trickle_grants[k]) if (trickle_grants[k].read) pause_reads++;
+    if (!found) begin
+      fail("held W beats of a paused burst were never granted");
+    end else if (trickle_grants[first_write].len != 4 || !trickle_grants[first_write].sop ||
+                 trickle_grants[first_write].eop) begin
+      fail($sformatf(
+           "first write segment of %0d beats, sop %0d eop %0d, expected 4 beats, sop and no eop",
+           trickle_grants[first_write].len,
+           trickle_grants[first_write].sop,
+           trickle_grants[first_write].eop
+           ));
+    end
+    if (reads_before > 1)
+      fail($sformatf("%0d reads granted before the held W beats of the paused burst", reads_before
+           ));
+    if (pause_reads != 24)
+      fail($sformatf("%0d of 24 reads granted while the burst paused", pause_reads));
+
+    w.w_gate = 1000;
+    wait_quiet();
+    trickle_watch = 1'b0;
+    $display("trickle case done at cycle %0d, %0d reads before the first write segment", cycle,
+             reads_before);
+  endtask
+
   // every receive entry is taken at once while RREADY and BREADY stay high
   bit rate_check = 1'b0;
   int unsigned rate_streak = 0, rate_back_to_back = 0;
@@ -1228,6 +1329,7 @@ module ptd_axi_tb;
   endtask
 
   `include "ptd_axi_tb_mgr.svh"
+  `include "ptd_axi_tb_fail.svh"
 
   string phases;
 
@@ -1264,6 +1366,9 @@ module ptd_axi_tb;
         "f": run_failed();
         "o": run_order();
         "t": run_rate();
+        "w": run_trickle();
+        "n": run_fail_training();
+        "v": run_fail_fair();
         "e": run_mgr_runs();
         "g": run_mgr_ingress();
         "m": run_mgr_upset();

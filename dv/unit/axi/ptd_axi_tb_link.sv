@@ -58,15 +58,13 @@ module ptd_axi_tb_link
     return {ptd_secded_pkg::check_bits(data), data};
   endfunction
 
-  // arbiter rule: a whole segment only, up to the credits
+  // arbiter rule: every beat held and credited, up to the maximum segment
   int unsigned seg_len;
   always_comb begin
     seg_len = int'(offer.held);
     if (seg_len > MAX_SEG_BEATS) seg_len = MAX_SEG_BEATS;
     if (credits_q < int'(seg_len)) seg_len = credits_q;
-    grant = rst_n && link_up && !cut && grant_en_q && seg_len >= 1 &&
-        (seg_len == MAX_SEG_BEATS || (offer.eop_held && seg_len == offer.held) ||
-         int'(seg_len) == credits_q);
+    grant = rst_n && link_up && !cut && grant_en_q && seg_len >= 1;
     grant_len = SEG_LEN_W'(seg_len);
     pop = rst_n && !cut && pop_en_q && committed_q > 0;
   end

@@ -69,6 +69,7 @@
       .vb_br_valid    (req_entry_valid),
       .br_vb_ready    (shadow_entry_ready),
       .fsm_cut        (fsm_cut),
+      .fsm_rx_restart (fsm_cut),
       .fsm_link_up    (fsm_link_up),
       .fsm_failed          (fsm_failed),
       .br_reg_corrected    (shadow_corrected),
@@ -338,9 +339,10 @@
 
   // Ingress runs: ends that arrive after the last beat of their run was granted, runs broken by
   // the other id while their beats are still held, and RLAST on the eighth beat of a segment.
+  // Every held beat can be granted, so eight beats gather in one segment mostly at the low rate.
   task automatic run_mgr_ingress();
     int unsigned lengths[8] = '{8, 5, 16, 3, 12, 1, 9, 24};
-    int unsigned rates[2] = '{100, 40};
+    int unsigned rates[3] = '{100, 40, 10};
     foreach (rates[r]) begin
       run_force_fabric();
       grant_rate = rates[r];
