@@ -211,12 +211,11 @@ module ptd_retry_tx
   logic        [                1:0] acked_below_next_by_step;
   logic        [                1:0] ack_full_by_step;
   logic        [                1:0] acked_full_by_step;
-  logic        [                1:0] ack_past_replay_by_step;
   logic                              ack_in_window;
   logic                              ack_below_next;
   logic                              acked_below_next;
   logic                              ack_past_replay;
-  logic                              replay_step;
+  logic                              ack_covers_replay;
   logic                              ack_moves;
   logic                              nak_now;
   logic                              restart_now;
@@ -257,16 +256,18 @@ module ptd_retry_tx
   assign window_full = occupancy_q.full;
 
   // flit choice at beat 0
+  // A replay flit that an acknowledge of this cycle covers is not sent. An IDLE flit takes its place, in which
+  // the flit after the acknowledge is read ahead.
   assign data_allowed = fsm_rt_data_en && !win_q.loss && !scrub_idle_request && !fsm_cut;
   assign choose_replay = data_allowed && win_q.replay_on && !win_q.restart && pf_q.valid &&
-      (pf_q.seq == win_q.replay_seq);
+      (pf_q.seq == win_q.replay_seq) && !ack_covers_replay;
   assign choose_new = data_allowed && !win_q.replay_on && !win_q.restart && pk_rt_avail &&
       !window_full && fill_done;
 
   always_comb begin
     kind_now = flit_q.kind;
     if (flit_start) begin
-      kind_now = choose_replay ? KIND_REPLAY : choose_new ? KIND_NEW : KIND_IDLE;
+      kind_now = choose_new ? KIND_NEW : choose_replay ? KIND_REPLAY : KIND_IDLE;
     end
   end
 
@@ -420,12 +421,14 @@ module ptd_retry_tx
   end
 
   // flit position and kind
+  // The lanes stop only at a flit boundary, so a cut while they are stopped finds beat 0 not yet sent. That
+  // beat becomes beat 0 of an IDLE flit, which the next flit stream carries with a good crc.
   always_comb begin
     flit_d = flit_q;
     if (advance) begin
       flit_d = '{beat: load_beat, kind: kind_now, kill: kill_now, bad: bad_now};
     end else if (fsm_cut) begin
-      flit_d.kill = 1'b1;
+      flit_d = FLIT_STATE_RESET;
     end
   end
 
@@ -454,6 +457,9 @@ module ptd_retry_tx
       out_q     <= out_d;
       crc_q     <= crc_beat;
       cleared_q <= cleared_q && (load_beat != '0);
+    end else if (fsm_cut) begin
+      out_q <= '0;
+      crc_q <= CRC_IDLE_BEAT0;
     end
   end
 
@@ -495,26 +501,25 @@ module ptd_retry_tx
   // commit of this cycle, so the late flit boundary and commit only select a result
   always_comb begin
     logic [SEQ_W-1:0] next_seq;
-    logic [SEQ_W-1:0] replay_seq;
 
     ack_offset = rr_rt_ack - win_q.acked;
     for (int step = 0; step < 2; step++) begin
       next_seq = win_q.next_seq + SEQ_W'(step);
-      replay_seq = win_q.replay_seq + SEQ_W'(step);
       ack_in_window_by_step[step] = ack_offset <= SEQ_W'(next_seq - win_q.acked - 1'b1);
       ack_below_next_by_step[step] = rr_rt_ack + 1'b1 != next_seq;
       acked_below_next_by_step[step] = win_q.acked + 1'b1 != next_seq;
       ack_full_by_step[step] = SEQ_W'(next_seq - rr_rt_ack - 1'b1) >= SEQ_W'(REPLAY_SLOTS);
       acked_full_by_step[step] = SEQ_W'(next_seq - win_q.acked - 1'b1) >= SEQ_W'(REPLAY_SLOTS);
-      ack_past_replay_by_step[step] = ack_offset >= SEQ_W'(replay_seq - win_q.acked);
     end
   end
 
-  assign replay_step      = flit_start && !win_q.restart && choose_replay;
   assign ack_in_window    = ack_in_window_by_step[commit];
   assign ack_below_next   = ack_below_next_by_step[commit];
   assign acked_below_next = acked_below_next_by_step[commit];
-  assign ack_past_replay  = ack_past_replay_by_step[replay_step];
+  assign ack_past_replay  = ack_offset >= SEQ_W'(win_q.replay_seq - win_q.acked);
+
+  // no commit at a flit start, so the choice takes the compare without the commit
+  assign ack_covers_replay = rr_rt_ack_valid && ack_in_window_by_step[0] && ack_past_replay;
 
   // window next state
   always_comb begin
@@ -544,6 +549,8 @@ module ptd_retry_tx
     end
 
     // acknowledge, within the window only
+    // The replay compare uses the registered pointer, because a replay flit chosen in this cycle is never one
+    // that the acknowledge covers.
     ack_moves = rr_rt_ack_valid && ack_in_window && (ack_offset != '0);
     nak_now   = rr_rt_ack_valid && rr_rt_nak && ack_in_window && !win_d.loss && ack_below_next;
 
@@ -594,8 +601,9 @@ module ptd_retry_tx
   );
 
   // After a cut every flit leaves with a bad crc until the lanes leave the data phase, because the peer can
-  // still be in the old session and would take the new session's acknowledge and credit fields.
-  assign down_d = fsm_cut || (down_q && lt_rt_ready);
+  // still be in the old session and would take the new session's acknowledge and credit fields. A cut while
+  // the lanes are stopped has no such flit.
+  assign down_d = lt_rt_ready && (fsm_cut || down_q);
 
   ptd_tmr_reg #(
       .WIDTH(1)

@@ -45,6 +45,7 @@ module ptd_retry_tx_chk
     input logic                             rd_valid,
     input logic                             fill_done,
     input logic                             nak_now,
+    input logic                             rr_rt_ack_valid,
     input logic       [          SEQ_W-1:0] rr_rt_ack,
     input logic                             timeout,
     input logic                             beat_single,
@@ -70,6 +71,9 @@ module ptd_retry_tx_chk
   logic                            ahead_first_q;
   logic                            ahead_both_q;
   logic      [          SEQ_W-1:0] ahead_seq_q;
+  logic      [          SEQ_W-1:0] ack_offset;
+  logic                            replay_acked;
+  logic                            skip_acked;
 
   assign write_offset = next_seq[SLOT_W-1:0] - (acked[SLOT_W-1:0] + 1'b1);
 
@@ -174,12 +178,24 @@ module ptd_retry_tx_chk
   else $error("ptd_retry_tx: replay pointer %0d outside the window", replay_seq);
 
   // flit order
-  a_idle_before_replay :
+  // an acknowledge of the cycle of the choice counts, and a skip leaves the pointer on the oldest
+  // unacknowledged flit, past the replay flit before it
+  assign ack_offset = rr_rt_ack - acked;
+  assign replay_acked = (SEQ_W'(replay_seq - acked - 1'b1) >= outstanding) ||
+      (rr_rt_ack_valid && (ack_offset <= outstanding) && (ack_offset >= SEQ_W'(replay_seq - acked)));
+  assign skip_acked = (replay_seq == acked + 1'b1) && (SEQ_W'(flit_seq - acked - 1'b1) >= outstanding);
+
+  a_replay_order :
   assert property (@(posedge clk) disable iff (!rst_n)
     flit_start && (kind_now == KIND_REPLAY) |->
       (kind_q == KIND_IDLE) ||
-      ((kind_q == KIND_REPLAY) && !kill_q && (replay_seq == flit_seq + 1'b1)))
-  else $error("ptd_retry_tx: replay of %0d without an IDLE flit first", replay_seq);
+      ((kind_q == KIND_REPLAY) && !kill_q && ((replay_seq == flit_seq + 1'b1) || skip_acked)))
+  else $error("ptd_retry_tx: replay of %0d out of order after %0d", replay_seq, flit_seq);
+
+  a_replay_unacknowledged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    flit_start && (kind_now == KIND_REPLAY) |-> !replay_acked)
+  else $error("ptd_retry_tx: replay of %0d, which is acknowledged", replay_seq);
 
   a_read_ahead :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -223,6 +239,12 @@ module ptd_retry_tx_chk
   a_down_invert :
   assert property (@(posedge clk) disable iff (!rst_n) load_last && down_q |-> crc_invert)
   else $error("ptd_retry_tx: good flit sent between a cut and the end of the data phase");
+
+  // the beat 0 held while the lanes are stopped never carries a cut into the next flit stream
+  a_cut_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !advance && fsm_cut |=> (kind_q == KIND_IDLE) && !kill_q && !bad_q && !down_q && (rt_lt_beat == '0))
+  else $error("ptd_retry_tx: flit held at a cut while the lanes stop is not an IDLE flit");
 
   // crc inverted only with a loss
   a_invert_loss :
@@ -384,6 +406,13 @@ module ptd_retry_tx_chk
   c_nak_during_replay :
   cover property (@(posedge clk) disable iff (!rst_n) nak_now && (replay_on || kind_q == KIND_REPLAY));
 
+  c_replay_skip :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      flit_start && kind_now == KIND_REPLAY && kind_q == KIND_REPLAY && replay_seq != flit_seq + 1'b1);
+
+  c_cut_stopped :
+  cover property (@(posedge clk) disable iff (!rst_n) !advance && fsm_cut);
+
   c_window_full :
   cover property (@(posedge clk) disable iff (!rst_n) window_full);
 
@@ -441,55 +470,56 @@ module ptd_retry_tx_chk
 endmodule
 
 bind ptd_retry_tx ptd_retry_tx_chk u_ptd_retry_tx_chk (
-    .clk           (clk),
+    .clk            (clk),
     // majority of the copy nets, so that a pulse on one net or on voted_n leaves the checker running
-    .rst_n         (rst_n.copy_n[0] ? |rst_n.copy_n[2:1] : &rst_n.copy_n[2:1]),
-    .fsm_cut       (fsm_cut),
-    .pk_rt_avail   (pk_rt_avail),
-    .rt_pk_take    (rt_pk_take),
-    .rt_pk_beat_idx(rt_pk_beat_idx),
-    .pk_rt_payload (pk_rt_payload),
-    .flit_start    (flit_start),
-    .kind_now      (kind_now),
-    .kind_q        (flit_q.kind),
-    .kill_q        (flit_q.kill),
-    .kill_now      (kill_now),
-    .load_replay   (load_replay),
-    .load_last     (load_last),
-    .commit        (commit),
-    .invert        (invert),
-    .beat_double   (beat_double),
-    .new_double    (new_double),
-    .bad_q         (flit_q.bad),
-    .crc_invert    (crc_invert),
-    .down_q        (down_q),
-    .advance       (advance),
-    .beat_data     (beat_data),
-    .rt_lt_beat    (rt_lt_beat),
-    .rt_lt_last    (rt_lt_last),
-    .rt_fsm_loss   (rt_fsm_loss),
-    .next_seq      (win_q.next_seq),
-    .acked         (win_q.acked),
-    .replay_seq    (win_q.replay_seq),
-    .flit_seq      (win_q.flit_seq),
-    .replay_on     (win_q.replay_on),
-    .loss          (win_q.loss),
-    .outstanding   (outstanding),
-    .window_busy   (occupancy_q.busy),
-    .window_full   (occupancy_q.full),
-    .wr_en         (wr_en),
-    .wr_data       (u_buffer.wr_data),
-    .rd_en         (rd_en),
-    .rd_slot       (rd_slot),
-    .rd_beat       (rd_beat),
-    .rd_valid      (rd_valid),
-    .fill_done     (fill_done),
-    .nak_now       (nak_now),
-    .rr_rt_ack     (rr_rt_ack),
-    .timeout       (timeout),
-    .beat_single   (beat_single),
-    .replay_single (replay_single),
-    .replay_double (replay_double),
-    .qword_used    (qword_used),
-    .own_slot      (own_slot)
+    .rst_n          (rst_n.copy_n[0] ? |rst_n.copy_n[2:1] : &rst_n.copy_n[2:1]),
+    .fsm_cut        (fsm_cut),
+    .pk_rt_avail    (pk_rt_avail),
+    .rt_pk_take     (rt_pk_take),
+    .rt_pk_beat_idx (rt_pk_beat_idx),
+    .pk_rt_payload  (pk_rt_payload),
+    .flit_start     (flit_start),
+    .kind_now       (kind_now),
+    .kind_q         (flit_q.kind),
+    .kill_q         (flit_q.kill),
+    .kill_now       (kill_now),
+    .load_replay    (load_replay),
+    .load_last      (load_last),
+    .commit         (commit),
+    .invert         (invert),
+    .beat_double    (beat_double),
+    .new_double     (new_double),
+    .bad_q          (flit_q.bad),
+    .crc_invert     (crc_invert),
+    .down_q         (down_q),
+    .advance        (advance),
+    .beat_data      (beat_data),
+    .rt_lt_beat     (rt_lt_beat),
+    .rt_lt_last     (rt_lt_last),
+    .rt_fsm_loss    (rt_fsm_loss),
+    .next_seq       (win_q.next_seq),
+    .acked          (win_q.acked),
+    .replay_seq     (win_q.replay_seq),
+    .flit_seq       (win_q.flit_seq),
+    .replay_on      (win_q.replay_on),
+    .loss           (win_q.loss),
+    .outstanding    (outstanding),
+    .window_busy    (occupancy_q.busy),
+    .window_full    (occupancy_q.full),
+    .wr_en          (wr_en),
+    .wr_data        (u_buffer.wr_data),
+    .rd_en          (rd_en),
+    .rd_slot        (rd_slot),
+    .rd_beat        (rd_beat),
+    .rd_valid       (rd_valid),
+    .fill_done      (fill_done),
+    .nak_now        (nak_now),
+    .rr_rt_ack_valid(rr_rt_ack_valid),
+    .rr_rt_ack      (rr_rt_ack),
+    .timeout        (timeout),
+    .beat_single    (beat_single),
+    .replay_single  (replay_single),
+    .replay_double  (replay_double),
+    .qword_used     (qword_used),
+    .own_slot       (own_slot)
 );

@@ -62,6 +62,8 @@ module tb_retry;
   int                                target_hit                                        [$];
   int                                target_left                                       [$];
   bit                                drop_next_nak = 0;
+  bit                                corrupt_idle = 0;
+  bit                                lose_after_nak = 0;
 
   // die A transmitter, die B receiver (the data direction)
   logic                              pk_avail;
@@ -471,8 +473,11 @@ module tb_retry;
   int unsigned ba_beat = 0;
   bit ab_drop = 0;
   bit ab_corrupt = 0;
+  bit ab_prev_data = 0;
+  int unsigned idle_corrupted = 0;
   int ab_corrupt_beat = 0;
   bit ba_drop = 0;
+  bit ba_lose = 0;
   bit ba_killed = 0;
   bit ba_down = 0;
   bit ba_down_load = 0;
@@ -524,14 +529,22 @@ module tb_retry;
           entry.beat = flip_one(entry.beat);
           corrupted_flits++;
         end
+        // the first IDLE flit after a DATA flit, once asked for
+        if (hdr.ftype == FLIT_IDLE && corrupt_idle && ab_prev_data && !ab_drop) begin
+          corrupt_idle = 0;
+          entry.beat   = flip_one(entry.beat);
+          corrupted_flits++;
+          idle_corrupted++;
+        end
+        ab_prev_data = (hdr.ftype == FLIT_DATA);
       end
       if (ab_corrupt && ab_corrupt_beat == int'(ab_beat)) entry.beat = flip_one(entry.beat);
       if (!ab_drop) ab_queue.push_back(entry);
       ab_beat = (ab_beat + 1) % 4;
     end
-    // die B's flit on the wire at a cut goes out with an inverted crc, and so does every later flit
-    // whose last beat is loaded before the lanes stop
-    if (cut && ba_beat != 3) ba_killed = 1;
+    // die B's flit on the wire at a cut with the lanes running goes out with an inverted crc, and so does
+    // every later flit whose last beat is loaded before the lanes stop
+    if (cut && b_ready && ba_beat != 3) ba_killed = 1;
     if (b_ready && ba_beat == 2) ba_down_load = ba_down;
     if (b_ready) begin
       ba_flit[ba_beat] = b_beat;
@@ -549,19 +562,27 @@ module tb_retry;
       entry.due  = cycle + longint'(delay_ba);
       entry.idx  = FLIT_BEAT_W'(ba_beat);
       entry.beat = b_beat;
-      if (ba_beat == 0) ba_drop = ($urandom % 1000) < corrupt_ba_permille;
+      if (ba_beat == 0) begin
+        ba_drop = ba_lose || ($urandom % 1000) < corrupt_ba_permille;
+        ba_lose = 0;
+      end
       if (ba_beat == 3) begin
         hdr = b_beat[BEAT_W-CRC_W-1-:HDR_W];
         if (hdr.nak && drop_next_nak) begin
           drop_next_nak = 0;
           entry.beat = flip_one(entry.beat);
         end
+        // the flit after a NAK, once asked for
+        if (hdr.nak && lose_after_nak) begin
+          lose_after_nak = 0;
+          ba_lose = 1;
+        end
       end
       if (ba_drop && ba_beat == 1) entry.beat = flip_one(entry.beat);
       if (!block_ba) ba_queue.push_back(entry);
       ba_beat = (ba_beat + 1) % 4;
     end
-    ba_down = cut || (ba_down && b_ready);
+    ba_down = b_ready && (cut || ba_down);
   end
 
   // receivers see the beats after the delay, with random gaps
@@ -592,6 +613,7 @@ module tb_retry;
   int unsigned wire_flits = 0;
   int unsigned wire_data = 0;
   int unsigned wire_replays = 0;
+  int unsigned wire_skips = 0;
   int unsigned wire_inverted = 0;
   int unsigned wire_inverted_seq = 0;
   int unsigned next_new = 0;
@@ -627,8 +649,11 @@ module tb_retry;
   endfunction
 
   always @(posedge clk) begin
-    // a cut after the first beat of the flit on the wire ends that flit
-    if (cut && wire_beat != 3) begin
+    bit boundary;
+    boundary = 0;
+    // a cut after the first beat of the flit on the wire ends that flit, and one while the lanes are stopped
+    // finds no flit started
+    if (cut && a_ready && wire_beat != 3) begin
       wire_killed   = 1;
       wire_cut_beat = wire_beat;
     end
@@ -734,6 +759,8 @@ module tb_retry;
           wire_prev_replay = 0;
         end else begin
           bit is_new;
+          bit next;
+          bit skip;
           int unsigned n;
           wire_idle_run = 0;
           wire_data++;
@@ -760,8 +787,16 @@ module tb_retry;
               $error("replay of seq %0d, acknowledged up to %0d", hdr.seq, wire_choice_acked);
               errors++;
             end
-            if (!(wire_prev_idle || (wire_prev_replay && hdr.seq == 8'(wire_prev_seq + 1)))) begin
-              $error("replay of seq %0d not after an IDLE or its predecessor", hdr.seq);
+            // an acknowledge during a replay moves it past the flits it covers, to the oldest one
+            // unacknowledged
+            skip = wire_prev_replay && hdr.seq != 8'(wire_prev_seq + 1) &&
+                hdr.seq == 8'(wire_choice_acked + 1) &&
+                8'(wire_choice_acked - wire_prev_seq) < REPLAY_SLOTS;
+            next = wire_prev_replay && hdr.seq == 8'(wire_prev_seq + 1);
+            if (skip) wire_skips++;
+            if (!(wire_prev_idle || next || skip)) begin
+              $error("replay of seq %0d after seq %0d, no IDLE flit or acknowledge between",
+                     hdr.seq, wire_prev_seq);
               errors++;
             end
           end
@@ -782,7 +817,7 @@ module tb_retry;
         if (inverted && !wire_killed && !down_flit) session_lost = 1;
         wire_killed = 0;
         wire_down_load = 0;
-        wire_choice_acked = wire_acked;
+        boundary = 1;
       end
       wire_beat = (wire_beat + 1) % 4;
     end
@@ -791,13 +826,15 @@ module tb_retry;
     if (a_ack_valid && 8'(a_ack - wire_acked) <= 8'(8'(next_new) - 1 - wire_acked)) begin
       wire_acked = a_ack;
     end
+    // the next flit is chosen at the boundary, where an acknowledge of the same cycle counts
+    if (boundary) wire_choice_acked = wire_acked;
     if (cut) begin
       next_new = 0;
       session_lost = 0;
       wire_acked = '1;
       wire_choice_acked = '1;
     end
-    wire_down = cut || (wire_down && a_ready);
+    wire_down = a_ready && (cut || wire_down);
   end
 
   // die B unpacker side: every payload once and in order, each code word exact or one bit off
@@ -874,6 +911,8 @@ module tb_retry;
   int unsigned n_flit_sent = 0;
   int unsigned n_loss = 0;
   int unsigned n_crc_error = 0;
+  int unsigned n_a_crc_error = 0;
+  int unsigned n_ack_at_choice = 0;
   int unsigned n_nak_sent = 0;
   int unsigned n_nak_mid_replay = 0;
   int unsigned n_tmr_mismatch = 0;
@@ -899,6 +938,13 @@ module tb_retry;
       if (a_ev_flit_sent) n_flit_sent++;
       if (a_loss) n_loss++;
       if (b_ev_crc_error) n_crc_error++;
+      if (a_rx_events[0]) n_a_crc_error++;
+      // an acknowledge in the cycle a read-ahead replay flit would start, covering that flit
+      if (u_a_tx.flit_start && u_a_tx.win_q.replay_on && !u_a_tx.win_q.restart &&
+          u_a_tx.pf_q.valid && u_a_tx.pf_q.seq == u_a_tx.win_q.replay_seq && a_ack_valid &&
+          8'(a_ack - u_a_tx.win_q.acked) >= 8'(u_a_tx.win_q.replay_seq - u_a_tx.win_q.acked) &&
+          8'(a_ack - u_a_tx.win_q.acked) < 8'(u_a_tx.win_q.next_seq - u_a_tx.win_q.acked))
+        n_ack_at_choice++;
       if (b_ev_nak_sent) n_nak_sent++;
       if (a_ack_valid && a_nak && (u_a_tx.win_q.replay_on || u_a_tx.flit_q.kind == 2'd2))
         n_nak_mid_replay++;
@@ -1777,7 +1823,7 @@ module tb_retry;
     end
 
     // lanes stalled at a flit boundary, where the lane transmitter stops, with beat 0 of the next
-    // flit already loaded
+    // flit already loaded but not sent, so the cut ends no flit
     wait_delivered(100 + $urandom % 100, 20000);
     do begin
       @(posedge clk);
@@ -1789,13 +1835,171 @@ module tb_retry;
     b_ready = 1'b0;
     step(5);
     do_cut();
-    mid_cuts++;
 
     wait_delivered(300, 20000);
     drain();
     check(wire_cut_flits == mid_cuts, $sformatf(
           "%0d flits ended by a cut, %0d expected", wire_cut_flits, mid_cuts));
     check(n_loss == 0, "no loss pulse from a cut");
+  endtask
+
+  // stop the lanes of both dies at a flit boundary, as they leave the data phase for training, once
+  // die A has loaded beat 0 of a flit of this kind
+  task automatic stop_at(logic [1:0] kind);
+    longint unsigned start;
+    start = cycle;
+    do begin
+      do begin
+        @(posedge clk);
+        #1;
+      end while (!(a_last && b_last));
+      @(posedge clk);
+      #1;
+    end while (u_a_tx.flit_q.kind != kind && cycle - start < 20000);
+    a_ready = 1'b0;
+    b_ready = 1'b0;
+    ab_queue.delete();
+    ba_queue.delete();
+    check(u_a_tx.flit_q.kind == kind && u_a_tx.flit_q.beat == '0, $sformatf(
+          "lanes stopped with beat 0 of a flit of kind %0d loaded", kind));
+  endtask
+
+  task automatic cut_pulse();
+    cut = 1'b1;
+    data_en = 1'b0;
+    accept_en = 1'b0;
+    @(posedge clk);
+    #1;
+    cut = 1'b0;
+  endtask
+
+  // restart the lanes, start a session and require a good crc on every flit of both new flit streams
+  task automatic new_stream(int unsigned wait_cycles);
+    int unsigned b_errors;
+    int unsigned a_errors;
+    int unsigned bad_flits;
+    int unsigned inverted;
+    int unsigned first;
+    b_errors = n_crc_error;
+    a_errors = n_a_crc_error;
+    bad_flits = wire_cut_flits + wire_down_flits;
+    inverted = wire_inverted;
+    first = wire_flits;
+    step(wait_cycles);
+    #1;
+    a_ready = 1'b1;
+    b_ready = 1'b1;
+    step(40);
+    #1;
+    data_en = 1'b1;
+    accept_en = 1'b1;
+    avail_percent = 100;
+    wait_delivered(50, 20000);
+    check(wire_flits - first > 50, "new flit stream sent");
+    check(wire_cut_flits + wire_down_flits == bad_flits && wire_inverted == inverted,
+          "no flit of the new flit stream sent with an inverted crc");
+    check(n_crc_error == b_errors, $sformatf(
+          "%0d crc errors at die B in the new flit stream", n_crc_error - b_errors));
+    check(n_a_crc_error == a_errors, $sformatf(
+          "%0d crc errors at die A in die B's new flit stream", n_a_crc_error - a_errors));
+  endtask
+
+  // A cut while the lanes are out of the data phase, with beat 0 of a new, a replayed or an IDLE flit
+  // loaded: in the first stopped cycle, later, and in the last one before the lanes run again. Then cuts
+  // with the lanes running, whose bad flits end when the lanes stop.
+  task automatic case_cut_stopped();
+    for (int n = 0; n < 9; n++) begin
+      logic [1:0] kind;
+      kind = 2'(n % 3);
+      wait_delivered(delivered + 50 + $urandom % 50, 20000);
+      avail_percent = (kind == 2'd0) ? 0 : 100;
+      if (kind == 2'd2) begin
+        target_seq  = '{int'(8'(next_new + 3))};
+        target_left = '{1};
+        target_hit  = '{0};
+      end
+      stop_at(kind);
+      target_seq.delete();
+      target_left.delete();
+      target_hit.delete();
+      $display("cut at cycle %0d, lanes stopped with beat 0 of a flit of kind %0d", cycle, kind);
+      if (n / 3 == 0) begin
+        cut_pulse();
+        new_stream(100);
+      end else if (n / 3 == 1) begin
+        step(1 + $urandom % 100);
+        #1;
+        cut_pulse();
+        new_stream(60);
+      end else begin
+        step(100);
+        #1;
+        cut_pulse();
+        new_stream(0);
+      end
+    end
+
+    for (int position = 1; position < 4; position++) begin
+      wait_delivered(delivered + 50 + $urandom % 50, 20000);
+      wait_wire(position, 2'd1);
+      $display("cut at cycle %0d, beat %0d of a new flit on the wire, lanes stopped after it",
+               cycle, position);
+      cut_pulse();
+      stop_at(2'd0);
+      new_stream(100);
+    end
+
+    drain();
+    check(n_loss == 0, "no loss pulse from a cut");
+  endtask
+
+  // An IDLE flit toward die B corrupted right after a DATA flit. Die B NAKs the DATA flit before it and
+  // acknowledges the DATA flits that follow while its NAK travels, so its acknowledges reach die A during
+  // the replay, in each cycle of a flit over the four return delays.
+  task automatic case_ack_replay();
+    int unsigned naks;
+    naks = 0;
+    for (int n = 0; n < 24; n++) begin
+      int unsigned corrupted;
+      int unsigned received;
+      longint unsigned start;
+      delay_ba = 12 + n / 6;
+      avail_percent = 100;
+      wait_delivered(delivered + 10 + $urandom % 10, 20000);
+
+      // one IDLE flit between new DATA flits
+      do begin
+        @(posedge clk);
+        #1;
+      end while (!(pk_take && pk_beat_idx == 2'd1));
+      corrupted = idle_corrupted;
+      received = n_nak_received;
+      avail_percent = 0;
+      corrupt_idle = 1;
+      lose_after_nak = n % 2;
+      do begin
+        @(posedge clk);
+        #1;
+      end while (pk_beat != 0);
+      avail_percent = 100;
+      start = cycle;
+      while (idle_corrupted == corrupted && cycle - start < 100) @(posedge clk);
+      check(idle_corrupted == corrupted + 1, "IDLE flit after a DATA flit corrupted");
+      corrupt_idle = 0;
+
+      step(300);
+      lose_after_nak = 0;
+      if (n_nak_received > received) naks++;
+    end
+    drain();
+    $display(
+        "acknowledges in replays: %0d NAKs of %0d corrupted IDLE flits, %0d replay skips, %0d acknowledges at a replay choice",
+        naks, idle_corrupted, wire_skips, n_ack_at_choice);
+    check(naks >= 12, "NAKs of the corrupted IDLE flits");
+    check(wire_skips > 0, "replay moved past acknowledged flits without an IDLE flit");
+    check(n_ack_at_choice > 0,
+          "acknowledge of a read-ahead replay flit in the cycle of its choice");
+    check(n_loss == 0, "no loss");
   endtask
 
   // One-cycle pulses on the voted net of die A's transmitter while a chosen beat of a DATA or IDLE flit is
@@ -1875,6 +2079,8 @@ module tb_retry;
       "scrub": case_scrub();
       "resume": case_resume();
       "cut": case_cut();
+      "cut_stopped": case_cut_stopped();
+      "ack_replay": case_ack_replay();
       "upset": case_upset();
       "stress": case_stress();
       "scrub_starve": case_scrub_starve();
