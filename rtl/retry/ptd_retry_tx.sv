@@ -215,7 +215,6 @@ module ptd_retry_tx
   logic                              ack_below_next;
   logic                              acked_below_next;
   logic                              ack_past_replay;
-  logic                              ack_covers_replay;
   logic                              ack_moves;
   logic                              nak_now;
   logic                              restart_now;
@@ -256,18 +255,18 @@ module ptd_retry_tx
   assign window_full = occupancy_q.full;
 
   // flit choice at beat 0
-  // A replay flit that an acknowledge of this cycle covers is not sent. An IDLE flit takes its place, in which
-  // the flit after the acknowledge is read ahead.
+  // The choice takes the replay pointer as registered, so an acknowledge removes a flit from the replay only
+  // from the cycle after it arrives. This keeps the acknowledge compare off the replay ram read.
   assign data_allowed = fsm_rt_data_en && !win_q.loss && !scrub_idle_request && !fsm_cut;
   assign choose_replay = data_allowed && win_q.replay_on && !win_q.restart && pf_q.valid &&
-      (pf_q.seq == win_q.replay_seq) && !ack_covers_replay;
+      (pf_q.seq == win_q.replay_seq);
   assign choose_new = data_allowed && !win_q.replay_on && !win_q.restart && pk_rt_avail &&
       !window_full && fill_done;
 
   always_comb begin
     kind_now = flit_q.kind;
     if (flit_start) begin
-      kind_now = choose_new ? KIND_NEW : choose_replay ? KIND_REPLAY : KIND_IDLE;
+      kind_now = choose_replay ? KIND_REPLAY : choose_new ? KIND_NEW : KIND_IDLE;
     end
   end
 
@@ -518,9 +517,6 @@ module ptd_retry_tx
   assign acked_below_next = acked_below_next_by_step[commit];
   assign ack_past_replay  = ack_offset >= SEQ_W'(win_q.replay_seq - win_q.acked);
 
-  // no commit at a flit start, so the choice takes the compare without the commit
-  assign ack_covers_replay = rr_rt_ack_valid && ack_in_window_by_step[0] && ack_past_replay;
-
   // window next state
   always_comb begin
     win_d = win_q;
@@ -549,8 +545,8 @@ module ptd_retry_tx
     end
 
     // acknowledge, within the window only
-    // The replay compare uses the registered pointer, because a replay flit chosen in this cycle is never one
-    // that the acknowledge covers.
+    // The replay compare uses the registered pointer. When it also covers the flit chosen in this cycle, the
+    // acknowledge sets the pointer past that flit all the same.
     ack_moves = rr_rt_ack_valid && ack_in_window && (ack_offset != '0);
     nak_now   = rr_rt_ack_valid && rr_rt_nak && ack_in_window && !win_d.loss && ack_below_next;
 

@@ -72,6 +72,9 @@ module ptd_retry_tx_chk
   logic                            ahead_both_q;
   logic      [          SEQ_W-1:0] ahead_seq_q;
   logic      [          SEQ_W-1:0] ack_offset;
+  logic                            ack_valid_q;
+  logic      [          SEQ_W-1:0] ack_q;
+  logic      [          SEQ_W-1:0] ack_base_q;
   logic                            replay_acked;
   logic                            skip_acked;
 
@@ -177,12 +180,26 @@ module ptd_retry_tx_chk
     replay_on |-> (SEQ_W'(replay_seq - acked - 1'b1) < outstanding))
   else $error("ptd_retry_tx: replay pointer %0d outside the window", replay_seq);
 
-  // flit order
-  // an acknowledge of the cycle of the choice counts, and a skip leaves the pointer on the oldest
-  // unacknowledged flit, past the replay flit before it
+  // acknowledge of the previous cycle, within its window
   assign ack_offset = rr_rt_ack - acked;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ack_valid_q <= 1'b0;
+      ack_q       <= '0;
+      ack_base_q  <= '0;
+    end else begin
+      ack_valid_q <= rr_rt_ack_valid && !fsm_cut && (ack_offset <= outstanding + SEQ_W'(commit));
+      ack_q       <= rr_rt_ack;
+      ack_base_q  <= acked;
+    end
+  end
+
+  // flit order
+  // An acknowledge counts from the cycle after it arrives. The one of the previous cycle is checked on its own,
+  // apart from the window update. A skip leaves the pointer on the oldest unacknowledged flit.
   assign replay_acked = (SEQ_W'(replay_seq - acked - 1'b1) >= outstanding) ||
-      (rr_rt_ack_valid && (ack_offset <= outstanding) && (ack_offset >= SEQ_W'(replay_seq - acked)));
+      (ack_valid_q && (SEQ_W'(replay_seq - ack_base_q - 1'b1) < SEQ_W'(ack_q - ack_base_q)));
   assign skip_acked = (replay_seq == acked + 1'b1) && (SEQ_W'(flit_seq - acked - 1'b1) >= outstanding);
 
   a_replay_order :

@@ -631,6 +631,12 @@ module tb_retry;
   longint unsigned wire_start = 0;
   logic [SEQ_W-1:0] wire_acked = '1;
   logic [SEQ_W-1:0] wire_choice_acked = '1;
+  logic [SEQ_W-1:0] wire_acked_before = '1;
+  bit wire_expect_sent = 0;
+  logic [SEQ_W-1:0] wire_expect_seq = '0;
+  int unsigned n_ack_before_choice = 0;
+  int unsigned n_ack_at_choice = 0;
+  int unsigned n_sent_at_ack = 0;
   longint unsigned nak_edge = 0;
   bit nak_waiting = 0;
   int nak_latency_min = 1000;
@@ -644,13 +650,20 @@ module tb_retry;
     return retry_crc_value();
   endfunction
 
+  // seq at or below the acknowledged one, or outside the window
+  function automatic bit acknowledged(logic [SEQ_W-1:0] seq, logic [SEQ_W-1:0] acked);
+    return 8'(seq - acked) == 0 || 8'(seq - acked) > REPLAY_SLOTS;
+  endfunction
+
   function automatic logic [QWORD_W-1:0] flit_qword(logic [3:0][BEAT_W-1:0] flit, int k);
     return flit[k/4][(k%4)*QWORD_W+:QWORD_W];
   endfunction
 
   always @(posedge clk) begin
     bit boundary;
+    logic [SEQ_W-1:0] earlier_acked;
     boundary = 0;
+    earlier_acked = '1;
     // a cut after the first beat of the flit on the wire ends that flit, and one while the lanes are stopped
     // finds no flit started
     if (cut && a_ready && wire_beat != 3) begin
@@ -735,6 +748,17 @@ module tb_retry;
           $error("inverted crc %0d without matching loss pulse %0d", inverted, a_loss);
           errors++;
         end
+        // a replay flit acknowledged in the cycle of its choice is sent
+        if (wire_expect_sent && !wire_killed && !down_flit) begin
+          if (hdr.ftype != FLIT_DATA || hdr.seq != wire_expect_seq) begin
+            $error("seq %0d acknowledged in the cycle of its choice not replayed, type %0d seq %0d",
+                   wire_expect_seq, hdr.ftype, hdr.seq);
+            errors++;
+          end else begin
+            n_sent_at_ack++;
+          end
+        end
+        wire_expect_sent = 0;
         if (hdr.reserved != '0 || hdr.ftype == FLIT_RSVD2 || hdr.ftype == FLIT_RSVD3) begin
           $error("bad header %08x", hdr);
           errors++;
@@ -782,8 +806,7 @@ module tb_retry;
               if (latency > nak_latency_max) nak_latency_max = latency;
             end
             n = next_new - 32'(8'(8'(next_new) - hdr.seq));
-            if (8'(hdr.seq - wire_choice_acked) == 0 ||
-                8'(hdr.seq - wire_choice_acked) > REPLAY_SLOTS) begin
+            if (acknowledged(hdr.seq, wire_choice_acked)) begin
               $error("replay of seq %0d, acknowledged up to %0d", hdr.seq, wire_choice_acked);
               errors++;
             end
@@ -822,17 +845,43 @@ module tb_retry;
       wire_beat = (wire_beat + 1) % 4;
     end
 
+    // The next flit is chosen at the boundary, from the acknowledges of earlier cycles. An acknowledge of
+    // the same cycle does not stop the flit.
+    if (boundary) begin
+      wire_choice_acked = wire_acked;
+      earlier_acked = wire_acked_before;
+    end
+    wire_acked_before = wire_acked;
+
     // acknowledges die A has taken, within the window
     if (a_ack_valid && 8'(a_ack - wire_acked) <= 8'(8'(next_new) - 1 - wire_acked)) begin
       wire_acked = a_ack;
     end
-    // the next flit is chosen at the boundary, where an acknowledge of the same cycle counts
-    if (boundary) wire_choice_acked = wire_acked;
+
+    // replay flit read ahead for this choice, acknowledged one cycle before it or in its cycle
+    if (boundary && u_a_tx.data_allowed && u_a_tx.win_q.replay_on && !u_a_tx.win_q.restart &&
+        u_a_tx.pf_q.valid) begin
+      logic [SEQ_W-1:0] ahead;
+      bit acked_ahead;
+      bit acked_now;
+      ahead = u_a_tx.pf_q.seq;
+      acked_ahead = acknowledged(ahead, wire_choice_acked) && !acknowledged(ahead, earlier_acked);
+      acked_now = acknowledged(ahead, wire_acked) && !acknowledged(ahead, wire_choice_acked);
+      if (acked_ahead) n_ack_before_choice++;
+      if (acked_now && ahead == u_a_tx.win_q.replay_seq) begin
+        n_ack_at_choice++;
+        wire_expect_sent = 1;
+        wire_expect_seq  = ahead;
+      end
+    end
+
     if (cut) begin
       next_new = 0;
       session_lost = 0;
       wire_acked = '1;
+      wire_acked_before = '1;
       wire_choice_acked = '1;
+      wire_expect_sent = 0;
     end
     wire_down = a_ready && (cut || wire_down);
   end
@@ -912,7 +961,6 @@ module tb_retry;
   int unsigned n_loss = 0;
   int unsigned n_crc_error = 0;
   int unsigned n_a_crc_error = 0;
-  int unsigned n_ack_at_choice = 0;
   int unsigned n_nak_sent = 0;
   int unsigned n_nak_mid_replay = 0;
   int unsigned n_tmr_mismatch = 0;
@@ -939,12 +987,6 @@ module tb_retry;
       if (a_loss) n_loss++;
       if (b_ev_crc_error) n_crc_error++;
       if (a_rx_events[0]) n_a_crc_error++;
-      // an acknowledge in the cycle a read-ahead replay flit would start, covering that flit
-      if (u_a_tx.flit_start && u_a_tx.win_q.replay_on && !u_a_tx.win_q.restart &&
-          u_a_tx.pf_q.valid && u_a_tx.pf_q.seq == u_a_tx.win_q.replay_seq && a_ack_valid &&
-          8'(a_ack - u_a_tx.win_q.acked) >= 8'(u_a_tx.win_q.replay_seq - u_a_tx.win_q.acked) &&
-          8'(a_ack - u_a_tx.win_q.acked) < 8'(u_a_tx.win_q.next_seq - u_a_tx.win_q.acked))
-        n_ack_at_choice++;
       if (b_ev_nak_sent) n_nak_sent++;
       if (a_ack_valid && a_nak && (u_a_tx.win_q.replay_on || u_a_tx.flit_q.kind == 2'd2))
         n_nak_mid_replay++;
@@ -1993,12 +2035,14 @@ module tb_retry;
     end
     drain();
     $display(
-        "acknowledges in replays: %0d NAKs of %0d corrupted IDLE flits, %0d replay skips, %0d acknowledges at a replay choice",
-        naks, idle_corrupted, wire_skips, n_ack_at_choice);
+        "acknowledges in replays: %0d NAKs of %0d corrupted IDLE flits, %0d replay skips, %0d acknowledges one cycle before a replay choice, %0d in its cycle, %0d of those flits sent",
+        naks, idle_corrupted, wire_skips, n_ack_before_choice, n_ack_at_choice, n_sent_at_ack);
     check(naks >= 12, "NAKs of the corrupted IDLE flits");
     check(wire_skips > 0, "replay moved past acknowledged flits without an IDLE flit");
-    check(n_ack_at_choice > 0,
-          "acknowledge of a read-ahead replay flit in the cycle of its choice");
+    check(n_ack_before_choice > 0,
+          "acknowledge of a read-ahead replay flit one cycle before its choice, which removes it");
+    check(n_ack_at_choice > 0 && n_sent_at_ack == n_ack_at_choice,
+          "acknowledge of a read-ahead replay flit in the cycle of its choice, which is sent");
     check(n_loss == 0, "no loss");
   endtask
 
