@@ -46,6 +46,20 @@ module ptd_axi_tb;
 
   always #5 clk = ~clk;
 
+  // a LINK_UP step that ends without a session
+  logic link_up_abort = 1'b0;
+  logic fsm_rx_restart;
+
+  // The far die can be active while this one is still in LINK_UP, and is cut on its own when the
+  // step ends without a session.
+  logic peer_link_up = 1'b0;
+  logic peer_cut = 1'b0;
+  logic sub_link_up, sub_cut;
+
+  assign fsm_rx_restart = fsm_cut || link_up_abort;
+  assign sub_link_up = fsm_link_up || peer_link_up;
+  assign sub_cut = fsm_cut || peer_cut;
+
   // subordinate port
   logic [AXI_ID_W-1:0] s_awid, s_arid, s_bid, s_rid;
   logic [AXI_ADDR_W-1:0] s_awaddr, s_araddr;
@@ -135,8 +149,8 @@ module ptd_axi_tb;
       .vb_br_entry         (rsp_entry),
       .vb_br_valid         (rsp_entry_valid),
       .br_vb_ready         (rsp_entry_ready),
-      .fsm_cut             (fsm_cut),
-      .fsm_link_up         (fsm_link_up),
+      .fsm_cut             (sub_cut),
+      .fsm_link_up         (sub_link_up),
       .fsm_failed          (fsm_failed),
       .br_reg_corrected    (sub_corrected),
       .br_reg_uncorrectable(sub_uncorrectable),
@@ -194,7 +208,7 @@ module ptd_axi_tb;
       .vb_br_valid         (req_entry_valid),
       .br_vb_ready         (req_entry_ready),
       .fsm_cut             (fsm_cut),
-      .fsm_rx_restart      (fsm_cut),
+      .fsm_rx_restart      (fsm_rx_restart),
       .fsm_link_up         (fsm_link_up),
       .fsm_failed          (fsm_failed),
       .br_reg_corrected    (mgr_corrected),
@@ -215,8 +229,8 @@ module ptd_axi_tb;
       .entry      (req_entry),
       .entry_valid(req_entry_valid),
       .entry_ready(req_entry_ready),
-      .cut        (fsm_cut),
-      .link_up    (fsm_link_up),
+      .cut        (fsm_rx_restart || peer_cut),
+      .link_up    (sub_link_up),
       .grant_rate (req_grant_stop ? 0 : grant_rate),
       .pop_rate   (pop_rate)
   );
@@ -503,7 +517,7 @@ module ptd_axi_tb;
         fail($sformatf("%0d reads and %0d writes outstanding at the port", port_reads, port_writes
              ));
       end
-      if (fsm_cut) begin
+      if (sub_cut) begin
         for (int i = 0; i < id_count; i++) begin
           for (int k = 0; k < exp_b[i].size(); k++) exp_b[i][k].may_fail = 1'b1;
           for (int k = 0; k < exp_r[i].size(); k++) exp_r[i][k].may_fail = 1'b1;
@@ -1374,6 +1388,7 @@ module ptd_axi_tb;
         "m": run_mgr_upset();
         "x": run_mgr_ecc(1'b0);
         "y": run_mgr_ecc(1'b1);
+        "a": run_mgr_session();
         "p": run_sub_payload();
         "q": run_sub_double();
         default: fail("unknown phase");

@@ -69,7 +69,7 @@
       .vb_br_valid    (req_entry_valid),
       .br_vb_ready    (shadow_entry_ready),
       .fsm_cut        (fsm_cut),
-      .fsm_rx_restart (fsm_cut),
+      .fsm_rx_restart (fsm_rx_restart),
       .fsm_link_up    (fsm_link_up),
       .fsm_failed          (fsm_failed),
       .br_reg_corrected    (shadow_corrected),
@@ -884,4 +884,153 @@
     ecc_double = 1'b0;
     poison[GROUP_REQ].delete();
     poison[GROUP_RSP].delete();
+  endtask
+
+  // requests outside a session, and requests taken back at the end of a LINK_UP step
+  bit session_watch = 1'b0;
+  bit session_open = 1'b0, load_allowed = 1'b0;
+  bit ar_busy_q = 1'b0, aw_busy_q = 1'b0, w_busy_q = 1'b0;
+  bit [AXI_ADDR_W-1:0] dropped_addrs[$];
+  bit [AXI_DATA_W-1:0] dropped_beats[$];
+  int unsigned early_reads = 0, early_writes = 0;
+
+  function automatic bit dropped_addr(bit [AXI_ADDR_W-1:0] addr);
+    foreach (dropped_addrs[k]) if (dropped_addrs[k] == addr) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit dropped_beat(bit [AXI_DATA_W-1:0] data);
+    foreach (dropped_beats[k]) if (dropped_beats[k] == data) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // A register loaded at an edge is checked at the next one, against the session state that
+  // the edge saw, so a load in the cut cycle still belongs to the session.
+  always @(posedge clk) begin
+    if (rst_n) begin
+      bit ar_new, aw_new, w_new;
+      ar_new = m_arvalid === 1'b1 && !ar_busy_q;
+      aw_new = m_awvalid === 1'b1 && !aw_busy_q;
+      w_new  = m_wvalid === 1'b1 && !w_busy_q;
+      if (session_watch && !load_allowed) begin
+        if (ar_new)
+          fail($sformatf("AR id %0d issued outside a session at cycle %0d", m_arid, cycle));
+        if (aw_new)
+          fail($sformatf("AW id %0d issued outside a session at cycle %0d", m_awid, cycle));
+        if (w_new && m_wstrb != '0)
+          fail($sformatf("W beat with strobes issued outside a session at cycle %0d", cycle));
+      end
+      if (ar_new && dropped_addr(m_araddr))
+        fail($sformatf("dropped read to %h issued at cycle %0d", m_araddr, cycle));
+      if (aw_new && dropped_addr(m_awaddr))
+        fail($sformatf("dropped write to %h issued at cycle %0d", m_awaddr, cycle));
+      if (w_new && m_wstrb == '1 && dropped_beat(m_wdata))
+        fail($sformatf("W beat of a dropped write issued at cycle %0d", cycle));
+      if (session_watch && !session_open && req_entry_valid && req_entry_ready &&
+          req_entry.tag.tag.sop) begin
+        if (req_entry.tag.tag.kind == KIND_READ) early_reads++;
+        else early_writes++;
+      end
+      ar_busy_q = m_arvalid === 1'b1 && m_arready !== 1'b1;
+      aw_busy_q = m_awvalid === 1'b1 && m_awready !== 1'b1;
+      w_busy_q = m_wvalid === 1'b1 && m_wready !== 1'b1;
+      load_allowed = session_open || fsm_link_up;
+      session_open = load_allowed && !fsm_cut;
+    end
+  end
+
+  // short INCR bursts at an address no other phase uses, the upper bits of the page inverted
+  function automatic txn_c make_dropped(bit write, int unsigned page);
+    txn_c t;
+    t = make_txn(write, page, 4);
+    t.burst = BURST_INCR;
+    t.size = 5;
+    t.len = pick(rng_gen, 4);
+    t.addr = page_base(page) + 64'(128 * pick(rng_gen, 32));
+    t.addr[63:32] = ~t.addr[63:32];
+    t.data = new[t.len + 1];
+    t.strb = new[t.len + 1];
+    t.resp = new[t.len + 1];
+    for (int i = 0; i <= t.len; i++) begin
+      for (int k = 0; k < word_count; k++) t.data[i][32*k+:32] = xorshift(rng_gen);
+      t.strb[i] = '1;
+      t.resp[i] = RESP_OKAY;
+      if (write) dropped_beats.push_back(t.data[i]);
+    end
+    t.aw_delay = 0;
+    dropped_addrs.push_back(t.addr);
+    return t;
+  endfunction
+
+  // The far die is active and sends requests while this die waits in LINK_UP. The step then ends
+  // without a session, twice, and only the requests of the session that follows may reach the
+  // fabric.
+  task automatic run_mgr_session();
+    txn_c dropped[$];
+    int unsigned requests_before, issued_before;
+    longint unsigned start;
+    wait_quiet();
+    pulse_cut(1'b0);
+    session_watch = 1'b1;
+    early_reads   = 0;
+    early_writes  = 0;
+
+    for (int round = 0; round < 2; round++) begin
+      dropped.delete();
+      requests_before = mem_requests;
+      @(negedge clk);
+      peer_link_up = 1'b1;
+      for (int k = 0; k < 6; k++) begin
+        txn_c t;
+        t = make_dropped((k + round) % 2 == 1, 10 * round + k);
+        issue(t);
+        dropped.push_back(t);
+      end
+
+      // nothing leaves the manager while the step lasts
+      wait_cycles(500);
+      while (aw_queue.size() != 0 || ar_queue.size() != 0 || w_queue.size() != 0) @(posedge clk);
+      if (mem_requests != requests_before)
+        fail($sformatf(
+             "%0d requests reached the fabric during LINK_UP", mem_requests - requests_before));
+
+      // the step ends without a session, which cuts the far die
+      @(negedge clk);
+      link_up_abort = 1'b1;
+      peer_cut = 1'b1;
+      peer_link_up = 1'b0;
+      foreach (dropped[k]) dropped[k].must_fail = 1'b1;
+      @(negedge clk);
+      link_up_abort = 1'b0;
+      peer_cut = 1'b0;
+      start = cycle;
+      while (issued != completed && cycle - start < 5000) @(posedge clk);
+      foreach (dropped[k])
+      if (!dropped[k].done) fail("request of an ended LINK_UP step left open at the subordinate");
+      wait_cycles(200);
+    end
+    if (early_reads == 0 || early_writes == 0)
+      fail($sformatf(
+           "%0d reads and %0d writes reached the manager during LINK_UP, expected both kinds",
+           early_reads,
+           early_writes
+           ));
+    resync();
+
+    // a new session carries only its own requests
+    requests_before = mem_requests;
+    issued_before   = issued;
+    @(negedge clk);
+    fsm_link_up = 1'b1;
+    run_random(150);
+    wait_cycles(500);
+    if (mem_requests - requests_before != issued - issued_before)
+      fail($sformatf(
+           "%0d requests reached the fabric in the session, %0d were sent",
+           mem_requests - requests_before,
+           issued - issued_before
+           ));
+    session_watch = 1'b0;
+    $display("session case done at cycle %0d, %0d reads and %0d writes taken during LINK_UP",
+             cycle, early_reads, early_writes);
   endtask
