@@ -59,8 +59,8 @@ typedef struct {
   txn_t *open_write;             /* write still taking W beats */
   int open_beat;
   long long writes, reads, b_checked, r_checked, far_checked, far_w_beats, errors, cut, must_cut, failed_err, abandoned;
-  long long last_cut, failed_until, failed_latency[2], last_b, last_r;
-  int failed;
+  long long last_cut, failed_until, failed_latency[2], failed_wait[2], last_b, last_r;
+  int failed, failed_wait_id[2];
 } mm_t;
 
 static stream_t streams[DIES][STREAMS];
@@ -185,6 +185,11 @@ static void failed_latency(int die, txn_t *t, long long started) {
     mm[die].last_b = started;
   if (!t->failed_at) return;
   if (!t->is_read && t->wlast_at > from) from = t->wlast_at;
+  /* the whole wait, response channel included, so that a request passed over for others shows */
+  if (started - from > mm[die].failed_wait[t->is_read]) {
+    mm[die].failed_wait[t->is_read] = started - from;
+    mm[die].failed_wait_id[t->is_read] = t->id;
+  }
   if (busy > from) from = busy;
   if (started - from > mm[die].failed_latency[t->is_read]) mm[die].failed_latency[t->is_read] = started - from;
   t->failed_at = 0;
@@ -881,6 +886,10 @@ long long tbm_mm_count(int die, int what) {
     case 10: return m->r_checked;
     case 11: return m->far_w_beats;
     case 12: return m->b_checked;
+    case 13: return m->failed_wait[1];
+    case 14: return m->failed_wait[0];
+    case 15: return m->failed_wait_id[1];
+    case 16: return m->failed_wait_id[0];
     default: return m->far_checked;
   }
 }

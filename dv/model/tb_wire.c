@@ -18,7 +18,8 @@ enum { HUNT, LINK };
 enum {
   STAT_GOOD, STAT_BAD, STAT_POISONED, STAT_IDLE, STAT_DATA, STAT_NEW, STAT_REPLAYED, STAT_NAK, STAT_PROTOCOL,
   STAT_TRAININGS, STAT_DESKEW_FAIL, STAT_PAYLOAD_QWORDS, STAT_ACK_ADVANCE, STAT_CREDIT0, STAT_CREDIT1,
-  STAT_CREDIT2, STAT_CREDIT3, STAT_NAK_ACK, STAT_LAST_ACK, STAT_COUNT
+  STAT_CREDIT2, STAT_CREDIT3, STAT_NAK_ACK, STAT_LAST_ACK, STAT_CREDIT_COUNT0, STAT_CREDIT_COUNT1,
+  STAT_CREDIT_COUNT2, STAT_CREDIT_COUNT3, STAT_COUNT
 };
 
 typedef struct {
@@ -97,6 +98,7 @@ static void check_flit(wire_t *w, int dir) {
     w->stats[STAT_LAST_ACK] = w->last_ack;
   }
   w->stats[STAT_CREDIT0 + (hdr >> 19 & 3)]++;
+  w->stats[STAT_CREDIT_COUNT0 + (hdr >> 19 & 3)] = hdr >> 21 & 0xff;
   if (hdr >> 29) w->stats[STAT_PROTOCOL]++;
   if (type == 0) {
     w->stats[STAT_IDLE]++;
@@ -158,6 +160,8 @@ static void deskew(wire_t *w) {
   w->last_data_seq = -1;
   w->last_ack = 255;
   w->stats[STAT_LAST_ACK] = 255;
+  /* no credit report yet in this flit stream */
+  for (i = 0; i < 4; i++) w->stats[STAT_CREDIT_COUNT0 + i] = -1;
   w->stats[STAT_TRAININGS]++;
 }
 
@@ -237,9 +241,10 @@ void tbw_report(int dir) {
 
 enum {
   TX_FLITS, TX_DATA, TX_NEW, TX_REPLAYED, TX_REPLAYS, TX_RESTARTS, TX_INVERTED, TX_BAD, TX_SEQ_ERRORS,
-  TX_CORRUPTED, TX_NEWEST, TX_TRAININGS, TX_SESSIONS, TX_FIRST_SEQ, TX_REPLAY_START, TX_COUNT
+  TX_CORRUPTED, TX_NEWEST, TX_TRAININGS, TX_SESSIONS, TX_FIRST_SEQ, TX_REPLAY_START, TX_LAST_SEQ, TX_CORRUPTED_SEQ,
+  TX_COUNT
 };
-enum { TARGET_NONE, TARGET_NEW, TARGET_REPLAYED, TARGET_NAK };
+enum { TARGET_NONE, TARGET_NEW, TARGET_REPLAYED, TARGET_NAK, TARGET_IDLE, TARGET_AFTER_NAK };
 
 typedef struct {
   int state;
@@ -250,7 +255,7 @@ typedef struct {
   uint8_t flit[128];
   int beat;
   int newest, last_seq, in_replay, replay_index, first_data, cut, broken;
-  int target, target_seq, target_index;
+  int target, target_seq, target_index, nak_before;
   long long slot_written[32];
   long long stats[TX_COUNT];
 } tx_t;
@@ -326,13 +331,20 @@ static int tx_flit(tx_t *t) {
       if (t->stats[TX_SEQ_ERRORS] < 5) printf("transmit side: DATA flit %d after newest %d\n", seq, t->newest);
     }
     t->last_seq = seq;
+    t->stats[TX_LAST_SEQ] = seq;
     if (t->target == TARGET_NEW && !replayed && seq == t->target_seq) hit = 1;
     if (t->target == TARGET_REPLAYED && replayed && t->replay_index == t->target_index) hit = 1;
   }
   if (t->target == TARGET_NAK && (hdr >> 2 & 1)) hit = 1;
+  /* the flit after a NAK, so that the first acknowledge the peer takes after the NAK covers one flit more */
+  if (t->target == TARGET_AFTER_NAK && t->nak_before) hit = 1;
+  t->nak_before = hdr >> 2 & 1;
+  /* an IDLE flit sent after new DATA flits and outside a replay, whose seq names the newest flit */
+  if (t->target == TARGET_IDLE && type == 0 && t->newest >= 0 && !t->in_replay && seq == t->newest) hit = 1;
   if (hit) {
     t->target = TARGET_NONE;
     t->stats[TX_CORRUPTED]++;
+    t->stats[TX_CORRUPTED_SEQ] = seq;
   }
   return hit;
 }
@@ -366,6 +378,7 @@ void tbw_tx_word(int dir, const svBitVecVal *data, svBitVecVal *flip) {
       t->first_data = 1;
       t->in_replay = 0;
       t->broken = 0;
+      t->nak_before = 0;
       t->stats[TX_TRAININGS]++;
       if (t->cut) {
         t->cut = 0;

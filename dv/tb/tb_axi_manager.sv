@@ -84,6 +84,7 @@ module tb_axi_manager #(
   int page_sweep;
   int holdoff_count;
   logic aw_offer, w_offer, ar_offer;
+  int w_offered = 0;
   logic [31:0] issued = '0;
   logic [31:0] completed = '0;
   logic [31:0] failures = '0;
@@ -218,8 +219,10 @@ module tb_axi_manager #(
     end
     if (issued < cfg.transactions) begin
       bit is_write;
-      is_write = !cfg.read_only && (cfg.write_only || rng.chance(50));
-      if (is_write ? writes_open < Outstanding + 4 : reads_open < Outstanding + 4) begin
+      int open_limit;
+      is_write   = !cfg.read_only && (cfg.write_only || rng.chance(50));
+      open_limit = cfg.open_limit != 0 ? int'(cfg.open_limit) : Outstanding + 4;
+      if (is_write ? writes_open < open_limit : reads_open < open_limit) begin
         request_t request;
         bit free;
         free = 1'b0;
@@ -304,11 +307,15 @@ module tb_axi_manager #(
       w_resets = resets;
       w_offer <= 1'b0;
     end else if (!w_offer || (wvalid === 1'b1 && wready === 1'b1)) begin
-      if (w_queue.size() > 0 && rng_w.chance(int'(cfg.valid_percent))) begin
+      // a nonzero W stop holds the W channel before that beat of the run
+      if (w_queue.size() > 0 && (cfg.w_stop == 0 || w_offered < int'(cfg.w_stop)) && rng_w.chance(
+              int'(cfg.valid_percent)
+          )) begin
         wbeat_t wbeat;
         wbeat = w_queue.pop_front();
         {wdata, wstrb, wlast} <= {wbeat.data, wbeat.strb, wbeat.last};
         w_offer <= 1'b1;
+        w_offered++;
       end
     end
   end

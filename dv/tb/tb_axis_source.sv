@@ -21,6 +21,7 @@ module tb_axis_source #(
   logic offer;
   int remaining;
   int started;
+  int offered;
   bit opened;
 
   // the beat is prepared during reset too, so it is offered from the cycle reset ends
@@ -31,6 +32,7 @@ module tb_axis_source #(
     offer = 1'b0;
     remaining = 0;
     started = 0;
+    offered = 0;
     opened = 1'b0;
     stat = '0;
     tdata = '0;
@@ -60,7 +62,9 @@ module tb_axis_source #(
 
     if (!offer || accepted || dropped) begin
       offer <= 1'b0;
-      if (!cfg.pause && (remaining != 0 || started < int'(cfg.packets)) && rng.chance(
+      // a nonzero stop beat holds the source before that beat of the run, also in mid-packet
+      if (!cfg.pause && (cfg.stop_beat == 0 || offered < int'(cfg.stop_beat)) &&
+          (remaining != 0 || started < int'(cfg.packets)) && rng.chance(
               int'(cfg.valid_percent)
           )) begin
         logic [BeatWidth-1:0] data;
@@ -77,6 +81,7 @@ module tb_axis_source #(
         tkeep <= keep_of(remaining);
         remaining = remaining > BeatBytes ? remaining - BeatBytes : 0;
         offer <= 1'b1;
+        offered++;
       end
     end
     stat.mid_packet <= remaining != 0;

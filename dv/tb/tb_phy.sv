@@ -50,6 +50,9 @@ module tb_phy #(
   int extra_skew[PhyLanes] = '{default: 0};
   logic [15:0] sideband_drop_types = '0;
   logic [15:0] sideband_corrupt_types = '0;
+  logic [31:0] sideband_hold_kinds = '0;
+  logic [63:0] sideband_inject_message = '0;
+  int sideband_inject_wanted = 0;
   longint words_lost = 0;
 
   // knobs
@@ -150,7 +153,9 @@ module tb_phy #(
   // sideband
   // The wire passes through unchanged unless a test drops or corrupts the messages of chosen types. A drop
   // holds the clock low from the first bit after the type, so the receiver sees a short message and restarts.
-  // Both controls change only while the clock is low.
+  // A hold drops the messages of chosen kinds, a kind being the type and the answer bit (requests of type t at
+  // bit t, answers at bit 16 + t), from the first bit after the answer bit. The controls change only while the
+  // clock is low.
   logic sideband_clock_last = 1'b0;
   logic sideband_gate = 1'b0;
   logic sideband_flip = 1'b0;
@@ -167,9 +172,15 @@ module tb_phy #(
   logic [SidebandBits-1:0] sideband_request_last[16];
   int sideband_dropped = 0;
   int sideband_corrupted = 0;
+  int sideband_held = 0;
+  logic inject_owner = 1'b0;
+  logic inject_clk = 1'b0;
+  logic inject_data = 1'b0;
+  bit inject_busy = 1'b0;
+  logic [SidebandBits-1:0] inject_delayed[$];
 
-  assign sb_rx_clk  = sb_tx_clk & ~sideband_gate;
-  assign sb_rx_data = sb_tx_data ^ sideband_flip;
+  assign sb_rx_clk  = inject_owner ? inject_clk : sb_tx_clk & ~sideband_gate;
+  assign sb_rx_data = inject_owner ? inject_data : sb_tx_data ^ sideband_flip;
 
   always @(posedge tx_clk) begin
     if (sb_tx_clk === 1'b1 && sideband_clock_last !== 1'b1) begin
@@ -184,11 +195,20 @@ module tb_phy #(
         if (sideband_drop) sideband_dropped++;
         if (sideband_corrupt) sideband_corrupted++;
       end
+      if (sideband_bits == SidebandAnswerBit + 1 && !sideband_drop && !sideband_corrupt &&
+          sideband_hold_kinds[sideband_message[SidebandAnswerBit:0]]) begin
+        sideband_drop = 1'b1;
+        sideband_held++;
+      end
       if (sideband_bits == SidebandBits) begin
         int kind;
         kind = int'(sideband_message[SidebandTypeBits-1:0]);
         sideband_sent[kind]++;
         sideband_last[kind] = sideband_message;
+        if (inject_busy && !sideband_drop) begin
+          inject_delayed.push_back(
+              sideband_message ^ (SidebandBits'(sideband_corrupt) << SidebandCorruptBit));
+        end
         if (!sideband_message[SidebandAnswerBit]) begin
           sideband_requests[kind]++;
           sideband_request_last[kind] = sideband_message;
@@ -213,6 +233,68 @@ module tb_phy #(
       sideband_flip = sideband_corrupt && sideband_bits == SidebandCorruptBit;
     end
     sideband_clock_last = sb_tx_clk;
+  end
+
+  // injected messages
+  // A message that a test asks for takes the wire once it has been quiet for a message gap. The messages that
+  // the sender sends meanwhile are held whole and passed on after it, each after a gap, and the wire returns to
+  // the sender once it is between messages.
+  localparam int SidebandGapCycles = 32;
+  localparam int SidebandRestartCycles = 16;
+  logic [SidebandBits-1:0] inject_bits = '0;
+  bit inject_own = 1'b0;
+  int inject_step = 0;
+  int inject_started = 0;
+  int sideband_quiet = 0;
+  int sideband_injected = 0;
+
+  function automatic bit inject_pending();
+    return sideband_inject_wanted > inject_started || inject_delayed.size() > 0;
+  endfunction
+
+  function automatic void inject_next();
+    inject_step = 0;
+    inject_own  = sideband_inject_wanted > inject_started;
+    if (inject_own) begin
+      inject_bits = sideband_inject_message;
+      inject_started++;
+    end else begin
+      inject_bits = inject_delayed.pop_front();
+    end
+  endfunction
+
+  always @(posedge tx_clk) begin
+    if (sb_tx_clk === 1'b1) sideband_quiet = 0;
+    else if (sideband_quiet < SidebandGapCycles) sideband_quiet++;
+    if (!inject_busy && inject_pending() && sideband_quiet >= SidebandGapCycles) begin
+      inject_busy = 1'b1;
+      inject_next();
+    end
+    if (inject_busy) begin
+      if (inject_step < 4 * SidebandBits) begin
+        inject_clk  <= inject_step % 4 >= 2;
+        inject_data <= inject_bits[inject_step/4];
+      end else begin
+        inject_clk <= 1'b0;
+      end
+      inject_step++;
+      if (inject_step == 4 * SidebandBits + SidebandGapCycles) begin
+        if (inject_own) sideband_injected++;
+        if (sideband_log)
+          $display(
+              "sideband %0d: message 0x%016h %s at %0t",
+              Direction,
+              inject_bits,
+              inject_own ? "injected" : "passed on late",
+              $time
+          );
+      end
+      if (inject_step >= 4 * SidebandBits + SidebandGapCycles) begin
+        if (inject_pending()) inject_next();
+        else if (sideband_quiet >= SidebandRestartCycles) inject_busy = 1'b0;
+      end
+    end
+    inject_owner <= inject_busy;
   end
 
   final

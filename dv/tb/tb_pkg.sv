@@ -104,6 +104,7 @@ package tb_pkg;
     logic [12:0] max_bytes;
     logic [6:0]  valid_percent;
     logic        pause;
+    logic [31:0] stop_beat;
   } axis_source_cfg_t;
 
   typedef struct packed {
@@ -136,6 +137,8 @@ package tb_pkg;
     logic        incr_only;
     logic [7:0]  incr_len;
     logic [2:0]  incr_size;
+    logic [5:0]  open_limit;
+    logic [31:0] w_stop;
   } axi_manager_cfg_t;
 
   typedef struct packed {

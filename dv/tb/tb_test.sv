@@ -1945,6 +1945,7 @@ module tb_test #(
   `include "tb_test_tree.svh"
   `include "tb_test_train_fail.svh"
   `include "tb_test_replay.svh"
+  `include "tb_test_ports.svh"
 
   // ending
   task automatic finish_test();
@@ -2007,6 +2008,7 @@ module tb_test #(
   endtask
 
   `include "tb_test_sideband.svh"
+  `include "tb_test_session.svh"
 
   // reset starts high for an instant, so the asynchronous reset sees an edge
   initial begin
@@ -2075,6 +2077,13 @@ module tb_test #(
       "voted_pulse": test_voted_pulse();
       "train_fail": test_train_fail();
       "replay_banks": test_replay_banks();
+      "session_link_up": test_session_link_up();
+      "session_cut_crc": test_session_cut_crc();
+      "session_report": test_session_report();
+      "pause_head": test_pause_head();
+      "slverr_waiting": test_failed_requests(6, 1500);
+      "slverr_fair": test_failed_requests(0, 5000);
+      "ack_in_replay": test_ack_in_replay();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
