@@ -100,8 +100,9 @@ register in place of the delayed copy of it that the offer used before. The cred
 A receive channel port is the first-word-fall-through output of a receive buffer (``rx_entry_t`` with valid and
 ready). An entry leaves the buffer, and its credit is released, when valid and ready are both high.
 
-The link state machine gives the bridges ``fsm_cut`` (a one-cycle pulse at a session cut), ``fsm_link_up`` (the
-active state) and ``fsm_failed``.
+The link state machine gives the bridges ``fsm_cut`` (a one-cycle pulse at a session cut), ``fsm_rx_restart``
+(a one-cycle pulse at a cut and when a LINK_UP step ends without a session), ``fsm_link_up`` (the active state)
+and ``fsm_failed``.
 
 Clocks and resets
 -----------------
@@ -442,7 +443,9 @@ OpenROAD-flow-scripts), from the netlist that ``make synth`` leaves in ``build/s
 shared by the builds are in ``syn/ptd_layout.mk``, which ``syn/config_ms.mk`` and ``syn/config_s4.mk`` include.
 The constraints are in ``syn/ptd_layout.sdc`` and the power grid in ``syn/ptd_pdn.tcl``. ``make pnr`` runs the
 flow into ``build/pnr/<build>`` and summarizes its reports with ``scripts/pnr_report.py``. The routed netlist of
-each build is ``build/pnr/<build>/results/6_final.v``, beside its DEF, SPEF, SDC and GDS.
+each build is ``build/pnr/<build>/results/6_final.v``, beside its DEF, SDC and GDS. The flow's own
+extraction is turned off, and the corner report extracts the parasitics for its timing without writing a file
+and without couplings.
 
 .. list-table::
    :header-rows: 1
@@ -454,11 +457,14 @@ each build is ``build/pnr/<build>/results/6_final.v``, beside its DEF, SPEF, SDC
      - the netlist of ``make synth`` as it is, with the SRAM macros that it instantiates. Their LEF, GDS and
        slow, typical and fast Liberty files are taken from the kit by the macro names found in the netlist.
    * - floorplan
-     - square die, the core filled to 45% by cells and macros, 20 um between die and core for the power ring
+     - square die, the core filled by cells and macros to 45% on S4 and 38% on MS, 20 um between die and core
+       for the power ring
    * - macro placement
      - by the macro placer, with a halo of 20 um on each side of every macro, in which no cell is placed
    * - placement density
-     - 0.60
+     - 0.60 on S4, 0.50 on MS
+   * - global placement
+     - timing-driven and routability-driven on S4, neither on MS
    * - power grid
      - Metal1 rails on every row, TopMetal1 and TopMetal2 stripes of 2.2 um at a pitch of 75.6 um and a ring on
        both. Over each macro, Metal5 stripes of 2 um at a pitch of 12 um cross the macro's Metal4 supply pins

@@ -569,3 +569,67 @@ to O4 are cases that the unit tests showed while the offers were built, kept her
      - moderate
      - A read register and two stage entries.
      - ``top_axi_rate_ms`` (writes at 89.2% of the beats)
+
+Sessions without a session, failure as a cut, segment sizing and replay skips
+-------------------------------------------------------------------------------
+
+The receive restart at the end of a LINK_UP step without a session, the sideband step rule, the failed link
+as a cut at the AXI4 subordinate, channels ready on any held and credited beat, and the replay that skips
+acknowledged flits were reviewed by a reviewer who had no part in them. Rows Y1 to Y6 are its findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - Y1
+     - On MS one die goes active and sends an AR, while the other's LINK_UP step times out after it took the
+       DATA flit. Its manager port issues the read, keeps the R beats in its response ingress with no session
+       to send them in, and sends them in the next session, where a new read of the same ID takes them as its
+       data with OKAY.
+     - serious
+     - The manager's request side restarts with the receive side, and the manager issues requests on
+       ``m_axi`` only within a session, from the entry to the active state to the cut. A response already
+       granted to the packer before the restart is not covered (known issue).
+     - ``axi_mgr_session``, ``link_up_abort``
+   * - Y2
+     - A flit that holds a whole packet is acknowledged, and a cut drops its segment from the unpacker before
+       it reaches the receive buffer. Neither die finds beats of that channel, so no loss is counted for it.
+     - minor
+     - None. The loss bit and the interrupt are still raised, and only the channel's count misses the packet
+       (known issue).
+     - reading
+   * - Y3
+     - Read literally, the step rule gives HELLO, RETRAIN and LOSS no step, so a RETRAIN taken in HELLO or a
+       LOSS taken in a training step would be dropped and counted, and both watchdogs firing together would
+       cost an attempt.
+     - moderate
+     - HELLO, RETRAIN and LOSS requests are answered in every state but the disabled one, as the design does.
+       The specification says so, and gives LANE_TEST the report step.
+     - ``top_watchdog_retrain_*``, ``top_sideband_cause_*``, ``link_watchdog``
+   * - Y4
+     - A request meets an idle peer. Its answer is known about 550 cycles after the request started, but the
+       request repeats 384 cycles after its start, so the peer answers twice and the second answer is dropped.
+     - minor
+     - None. The duplicate answer is dropped without a count, and only sideband time is lost (known issue).
+     - reading, ``link_train``
+   * - Y5
+     - W beats that arrive ahead of their AW are flushed at a failure, so the next AW takes the beats of the
+       write after it.
+     - serious if so built
+     - The W discard count covers only the bursts whose AW was taken, so beats ahead of their AW stay and
+       belong to the next AW. The specification says so.
+     - reading of the W discard count (no test sends W beats ahead of their AW across a failure, known issue)
+   * - Y6
+     - An acknowledge that arrives in the cycles between the read-ahead of a replay flit and its first beat
+       leaves the outcome to one cycle of lane skew, so the rule that no acknowledged flit is replayed cannot
+       hold without a lead time.
+     - moderate
+     - An acknowledge removes a replay flit when it arrives at least one cycle before the flit is chosen at
+       beat 0. A flit chosen in the cycle of its acknowledge is sent, and the receiver drops it as a
+       duplicate. A read-ahead flit that an acknowledge covers gives its slot to an IDLE flit.
+     - ``retry_ack_replay``, ``top_ack_in_replay_s4``

@@ -250,8 +250,8 @@ The receiver finds the word boundary of each lane by comparing ``ALIGN_WORD`` wi
 
 The PRBS check of a lane starts at the first word after its alignment words and covers
 ``PRBS_WINDOW_WORDS`` (512) words. A lane passes when it is aligned and has seen at most ``PRBS_ERR_MAX`` (8)
-wrong bits in the window. The checker predicts each bit from the 15 bits received before it, so it needs no seed.
-A stuck lane never locks.
+words with a wrong bit in the window. The checker predicts each bit from the 15 bits received before it, so it
+needs no seed. A stuck lane never locks.
 
 In the link mode the transmitter sends ``ALIGN_WORD`` on every mapped lane for ``DESKEW_LEAD_WORDS`` (32) words,
 then one ``MARKER_WORD``, and then the flit stream. The first word after the marker is beat 0 of a flit, and
@@ -295,8 +295,8 @@ one that the transmitter knows to be corrupt, and the receiver drops it like any
      - the ack field is a NAK
    * - 10:3
      - seq
-     - DATA: the sequence number of the flit. IDLE: the sequence number of the last DATA flit sent,
-       255 before the first one of a session
+     - DATA: the sequence number of the flit. IDLE: the newest DATA sequence number sent, 255 before
+       the first one of a session
    * - 18:11
      - ack
      - the last sequence number received in order, 255 before the first one of a session
@@ -343,7 +343,8 @@ skipped, so a DATA flit can end with padding.
      - beats in the segment, 1 to 8
    * - 13:9
      - last bytes
-     - valid bytes in the packet's last beat, minus one (used when eop is set)
+     - valid bytes in the packet's last beat, minus one, used when eop is set. 31 in every segment of
+       channels 0 and 1 of MS
    * - 14
      - flags
      - every beat of the segment is followed by a flag qword
@@ -446,7 +447,7 @@ are held and credited. The segment is as long as the smallest of the beats held 
 the maximum, so a slow or paused source never holds up the link.
 
 The link is shared by beats in a deficit round robin among the channels that are ready, where a channel is ready
-when its next segment is whole and credited. The quantum is the maximum segment ``Q`` (``MAX_SEGMENT``, 8 by
+when it holds a beat of its packet and a credit. The quantum is the maximum segment ``Q`` (``MAX_SEGMENT``, 8 by
 default). Ready channels take turns in channel order. At the start of its turn a channel's deficit grows by
 ``Q``, every segment that it sends subtracts its length, and it keeps the turn while its deficit is positive and
 it stays ready. Segments are never split, so a turn ends with a deficit between ``1 - Q`` and 0, which is carried
@@ -509,7 +510,10 @@ Transmitter
 
 On a NAK of ``a`` the transmitter acknowledges up to ``a``, sends one IDLE flit, replays ``a+1`` to the newest flit
 sent, and then continues with new flits. A NAK that arrives during a replay restarts the replay from its own
-``a+1``, again after one IDLE flit. If flits are outstanding and no acknowledge has advanced for
+``a+1``, again after one IDLE flit. An acknowledge that arrives during a replay moves the replay past the flits it
+covers, without another IDLE flit. An acknowledge counts from the cycle after it arrives, so a replay flit
+chosen at its beat 0 in the cycle of its acknowledge is still sent, and the slot of a flit read ahead before its
+acknowledge arrived is taken by an IDLE flit. If flits are outstanding and no acknowledge has advanced for
 ``REPLAY_TIMEOUT`` cycles (default 384), the transmitter replays from the oldest unacknowledged flit. After a
 retrain within a session it replays every unacknowledged flit. Both timeouts stay well below the watchdog period,
 so a lost NAK or a corrupted replay costs a replay, never a retrain.
@@ -529,11 +533,12 @@ Sideband
 
 Each direction has a sideband clock and data wire. The clock runs at ``clk``/4 (two cycles low and two high per
 bit) while a message is sent and is low between messages. Data changes while the clock is low, and the receiver
-samples on the rising edge of its synchronized copy of the clock. At least 32 idle cycles separate messages. A
-receiver restarts its bit count after 16 cycles without a rising edge.
+samples on the rising edge of its synchronized copy of the clock. A die sends a waiting message after exactly 32
+idle cycles, sends its answers ahead of its request, and has one request outstanding at a time. A receiver
+restarts its bit count after 16 cycles without a rising edge.
 
-A message is 64 bits sent bit 0 first. Bits 63:56 are a CRC-8 over bits 0 to 55 in sending order, polynomial
-0x07, initial value 0xFF, no reflection and no final inversion.
+A message is 64 bits sent bit 0 first. Bits 63:56 are a CRC-8 (CRC bit 0 in message bit 56) over bits 0 to 55
+in sending order, polynomial 0x07, initial value 0xFF, no reflection and no final inversion.
 
 .. list-table:: Sideband message
    :header-rows: 1
@@ -557,7 +562,8 @@ A message is 64 bits sent bit 0 first. Bits 63:56 are a CRC-8 over bits 0 to 55 
      - cause
      - RETRAIN and LOSS: the reason (1 watchdog, 2 register, 3 uncorrectable word, 4 link failed). Either
        watchdog timer gives 1, a write of the retrain bit 2, an uncorrectable word that cuts the session 3, and
-       the entry to the failed state 4.
+       the entry to the failed state 4. Every other message, answers included, carries the cause with which
+       the sender's present attempt started (0 if none), and the receiver ignores it.
    * - 31:28
      - attempt
      - the sender's training attempt number
@@ -568,9 +574,12 @@ A message is 64 bits sent bit 0 first. Bits 63:56 are a CRC-8 over bits 0 to 55 
      - CRC-8
      -
 
-Every request is repeated every 384 cycles until its answer arrives or its step times out. A received request of
-the current or the previous step is answered. A message with a bad CRC, or one that the current state does not
-expect, is dropped and counted.
+Every request is repeated every 384 cycles until its answer arrives or its step times out. HELLO, RETRAIN and
+LOSS requests are answered in every state but the disabled one. A received LANE_REPORT, DESKEW_DONE or LINK_UP
+request of the current or the previous step is answered, where LANE_TEST counts as part of the LANE_REPORT
+step. A message with a bad CRC, or one that the current state does not
+expect, is dropped and counted. An answer of the current or the previous step that is no longer awaited, and a
+message broken off before its 64th bit, are dropped without a count.
 
 Training
 --------
@@ -625,19 +634,20 @@ Loss and sessions
 A session runs from the end of the LINK_UP step to the next cut. Within a session sequence numbers, credits and
 packet positions carry over retrains, so a retrain loses nothing. A session is cut by an uncorrectable word
 outside the stream receive buffers, by a failed link, by a LOSS message, by a HELLO that holds no session (the
-peer was reset or cut its session) and by a reset of this die. Uncorrectable words that cut are those of a flit
-being sent, new or replayed, of a stream ingress buffer, of a segment header being parsed, of a request or
-response buffer of MS and of an array of either AXI4 bridge. The side that detects a loss
+peer was reset or cut its session), by clearing the enable bit and by a reset of this die. Uncorrectable words
+that cut are those of a flit being sent, new or replayed, of a stream ingress buffer, of a segment header being
+parsed, of a request or response buffer of MS and of an array of either AXI4 bridge. The side that detects a loss
 stops sending DATA flits at once, sends LOSS and trains with a HELLO that holds no session. A die whose link
 fails while it holds a session sends LOSS (cause 4) from the failed state, repeated until it is answered, and
 does not train. A die that fails without a session has nothing to cut and sends no LOSS. No flit of either
-session is accepted while the link is down, and both sides start the new session's sequence numbers, acknowledges
-and credits at LINK_UP.
+session is accepted while the link is down. Each side restarts its sequence numbers, acknowledges and credit
+counts at its cut and when a LINK_UP step ends without a session, and uses the peer's from LINK_UP on.
 
 At the cut each side does the following.
 
 - The replay buffer is emptied and sequence numbers restart at 0. The receiver expects sequence 0 and drops any
-  partial segment.
+  partial segment, and the segments of flits that it has taken but not yet written into a receive buffer,
+  acknowledged or not.
 - The packer drops its current segment and partial flit, and every transmit credit count restarts at zero.
 - Every stream input bridge drops the rest of a packet it has started and empties its ingress buffer.
 - Every stream receive buffer keeps its complete entries. When its last packet is open, it appends an abort
@@ -648,8 +658,9 @@ At the cut each side does the following.
   buffer was full at the cut, the first entry read afterwards is withheld to restore the reserve.
 - The AXI4 subordinate port completes every outstanding transaction with SLVERR (see below).
 - The AXI4 manager port marks its outstanding transactions orphaned.
-- The loss bit of ``ERR_STATUS`` is set, the loss counter of every channel that held data is incremented, and
-  the interrupt is raised if enabled.
+- The loss bit of ``ERR_STATUS`` is set and the interrupt is raised if enabled. The cut counts a loss for every
+  channel of which it finds beats in the channel's input not yet sent or in its receive buffer not yet at the
+  output port.
 
 AXI4-Stream channels
 --------------------
@@ -683,18 +694,21 @@ taken. Responses of one ID come back in the order the requests were issued. R be
 interleave, and the order between different IDs, and between reads and writes, is free, as AXI4 allows. A read
 and a write to one address with no response between them may be performed at the far fabric in either order.
 
-Requests are accepted while the link trains and wait for it. When the session is cut, every outstanding
+Requests are accepted while the link trains and wait for it. When the link fails, every transaction that waits
+for it completes with SLVERR as at a cut and is never sent. When the session is cut, every outstanding
 transaction completes with SLVERR, in request order per ID: the remaining R beats of a read each with RRESP
 SLVERR and RLAST on the burst's last beat, and a B with SLVERR for a write. A write whose W beats have not all
-arrived gets its B after the last of them, and those beats are discarded. While the link is failed every new
+arrived gets its B after the last of them, and those beats are discarded. W beats that arrive ahead of their
+AW are kept and belong to the next AW. While the link is failed every new
 request completes at once with SLVERR (a write after its W beats).
 
 Manager port
 ~~~~~~~~~~~~
 
 Requests are issued with their ID, address, length, size, burst, lock, cache, prot, qos, region and strobes
-exactly as the far master gave them. At most 32 reads and 32 writes are outstanding. RRESP, RLAST and BRESP are
-carried back exactly. After a cut, a write burst already started on the port is finished with beats whose WSTRB
+exactly as the far master gave them, and only within a session. A request taken in a LINK_UP step that ends
+without a session is dropped and never issued. At most 32 reads and 32 writes are outstanding. RRESP, RLAST and
+BRESP are carried back exactly. After a cut, a write burst already started on the port is finished with beats whose WSTRB
 is zero, the responses of orphaned transactions are dropped when they arrive, and no request of the new session
 is issued until every orphaned write has returned its B. A write issued after an earlier write's SLVERR can
 therefore never be overtaken by it.
@@ -738,17 +752,18 @@ listed returns PSLVERR and reads as zero.
      - ``NAK_TIMEOUT``
      - RW
      - 256
-     - [15:0] NAK repeat time in cycles
+     - [15:0] NAK repeat time in cycles, values below 64 are not supported
    * - 0x014
      - ``REPLAY_TIMEOUT``
      - RW
      - 384
-     - [15:0] replay timeout in cycles
+     - [15:0] replay timeout in cycles, values below 64 are not supported
    * - 0x018
      - ``MAX_SEGMENT``
      - RW
      - 8
-     - [3:0] maximum segment length in beats, used clamped to 1 to 8
+     - [3:0] maximum segment length in beats, used clamped to 1 to 8. A write applies to segments granted
+       after it.
    * - 0x020
      - ``STATUS``
      - RO
@@ -758,12 +773,12 @@ listed returns PSLVERR and reads as zero.
      - ``TX_LANES``
      - RO
      - 0
-     - [17:0] transmit lane mask in use
+     - [17:0] good-lane mask of the last LANE_REPORT step, the peer's
    * - 0x028
      - ``RX_LANES``
      - RO
      - 0
-     - [17:0] receive lane mask in use
+     - [17:0] good-lane mask of the last LANE_REPORT step, this die's
    * - 0x030
      - ``ERR_STATUS``
      - W1C
@@ -837,8 +852,8 @@ Link states: 0 disabled, 1 HELLO, 2 LANE_TEST, 3 LANE_REPORT, 4 DESKEW, 5 LINK_U
    * - 11
      - sideband messages dropped (bad CRC or unexpected)
    * - 12 to 15
-     - losses of channel 0 to 3: cuts that found data of the channel, and uncorrectable stream buffer
-       entries
+     - losses of channel 0 to 3: cuts that find beats of the channel (see Loss and sessions), and
+       uncorrectable stream buffer entries
    * - 16
      - beats sent, new or replayed, in which the retry transmitter corrected a word
    * - 17
@@ -860,6 +875,6 @@ bridge, and gives at most one event per cycle. Words corrected in one cycle on t
 therefore count two.
 The unpacker gives one event for an uncorrectable segment header, in the cycle its loss request rises, and none
 while the request is held until the cut.
-The mismatch counters 8 to 10 and 21 count cycles in which a copy differed from the vote, so a transient on one
-reset tree counts once. Every other counter counts at most one event per cycle. ``irq`` is high while any
+The mismatch counters 8 to 10 and 21 count cycles in which a copy differed from the vote, so the mismatches of all
+units in one cycle count once. Every other counter counts at most one event per cycle. ``irq`` is high while any
 ``ERR_STATUS`` bit is set whose ``INT_ENABLE`` bit is set.

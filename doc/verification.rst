@@ -203,6 +203,29 @@ Features and tests
    * - a stream sink stalled across two losses in a row, the second abort marker stored in the reserved entry,
        no packets of two sessions merged
      - ``top_stall_losses_ms``, ``top_stall_losses_s4``
+   * - a LINK_UP step that ends without a session after DATA was taken (peer reset, or this die's step timed
+       out while the peer went active): the new session's receiver expects sequence 0, acknowledges 255 and
+       reports every credit from the free space, and every packet of the new session arrives
+     - ``link_up_abort``, ``top_session_link_up_ms``, ``top_session_link_up_s4``,
+       ``top_session_link_up_timeout_s4``
+   * - AXI4 manager requests of a LINK_UP step without a session never issued, and requests issued only
+       within a session
+     - ``axi_mgr_session``
+   * - a step request of an earlier attempt taken in HELLO: dropped and counted, and the die waits for the
+       report of its own attempt
+     - ``link_report_hello``, ``top_session_report_s4``
+   * - a cut while the lanes are out of the data phase (a LOSS in LANE_TEST, a failure within a session): every
+       flit of the next flit stream has a good CRC and no CRC error is counted
+     - ``retry_cut_stopped``, ``top_session_cut_crc_s4``, ``top_session_fail_crc_s4``
+   * - acknowledges that overtake a NAK replay: the replay skips the flits they cover without another IDLE flit
+       first, and a flit acknowledged a cycle before its choice is never replayed
+     - ``retry_ack_replay``, ``top_ack_in_replay_s4``
+   * - a failed link without a session: requests taken while training complete with SLVERR and are never
+       sent, new requests complete within a bound that does not depend on other IDs
+     - ``axi_sub_fail_training``, ``axi_sub_drain_fair``, ``top_slverr_waiting_ms``, ``top_slverr_fair_ms``
+   * - the head of a paused packet or write burst sent while its source waits
+     - ``flit_arbiter_pause``, ``axi_sub_write_trickle``, ``stream``, ``top_pause_head_ms``,
+       ``top_pause_head_s4``
 
 Upset injection
 ---------------

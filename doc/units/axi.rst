@@ -94,12 +94,12 @@ beat is popped or dropped. The offer always describes one packet:
 * the oldest AR whose header has not been granted, as a one-beat packet.
 
 The read is offered when no write can be offered, when the last grant was a
-write segment, or when the write does not hold a whole segment (eight beats or
-its end). The last case lets a read pass a write burst whose remaining data
-depends on that read. The offer is formed from the state of one cycle and shown
-from a voted register (``u_offer``) in the next. After a read grant the offer
-of the next AR is formed ahead of the grant, so reads can be granted in
-consecutive cycles. A write grant or a cut empties the offer for one cycle, in
+write segment, or when the write holds no W beat. A write that holds W beats is
+offered with what it holds, and the turn after each write segment lets a read
+pass a write burst whose remaining data depends on that read. The offer is
+formed from the state of one cycle and shown from a voted register
+(``u_offer``) in the next. After a read grant the offer of the next AR is
+formed ahead of the grant, so reads can be granted in consecutive cycles. A write grant or a cut empties the offer for one cycle, in
 which it is formed again from the state that the grant left. Until
 then a push only adds beats and a pop only frees room, so the registered offer
 never claims more than the bridge holds. On a grant, the commit pointers of the offered packet move
@@ -175,8 +175,11 @@ Error completion
 At ``fsm_cut`` every tracked transaction becomes doomed. This includes the
 requests still in the address queues, which are emptied, and any request
 accepted in the cut cycle. The segment order queue and every commit pointer are
-cleared, and the response ingress is flushed. While ``fsm_failed`` is high, new
-requests are tracked as doomed and never enter the address queues.
+cleared, and the response ingress is flushed. A failed link acts as a cut for
+as long as ``fsm_failed`` is high. Every transaction that waits for the link,
+also one accepted while it trained without a session, is then doomed and leaves
+the queues, so it is never sent. A request accepted while failed is doomed at
+once and never enters the address queues.
 
 Doomed reads are completed on the R channel, one ID at a time. The remaining
 beats of the head transaction are issued with RRESP SLVERR and zero data, with
@@ -186,23 +189,26 @@ still lacks data is blocked until the next WLAST is accepted, to avoid waiting
 on one ID while another could complete. Error completion has priority over
 normal responses on both channels.
 
-Each tracker registers its drain candidate (``u_drain``): the lowest ID that
-was doomed and, for writes, not blocked in the previous cycle, together with
-the head slot of that ID. The search over 64 IDs and the head lookup therefore
-end at a register, and error completion reads only the slot information of the
-registered slot. The candidate is dropped for one cycle after every error
-completion that frees a slot, because it was chosen before that completion and
-can name the same ID with its old head. A drained read therefore takes one idle
-cycle after its last beat, and a drained write one cycle after its B. The first
-error completion after a cut comes one cycle later than the search alone would
-allow. The order within an ID is kept because only the head of an ID is ever
-completed, and the order between IDs is free.
+Each tracker registers its drain candidate (``u_drain``): the first ID, in
+round-robin order from the one after the ID drained last, that was doomed and,
+for writes, not blocked in the previous cycle, together with the head slot of
+that ID. A doomed ID therefore waits for at most one transaction of every other
+ID. The search over 64 IDs and the head lookup end at a register, and error
+completion reads only the slot information of the registered slot. The
+candidate is dropped for one cycle after every error completion that frees a
+slot, because it was chosen before that completion and can name the same ID
+with its old head. A drained read therefore takes one idle cycle after its last
+beat, and a drained write one cycle after its B. The first error completion
+after a cut comes one cycle later than the search alone would allow. The order
+within an ID is kept because only the head of an ID is ever completed, and the
+round robin sets the order between IDs.
 
 W beats of doomed writes are discarded at the head of the write data buffer. At
-the cut, the number of bursts to discard is set to the number of accepted writes
-whose last beat has not left the buffer. Each write accepted while failed adds one.
-Beats of writes whose AW has not been accepted yet are kept and sent in the new
-session. Requests accepted while the link is training wait in the queues.
+the cut, and in every cycle while the link is failed, the number of bursts to
+discard is set to the number of accepted writes whose last beat has not left the
+buffer. Beats of writes whose AW has not been accepted yet are kept and sent in
+the new session. Requests accepted while the link is training wait in the queues
+until a session starts or the link fails.
 
 Upset protection
 ~~~~~~~~~~~~~~~~
@@ -340,10 +346,11 @@ from its vote. Related fields share one register, and a table of the tracker
      - beats still to come (read) or write sequence number (write)
    * -
      - ``u_drain``
-     - 12
-     - drain candidate (valid, ID, head slot)
+     - 18
+     - drain candidate (valid, ID, head slot) and the ID after the one drained
+       last
 
-The voted state totals 4,739 bits, held in 14,217 flops.
+The voted state totals 4,751 bits, held in 14,253 flops.
 
 Payload code words
 ~~~~~~~~~~~~~~~~~~
@@ -591,6 +598,11 @@ and AW registers hold the first two qwords of the header beat as code words
 and the ID in a voted register. The W register holds the four data qwords and
 the strobes as code words. The pins are driven by decoders on these registers.
 
+Nothing is dispatched until a session has started. A voted flag
+(``u_session``) is set while the link is active and cleared at the cut, so the
+requests taken in a LINK_UP step wait in the ingress until the link is active,
+because a LINK_UP step that ends without a session takes them back.
+
 A request is counted as outstanding when it is loaded into its output register.
 Per-ID counts of reads and writes, and their totals, limit the fabric to 32
 outstanding reads and 32 outstanding writes.
@@ -808,9 +820,12 @@ pulse.
 Orphan handling
 ~~~~~~~~~~~~~~~
 
-At ``fsm_cut`` every outstanding count is copied into an orphan count of the same
-ID. Responses for an ID with a nonzero orphan count are dropped, and R beats are
-counted against it at RLAST. The response ingress is emptied. If a write burst
+The request side restarts at ``fsm_rx_restart``, which pulses at every cut and
+when a LINK_UP step ends without a session, because the requests taken in such
+a step belong to no session. Every outstanding count is then copied into an
+orphan count of the same ID, and the request ingress is emptied. Responses for
+an ID with a nonzero orphan count are dropped, and R beats are counted against
+it at RLAST. The response ingress is emptied at ``fsm_cut``. If a write burst
 has started toward the fabric, or its AW has been loaded, the remaining beats
 are sent with WSTRB zero and WLAST on the last. The output registers finish the
 handshakes they hold. Dispatch of new requests stops until the filler beats are
@@ -862,6 +877,9 @@ The control state of the manager bridge is held in voted registers
    * - ``u_filler``
      - 1
      - zero-strobe completion of a burst cut short
+   * - ``u_session``
+     - 1
+     - a session has started since the last cut
    * - ``u_rsp_port``
      - 3
      - preferred response channel, RREADY and BREADY
@@ -890,7 +908,7 @@ The control state of the manager bridge is held in voted registers
      - 26
      - registered offer
 
-The voted registers hold 1,893 bits, or 5,679 flops with their three copies.
+The voted registers hold 1,894 bits, or 5,682 flops with their three copies.
 The arrays and code registers listed under memories and ECC stay plain
 (6,994 bits), because every bit of them belongs to a SECDED code word.
 
@@ -911,10 +929,17 @@ phase ends with one 64-beat burst, whose beats must be popped in 64 consecutive
 cycles.
 
 The ``g`` phase sends two 48-beat bursts in runs of 8, 5, 16, 3, 12, 1, 9 and 24
-beats, at a grant rate of 100% and of 40%, with the same checks. It must see at
+beats, at grant rates of 100%, 40% and 10%, with the same checks. It must see at
 least one run whose end arrived after its last beat was granted (a run end with
 no eop), one run broken by the other ID and closed with eop while its last beat
 was held, and one segment of eight beats that ends at RLAST.
+
+The ``a`` phase (test ``axi_mgr_session``) sends requests from an active far
+die while this die waits in LINK_UP, and then ends the step without a session,
+twice. Nothing may leave the manager port while the step lasts, no request of
+such a step may ever reach the fabric, each must complete at the far
+subordinate, and the session that follows must carry its own requests only.
+No AR, AW or W beat with strobes may be issued outside a session.
 
 The ``m`` phase runs random traffic, a cut and more random traffic while a
 second ``ptd_axi_mgr``, which is never upset, runs in lockstep on the same
@@ -1049,7 +1074,8 @@ Ordering
    * - Error completions of one ID
      - Kept, in acceptance order.
    * - Error completions of different IDs
-     - Lowest ID first. Writes may wait for their data.
+     - Round robin, one transaction of each ID in turn. Writes may wait for
+       their data.
 
 Buffers
 -------
@@ -1129,7 +1155,9 @@ Assertions
        and ``held``, pop only with a committed beat. A request word is popped or
        dropped only from a full output stage. The registered request heads,
        uncommitted W count and segment queue full flag equal the values formed
-       from the pointers and the voted AW and AR fields.
+       from the pointers and the voted AW and AR fields. From the second cycle
+       of a failed link every tracked transaction is doomed, and the address
+       queues, the segment order queue and the offer are empty.
    * - ``ptd_axi_mgr_chk``
      - Readies low in the first cycle after reset. RREADY and BREADY never both
        high. AW, W and AR stable until accepted. B and R stable until accepted.
@@ -1144,8 +1172,8 @@ Verification
 ------------
 
 The unit testbench joins the two bridges through a model of the link for each
-VC. The model grants a segment only when it is whole (eight beats, the packet
-end, or exactly the remaining credits), pops the granted beats, applies the
+VC. The model grants a segment of every held and credited beat up to eight,
+pops the granted beats, applies the
 segment header rules including implied flag qwords, and delivers the entries
 after a random latency into a receive FIFO of ``RX_DEPTH`` entries with credit return. An AXI4
 manager model drives the subordinate port with random IDs, FIXED, INCR and WRAP
@@ -1172,6 +1200,12 @@ issued. Per-ID order, RLAST and every response code are checked.
      - slow link, failed, cut, slow link, copying DMA (seed 7)
    * - ``axi_sub_payload``
      - random traffic, payload upsets, double errors, random traffic (seed 13)
+   * - ``axi_sub_write_trickle``
+     - paused write burst, random traffic (seed 41)
+   * - ``axi_sub_fail_training``
+     - failure with requests waiting for the link, random traffic (seed 31)
+   * - ``axi_sub_drain_fair``
+     - failure without requests, random traffic (seed 37)
 
 The limits phase makes every memory response take 300 cycles and issues short
 transactions, first writes only and then mixed, and fails unless the manager port
@@ -1201,3 +1235,17 @@ before the last write segment. The response rate phase holds RREADY and BREADY
 high through 200 random transactions. The subordinate must take a receive
 entry in every cycle in which one is offered, and at least 100 entries must
 have been taken in the cycle after another.
+
+The paused write phase holds a 16-beat write after its third W beat, with 24
+reads queued behind it. The header and the three held beats must leave in one
+segment with sop and without eop, at most one read may be granted before it,
+and all 24 reads must be granted while the burst pauses.
+
+The two failure phases fail the link without a session, with RREADY and BREADY
+held high. In the first, six reads and writes are accepted while the link
+trains and must stay open for 100 cycles, and the link then fails while reads
+and writes of those and random IDs keep arriving. In the second, the link
+fails before any request. In both, every transaction must complete with
+SLVERR within 591 cycles of the latest of its acceptance, its last W beat and
+the failure, which allows one 8-beat transaction of every other ID before it,
+and none may reach the far fabric after the link returns.

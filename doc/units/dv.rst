@@ -422,6 +422,28 @@ sources valid 80%, and on MS reads and writes with IDs 0 to 63 and 32 of each ou
    * - ``top_stuck_traffic``
      - a used lane stuck while only the other direction carries traffic, then a lane stuck under full traffic;
        detection within 2,048 cycles and active and repaired within 20,000, both printed
+   * - ``top_session_link_up_ms``, ``top_session_link_up_s4``, ``top_session_link_up_timeout_s4``
+     - a die takes DATA from its peer in a LINK_UP step that ends without a session, because the peer is reset
+       meanwhile or the step times out; the new session must start with the acknowledge at 255 and every
+       credit count at the free space, and must deliver every packet
+   * - ``top_session_cut_crc_s4``, ``top_session_fail_crc_s4``
+     - a LOSS from the peer while both dies run the lane test of a retrain, and a link that fails with the
+       session held and trains again on a retrain write; the flit stream after each must carry only good flits
+   * - ``top_session_report_s4``
+     - the first attempt of a retrain fails in DESKEW, and die 0 receives die 1's LANE_REPORT request of that
+       attempt in the HELLO step of the next one; die 0 must drop and count it, and take the mask of die 1's
+       report of the new attempt
+   * - ``top_pause_head_ms``, ``top_pause_head_s4``
+     - sources that hold after the first 1 to 12 beats of a 20-beat packet, and on MS writes that hold after
+       1 to 6 W beats; every beat held must leave within 256 cycles while the source holds
+   * - ``top_slverr_waiting_ms``, ``top_slverr_fair_ms``
+     - die 1 held in reset, so the link of die 0 fails without a session, with six requests taken during
+       training or none; every request must complete with SLVERR within 256 cycles of its handshake or of a
+       write's last W beat, whatever its ID
+   * - ``top_ack_in_replay_s4``
+     - IDLE flits corrupted after DATA flits so that acknowledges overtake the replay of a NAK, at least four
+       times; replayed flits must follow in sequence order, and no flit that acknowledges covered 16 cycles
+       before it started may be replayed
 
 Results
 -------

@@ -30,20 +30,15 @@ Segment sizing
 ~~~~~~~~~~~~~~
 
 ``reg_ta_max_seg`` is clamped to 1..8 (0 counts as 1, 9 to 15 count as 8).
-For every channel the arbiter computes
+A write of ``MAX_SEGMENT`` applies to segments granted after it. For every
+channel the arbiter computes
 
 ``L = min(held, available, max)``
 
-and the channel is ready when ``L`` is at least 1 and one of these holds:
-
-* ``L`` equals the maximum segment,
-* ``eop_held`` is set and ``L`` equals ``held`` (the packet ends inside the
-  segment),
-* ``L`` equals the available credits.
-
-A segment is therefore never granted while further held beats could still
-make it longer. Among the ready channels the grant follows the deficit
-round robin of the specification (see Turns below). A grant pulses
+and the channel is ready when ``L`` is at least 1, that is whenever it holds
+a beat of the packet and a credit, so a paused source never keeps its beats
+back. Among the ready channels the grant follows the deficit round robin of
+the specification (see Turns below). A grant pulses
 ``ta_br_grant`` for that channel. Each channel has its own
 ``ta_br_grant_len``, which carries its ``L`` in every cycle and counts only
 with the grant. The bridge commits the granted beats in the same cycle and
@@ -53,26 +48,17 @@ consecutive cycles.
 Every bridge shows its offer from a voted register, and the grant length goes
 back into the bridge's grant pointer in the same cycle. The arbiter forms the
 credit limit ``min(available, max)`` from its own registers alone. The offer
-then meets one 4-bit
-comparison per channel (``held`` against the limit), which gives both ``L``
-and readiness:
-
-* When ``held`` is at least the limit, ``L`` is the limit. It equals the
-  maximum segment or the available credits, so the channel is ready unless
-  the limit is 0.
-* When ``held`` is below the limit, ``L`` is ``held``, which is below both
-  the maximum and the credits. The channel is ready only with ``eop_held``
-  set and ``held`` at least 1, and the segment then ends the packet.
-
-These are the three conditions above, so every grant, its length and its
-``eop`` are those of the rule, and a channel is never granted more beats than
-it holds or more than its credits allow. The turn order is decoded from
-registers alone, and each channel compares the ready channels ahead of it in
-parallel, so the grant is one-hot without a priority chain. The descriptor is selected with that one-hot vector, and the
-consumed count of each channel adds its own ``L``. A bridge sees its own
-``L`` rather than the granted one, so the path from its offer back into it
-passes only the comparison and the length multiplexer of its own channel,
-and the round robin reaches it through the one-bit grant alone.
+then meets one 4-bit comparison per channel (``held`` against the limit),
+which selects ``L`` between the limit and ``held``. The channel is ready when
+neither is 0. Every grant, its length and its ``eop`` are therefore those of
+the rule, and a channel is never granted more beats than it holds or more than
+its credits allow. The turn order is decoded from registers alone, and each
+channel compares the ready channels ahead of it in parallel, so the grant is
+one-hot without a priority chain. The descriptor is selected with that one-hot
+vector, and the consumed count of each channel adds its own ``L``. A bridge
+sees its own ``L`` rather than the granted one, so the path from its offer
+back into it passes only the comparison and the length multiplexer of its own
+channel, and the round robin reaches it through the one-bit grant alone.
 
 Turns
 ~~~~~
@@ -103,7 +89,8 @@ the stream bridges and the AXI4 manager can be granted in consecutive cycles,
 one-beat segments (B responses and short R runs) included. The AXI4
 subordinate does the same after a read grant, but empties its offer for one
 cycle after a write grant, so a write segment is followed by a cycle without
-its offer. Its segments of a single beat are AR and one-beat write requests.
+its offer. Its segments of a single beat are AR requests, and write segments
+that found one beat held (a header or a W beat of a paused burst).
 
 The descriptor built at the grant takes ``sop``, ``kind``, ``id`` and
 ``last_bytes`` from the offer. Its ``eop`` is ``eop_held`` and ``L == held``,
@@ -419,7 +406,10 @@ every entry that leaves on ``vb_br_valid`` and ``br_vb_ready``.
 Session cut
 -----------
 
-``fsm_cut`` acts in the cycle it is high.
+``fsm_cut`` acts in the cycle it is high. The link core drives the cut input
+of the unpacker and the receive buffers with ``fsm_rx_restart``, so the
+receive side also restarts as below when a LINK_UP step ends without a
+session. The arbiter and the packer take ``fsm_cut``.
 
 .. list-table:: State at a cut
    :header-rows: 1
@@ -454,6 +444,10 @@ restarts at 0 and does not count the next entry released, which restores the
 reserved entry. An entry popped in the cut cycle counts as released before
 the rebase. Every channel is marked dirty again at the end of the training
 that follows, so the rebased counts reach the peer.
+
+``vb_held`` is high while a buffer holds an entry in its RAM, in a read in
+flight or in its output stage. The link core counts a loss of the channel
+when ``fsm_cut`` finds it high.
 
 Credit loop
 -----------
@@ -640,8 +634,9 @@ is not read again.
      - received beat, four code words
    * - unpacker ``decode_payload_q``
      - 288
-     - the same beat in the decode stage, without reset, because only
-       qwords that ``u_decode_valid`` marks are read
+     - none
+     - the same beat in the decode stage, of which only the qwords that
+       ``u_decode_valid`` marks are read
    * - unpacker ``assembly_q``
      - 288
      - none
@@ -742,8 +737,8 @@ Each block has a bound checker (``ptd_<module>_chk``).
      - Property
    * - arbiter
      - One grant at most per cycle. The grant length is 1..max and at most
-       ``held``, and the segment is whole. The length never exceeds the
-       available credits, and the available count of every channel stays
+       ``held``, and it equals ``held``, the available credits or the
+       maximum. The length never exceeds the available credits, and the available count of every channel stays
        at or below 128, so consumed never passes reported. No grant in the
        cut cycle. A ready channel with room in the queue is always granted.
        Readiness, grant length and ``eop`` are recomputed in the plain form
@@ -777,7 +772,7 @@ Each block has a bound checker (``ptd_<module>_chk``).
 Verification
 ------------
 
-Six tests drive the unit, and all pass on both simulators. The benches
+Seven tests drive the unit. The benches
 encode and decode with the C reference code of the ``secded`` test
 (``dv/unit/common/secded_dpi.c``) over DPI and never with the design's
 functions.
@@ -820,6 +815,14 @@ no credits, and channel 3 credits and no data. Channel 1 must send what its
 credits allow, channels 2 and 3 nothing, and channel 0 the rest of the
 beats. The plain round robin by segments, which this arbiter replaced, gave
 the one-beat channel 11 % of the beats in the first phase and fails the test.
+
+``flit_arbiter_pause`` runs the same bench with ``+pause``. Two phases hand
+channel 0 the first 1 to 16 beats of a 20-beat packet, with the other
+channels idle and busy. The held beats must be granted in the fewest
+segments, no segment may end the packet during the pause that follows, and
+the rest of the packet must end it. A last phase holds the packer with two
+8-beat segments waiting and writes ``MAX_SEGMENT`` 3. Those two keep their
+length, and every later segment has 3 beats or ends a packet.
 
 ``flit_buffer`` drives a stream and an MS buffer directly with random traffic,
 fills both to their advertised depth and reads them back one entry per cycle,

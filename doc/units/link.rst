@@ -18,20 +18,21 @@ loading, so the ``crc`` field offered by the state machine is ignored. Each bit
 occupies four cycles: two with ``sb_tx_clk`` low, in which ``sb_tx_data``
 changes, and two with the clock high. Bit 0 is sent first and a message takes
 256 cycles. Both pins come from flops, the clock pin through the voter of its
-three copies. They are low while idle, and at least ``SB_GAP_CYCLES`` (32) idle
-cycles separate two messages.
+three copies. They are low while idle, and a waiting message starts after
+exactly ``SB_GAP_CYCLES`` (32) idle cycles.
 
 The receiver passes ``sb_rx_clk`` and ``sb_rx_data`` through one two-stage
 ``ptd_sync`` and samples the synchronised data on the rising edge of the
 synchronised clock. Both pins see the same synchronizer delay, and the data is
 stable for two cycles on either side of the edge. After 16 cycles without a
 rising edge the bit count restarts, so a message cut short by a reset of the
-far die is dropped. The CRC is checked in the cycle after the 64th bit, and
-in that same cycle either the received-message strobe or the CRC-error strobe
-is asserted. The strobe is not registered after the check, because the message
-register has no vote and an upset between the check and the strobe would reach
-all three state machine copies as a good message. The message output holds its
-value until the next message has been received completely.
+far die is dropped and not counted. The CRC is checked in the cycle after the
+64th bit, and in that same cycle either the received-message strobe or the
+CRC-error strobe is asserted. The strobe is not registered after the check,
+because the message register has no vote and an upset between the check and
+the strobe would reach all three state machine copies as a good message. The
+message output holds its value until the next message has been received
+completely.
 
 ``ptd_sb_engine`` places the phy and arbitrates between two sources:
 
@@ -196,8 +197,8 @@ Reset leaves the machine in DISABLED. With ``reg_enable`` set it enters HELLO
 in the next cycle and starts attempt 1. An attempt walks through five steps,
 and each step ends when the own request of the step has been answered and the
 peer's request of the same type has been received. The peer flags are kept
-for the whole attempt, because a fast peer can send the request of the next
-step before the local step has ended.
+for the whole attempt, because the peer's LANE_REPORT request can arrive while
+the local lane test is still running.
 
 .. list-table:: States
    :header-rows: 1
@@ -334,8 +335,9 @@ Sideband message rules
 The steps are numbered by their message type: HELLO 1, LANE_REPORT 2 (also
 LANE_TEST), DESKEW_DONE 3, LINK_UP 4 and ACTIVE 5. A message is handled as
 follows. A message that matches no row is dropped and counted on
-``fsm_reg_sb_error``, as is every CRC error. In DISABLED every message is
-ignored and nothing is counted.
+``fsm_reg_sb_error``, as is every CRC error. A step request of a later step
+matches no row, because it can be left over from an earlier attempt. In
+DISABLED every message is ignored and nothing is counted.
 
 .. list-table::
    :header-rows: 1
@@ -350,8 +352,8 @@ ignored and nothing is counted.
      - DESKEW, LINK_UP, ACTIVE, FAILED
      - answer, note the peer HELLO and restart at HELLO
    * - LANE_REPORT, DESKEW_DONE or LINK_UP request
-     - training states and ACTIVE, when its step is the previous, the current
-       or the next step
+     - training states and ACTIVE, when its step is the current or the
+       previous step
      - answer and note it (LANE_REPORT also gives the transmit mask)
    * - RETRAIN or LOSS request
      - every enabled state
@@ -410,6 +412,16 @@ itself because every unit is in its reset state already.
 When ACTIVE is entered with the session still held, ``fsm_rt_resume`` pulses
 for one cycle and the retry transmitter replays what is unacknowledged.
 
+``fsm_rx_restart`` pulses with every cut, and also when a LINK_UP step ends
+without a session (timeout, restart of the training or ``reg_enable``
+cleared). The receive side then starts over as at a cut: the retry
+receiver's expected sequence, acknowledge and NAK state, the unpacker's
+segment state, the credit counts and open packets of the receive buffers, and
+the request side of the AXI4 manager. DATA flits taken in such a step belong
+to no session. ``fsm_cut`` does not
+pulse, so the AXI4 subordinate keeps the requests that wait for their first
+session.
+
 .. list-table:: Outputs to the other units
    :header-rows: 1
 
@@ -425,6 +437,8 @@ for one cycle and the retry transmitter replays what is unacknowledged.
      - in FAILED
    * - ``fsm_cut``
      - one cycle at a cut
+   * - ``fsm_rx_restart``
+     - one cycle at a cut and when a LINK_UP step ends without a session
    * - ``fsm_rt_resume``
      - one cycle at ACTIVE entry within a held session
 
@@ -512,6 +526,8 @@ overflows, and that the receive strobes are single and exclusive.
   starts at ACTIVE entry,
 * ``fsm_cut`` and ``fsm_rt_resume`` are single-cycle, the resume only at ACTIVE
   entry,
+* ``fsm_rx_restart`` pulses exactly at a cut and when a LINK_UP step ends
+  without a session,
 * data and accept enables follow the state,
 * at most one copy differs from the vote, and it is repaired by the next load,
 * lane modes step only OFF, ALIGN, PRBS (TEST), LINK and back to ALIGN or OFF,
@@ -520,6 +536,9 @@ overflows, and that the receive strobes are single and exclusive.
 * no sideband traffic in DISABLED,
 * requests only in HELLO, LANE_REPORT, DESKEW and LINK_UP, and LOSS with
   cause 4 in FAILED,
+* a LANE_REPORT, DESKEW_DONE or LINK_UP request of the current or the
+  previous step is answered, and one of any other step is dropped and
+  counted,
 * no session is held while the link is disabled,
 * a HELLO without a session, received while a session is held, cuts it in the
   next cycle,
@@ -551,7 +570,11 @@ received message and strobes must equal die A's and its
 In every test, each die may leave HELLO for LANE_TEST only after a HELLO
 request of the peer has been received since the die was last disabled or last
 entered LANE_TEST. Each die may raise a DESKEW_DONE request only after a good flit has
-arrived in LANE_REPORT or DESKEW of the same training.
+arrived in LANE_REPORT or DESKEW of the same training. Each die may leave
+LANE_REPORT only after a LANE_REPORT request of the peer has arrived in
+LANE_TEST or LANE_REPORT, a LANE_REPORT request received in HELLO must be
+dropped and counted, and ``fsm_rx_restart`` must pulse exactly at a cut and
+when a LINK_UP step ends without a session.
 
 .. list-table::
    :header-rows: 1
@@ -594,8 +617,20 @@ arrived in LANE_REPORT or DESKEW of the same training.
        state count
      - two LOSS sent by die A, one late answer, two counted errors
    * - ``link_sberr``
-     - one bit flipped in a message in each direction, each counted once,
-       training done in the first attempt
+     - one bit flipped in a message in each direction, each counted once
+       together with any request of a later step that overtakes a lost
+       answer, training done in the first attempt
+     - passes
+   * - ``link_report_hello``
+     - die A retrains as die B starts to send LANE_REPORT, so that the
+       request reaches die A in HELLO, both ACTIVE without a cut
+     - passes, one drop counted on die A
+   * - ``link_up_abort``
+     - every LINK_UP request of die A lost, so that both LINK_UP steps time
+       out, with one receive restart per die, no cut and a new session after;
+       then die A reset and its LINK_UP answers lost, so that die B goes
+       ACTIVE and die A times out, with one receive restart on die A, two
+       cuts on die B and a new session on both
      - passes
    * - ``link_tmr``
      - 60 single-bit upsets into random copies during training and a retrain,

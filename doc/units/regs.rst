@@ -82,13 +82,13 @@ Register map
      - [15:0]
      - RW
      - 256
-     - NAK repeat time in cycles
+     - NAK repeat time in cycles, values below 64 are not supported
    * - 0x014
      - ``REPLAY_TIMEOUT``
      - [15:0]
      - RW
      - 384
-     - replay timeout in cycles
+     - replay timeout in cycles, values below 64 are not supported
    * - 0x018
      - ``MAX_SEGMENT``
      - [3:0]
@@ -118,13 +118,13 @@ Register map
      - [17:0]
      - RO
      - 0
-     - transmit lane mask
+     - good-lane mask of the last LANE_REPORT step, the peer's
    * - 0x028
      - ``RX_LANES``
      - [17:0]
      - RO
      - 0
-     - receive lane mask
+     - good-lane mask of the last LANE_REPORT step, this die's
    * - 0x030
      - ``ERR_STATUS``
      - [10:0]
@@ -148,7 +148,7 @@ Bits not listed read as zero and ignore writes. The reset values of ``STATUS``, 
 ``RX_LANES`` are those of the link state machine, which drives them directly.
 
 ``MAX_SEGMENT`` reads back the value written, but ``reg_max_seg`` is clamped to 1 to 8: a value of 0 gives 1
-and a value above 8 gives 8.
+and a value above 8 gives 8. A write applies to segments granted after it.
 
 ``reg_retrain`` is high for exactly the cycle after the access that writes 1 to bit 1 of ``CTRL``.
 
@@ -248,7 +248,8 @@ clears it. Events in the cycle of the clearing write are counted, so the counter
      - sideband messages dropped
    * - 12 to 15
      - ``CNT_LOSS_VC0`` to ``3``
-     - cuts that found data of channel 0 to 3
+     - cuts that found beats of channel 0 to 3 in its input not yet sent or in its receive buffer not yet at the
+       output port, and uncorrectable stream buffer entries
    * - 16
      - ``CNT_REPLAY_CORRECT``
      - beats sent, new or replayed, in which the retry transmitter corrected a word

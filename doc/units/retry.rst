@@ -51,15 +51,18 @@ the registered state after beat 2, and its result is inverted into bits
 ``rr_rt_tx_ack``, ``cr_rt_vc`` and ``cr_rt_count``. ``rt_rr_nak_sent`` (when
 the nak bit is set) and ``rt_cr_sent`` are pulsed in that cycle, which is the
 cycle before the header appears on ``rt_lt_beat``. An IDLE header carries the
-last DATA sequence number sent (255 at the start of a session).
+newest DATA sequence number sent (255 at the start of a session).
 
 A cut (``fsm_cut``) that comes after beat 0 of a flit has been loaded ends
 that flit. Its remaining beats are loaded with a zero payload and an IDLE
 header, and its CRC is inverted, so the receiver drops it as a CRC error and
 never uses its header. ``rt_fsm_loss`` does not pulse for such a flit. A cut in
-the cycle that loads beat 0 makes that flit an ordinary IDLE flit. Because the
-lane transmitter pauses only at a flit boundary, a cut during a lane stall
-finds beat 0 of the next flit loaded and ends that flit when the lane resumes.
+the cycle that loads beat 0 makes that flit an ordinary IDLE flit. The lane
+transmitter stops only at a flit boundary, so a cut while the lanes are out of
+the data phase finds beat 0 of the next flit loaded and not yet sent. The cut
+reloads it as beat 0 of an IDLE flit and does not mark the transmitter down,
+so the output register holds no half-formed flit and every flit of the next
+training's flit stream has a good CRC.
 
 Acknowledges and replay
 -----------------------
@@ -68,7 +71,11 @@ An acknowledge ``a`` from ``rr_rt_ack_valid`` is used only when ``a`` lies
 between the last acknowledged flit and the newest flit sent. It frees every
 flit up to and including ``a`` and pulses ``rt_fsm_ack_advance`` when it moves
 the window. If a running replay has not yet reached ``a``, the replay pointer
-skips to ``a+1``.
+skips to ``a+1`` and the replay goes on without another IDLE flit, so no flit
+already acknowledged is replayed ahead of one that is not. The flit choice
+takes the replay pointer as registered, which keeps the acknowledge compare off
+the replay RAM read. A replay flit chosen in the cycle of an acknowledge that
+covers it is therefore still sent, and the pointer moves past it.
 
 A replay is started by a NAK (``rr_rt_nak`` with the acknowledge ``a``, from
 ``a+1``), by the replay timeout or by ``fsm_rt_resume`` (both from the oldest
@@ -285,7 +292,9 @@ classification, with code word 3 of beat 3 set to zero.
 ``rr_rt_tx_nak`` is high while a NAK waits to be sent and is cleared by
 ``rt_rr_nak_sent``. ``rr_rt_tx_ack`` is the last in-order sequence number.
 ``fsm_cut`` resets the last in-order seq to 255, clears the NAK state, drops a
-flit being assembled and stops a delivery.
+flit being assembled and stops a delivery. The link core drives this input of
+the receiver with ``fsm_rx_restart``, so the receiver also restarts when a
+LINK_UP step ends without a session.
 
 Timeouts
 --------
@@ -359,7 +368,11 @@ The bound checkers hold the following properties.
    * -
      - the replay pointer stays inside the window
    * -
-     - a replay flit follows an IDLE flit or the replay flit before it
+     - a replay flit follows an IDLE flit or a replay flit, and is the next
+       in sequence unless an acknowledge moved the replay to the oldest
+       unacknowledged flit
+   * -
+     - no replay flit is one that an acknowledge of an earlier cycle covers
    * -
      - no DATA flit is chosen after a loss
    * -
@@ -385,6 +398,9 @@ The bound checkers hold the following properties.
        the wire, is good has a zero payload on the wire
    * -
      - a flit ended by a cut always has an inverted CRC
+   * -
+     - a cut while the lanes are stopped leaves beat 0 of an IDLE flit in the
+       output register and the transmitter not down
    * -
      - the lane pauses only after the last beat of a flit
    * - ``ptd_replay_buffer_chk``
@@ -474,6 +490,19 @@ number of delivered flips to equal the number of flips made in the receiver.
        the cut (exactly one CRC error when the cut comes after beat 0, none
        otherwise), then a cut during a lane stall, each new session starting
        at seq 0
+   * - ``retry_cut_stopped``
+     - a cut while the lanes are out of the data phase, with beat 0 of a new,
+       a replayed or an IDLE flit loaded, in the first, a middle and the last
+       stopped cycle, then cuts with the lanes running. Every flit of each
+       new flit stream must pass its CRC at both dies, and no cut may give a
+       loss pulse
+   * - ``retry_ack_replay``
+     - IDLE flits toward B corrupted right after a DATA flit, so that B's
+       acknowledges of the flits that follow reach A during the replay, in
+       every cycle of a flit. The replay must move past acknowledged flits
+       without an IDLE flit. An acknowledge must meet a read-ahead replay
+       flit one cycle before its choice, which drops it, and in the cycle of
+       its choice, which sends it
    * - ``retry_scrub_starve``
      - the scrubber limited to the cycles of IDLE flits under full traffic,
        so that it must request IDLE flits, errors still found within the

@@ -461,8 +461,7 @@ Verification
 The unit test ``stream`` (``dv/unit/stream``) runs two channels. Each has a transmit bridge, a link model, a
 receive-buffer model of ``RX_DEPTH`` entries and a receive bridge. The link model moves one beat per cycle over
 all channels. When no segment is in progress it grants a channel round robin with
-``L = min(held, credits, max segment)``, and only when ``L >= 1`` and ``L`` equals the maximum segment, or
-``eop_held`` is set and ``L == held``, or ``L`` equals the credits. It pops the granted beats from the next
+``L = min(held, credits, max segment)`` whenever ``L >= 1``. It pops the granted beats from the next
 cycle, optionally with random gaps, and turns them into entries with ``sop`` on the first beat of a segment that
 starts a packet and ``eop`` with ``last_bytes`` on the last beat of a segment that ends one. Credits are the free
 entries of the buffer model.
@@ -487,6 +486,9 @@ and every grant checks ``sop``, ``flag_mask``, ``id`` and ``kind`` against the l
        link gaps and maximum segments of 1 to 8, exact delivery
    * - slow source
      - a source at 50 % TVALID beside one at 100 %, the link must carry at least 0.9 beats per cycle
+   * - paused packet
+     - the first 1 to 16 beats of a 20-beat packet, then a pause of 200 cycles: every beat sent before the
+       pause must reach the output within 40 cycles, and the packet arrives whole after the pause
    * - TKEEP rule
      - five beats that break the rule are delivered with the kept-byte count above and give five pulses
    * - cut mid-packet
