@@ -91,6 +91,7 @@ module tb_upset_ms (
     `TB_UPSET_SITE(UnitAxiMgr, 23, u_axi_mgr.u_write_track)
     `TB_UPSET_SITE(UnitAxiMgr, 24, u_axi_mgr.u_ecc)
     `TB_UPSET_SITE(UnitAxiMgr, 25, u_axi_mgr.u_rsp.u_offer)
+    `TB_UPSET_SITE(UnitAxiMgr, 26, u_axi_mgr.u_session)
   end
 
 endmodule
