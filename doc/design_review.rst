@@ -568,7 +568,7 @@ to O4 are cases that the unit tests showed while the offers were built, kept her
        one stage entry follows the read.
      - moderate
      - A read register and two stage entries.
-     - ``top_axi_rate_ms`` (writes at 89.2% of the beats)
+     - ``top_axi_rate_ms`` (writes at 87.9% of the beats)
 
 Sessions without a session, failure as a cut, segment sizing and replay skips
 -------------------------------------------------------------------------------

@@ -1598,6 +1598,10 @@ its channel, which is 0 to 3 on S4 and 2 and 3 for the streams of MS.
        ``top_loss_traffic_*`` (die 1), ``top_repair_second_*`` (die 1), ``top_stuck_traffic_*`` (both dies),
        ``top_train_fail_messages_s4`` (die 0), ``top_train_fail_report_ms`` (die 0), ``top_train_fail_report_s4``
        (die 1) and ``top_watchdog_retrain_*`` (both dies)
+   * - a replay that skips acknowledged flits without an IDLE flit first, and a cut while the lanes are stopped
+     - ``ptd_retry_tx_chk``, ``c_replay_skip``, ``c_cut_stopped``
+     - ``retry_ack_replay`` and ``retry_cut_stopped`` in simulation; not yet counted by ``make coverage`` (known
+       issue)
    * - a single and a double upset in the very word being replayed
      - ``ptd_retry_tx_chk``, ``c_replay_single``, ``c_replay_double``
      - ``c_replay_single``: ``retry_ecc``, ``retry_payload_upset``, ``top_replay_upset_*`` (both dies);
