@@ -1172,11 +1172,9 @@ module ptd_axi_tb;
     if (order_watch && req_grant && !fsm_cut) grant_kinds.push_back(req_offer.kind == KIND_READ);
   end
 
-  task automatic run_order();
+  // a 16-beat INCR write of whole 32-byte beats to page 5, issued at once
+  function automatic txn_c page_write();
     txn_c w;
-    txn_c r;
-    int unsigned last_write, reads_between;
-    req_grant_stop = 1'b1;
     w = make_txn(1'b1, 5, 16);
     w.burst = BURST_INCR;
     w.size = 5;
@@ -1191,6 +1189,15 @@ module ptd_axi_tb;
       w.resp[i] = RESP_OKAY;
     end
     w.aw_delay = 0;
+    return w;
+  endfunction
+
+  task automatic run_order();
+    txn_c w;
+    txn_c r;
+    int unsigned last_write, reads_between;
+    req_grant_stop = 1'b1;
+    w = page_write();
     issue(w);
     for (int k = 0; k < 3; k++) begin
       r = make_txn(1'b0, 6 + k, 1);
@@ -1252,21 +1259,8 @@ module ptd_axi_tb;
     int unsigned first_write, reads_before, pause_reads;
     bit found;
     req_grant_stop = 1'b1;
-    w = make_txn(1'b1, 5, 16);
-    w.burst = BURST_INCR;
-    w.size = 5;
-    w.len = 15;
-    w.addr = page_base(5);
-    w.data = new[16];
-    w.strb = new[16];
-    w.resp = new[16];
-    for (int i = 0; i < 16; i++) begin
-      for (int k = 0; k < word_count; k++) w.data[i][32*k+:32] = xorshift(rng_gen);
-      w.strb[i] = '1;
-      w.resp[i] = RESP_OKAY;
-    end
-    w.aw_delay = 0;
-    w.w_gate   = 3;
+    w = page_write();
+    w.w_gate = 3;
     issue(w);
     for (int k = 0; k < 24; k++) issue(make_txn(1'b0, 6 + k, 1));
     while (w.w_sent < 3 || aw_queue.size() != 0 || ar_queue.size() != 0) @(posedge clk);
