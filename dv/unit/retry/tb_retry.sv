@@ -1054,12 +1054,7 @@ module tb_retry;
   task automatic do_cut();
     @(posedge clk);
     #1;
-    cut = 1'b1;
-    data_en = 1'b0;
-    accept_en = 1'b0;
-    @(posedge clk);
-    #1;
-    cut = 1'b0;
+    cut_pulse();
     check(u_a_tx.win_q.next_seq == 0 && u_a_tx.win_q.acked == 8'hFF && !a_outstanding,
           "window empty after the cut");
     check(u_b_rx.st_q.last_seq == 8'hFF && !b_tx_nak, "receiver reset by the cut");
@@ -1800,13 +1795,8 @@ module tb_retry;
     int unsigned crc_errors;
     int unsigned bad_flits;
     crc_errors = n_crc_error;
-    bad_flits = wire_cut_flits + wire_down_flits;
-    cut = 1'b1;
-    data_en = 1'b0;
-    accept_en = 1'b0;
-    @(posedge clk);
-    #1;
-    cut = 1'b0;
+    bad_flits  = wire_cut_flits + wire_down_flits;
+    cut_pulse();
     check(u_a_tx.win_q.next_seq == 0 && !a_outstanding, "window empty after the cut");
     // the lanes leave the data phase at the next flit boundary, as training does after a cut
     while (!(a_last && b_last)) begin
