@@ -195,8 +195,10 @@ Features and tests
        message that passes the CRC equal to the one the sender sends without a pulse, every other one dropped
        and counted, exact delivery and no loss
      - ``top_voted_sideband_ms``, ``top_voted_sideband_s4``
-   * - the cause field of the RETRAIN request that a write of the retrain bit starts
-     - ``top_sideband_cause_ms``, ``top_sideband_cause_s4``
+   * - the cause field of the RETRAIN request that a write of the retrain bit starts, and 33 idle cycles at
+       least between sideband messages
+     - ``top_sideband_cause_ms``, ``top_sideband_cause_s4``, ``top_voted_sideband_ms``,
+       ``top_voted_sideband_s4``
    * - a start from a random register state and from unknown values: nothing corrected, uncorrectable, lost or
        mismatched after reset, and no control output unknown
      - ``top_start_random_ms``, ``top_start_random_s4``, ``top_start_x_ms``, ``top_start_x_s4``
@@ -935,7 +937,7 @@ sideband messages. The injector decodes every message from the ``sb_tx_clk`` and
 die, as the message format of the interface specification gives it: a bit is the data at a rising edge of the
 sideband clock, sampled on the falling edge of the die's clock, and 16 cycles without a rising edge end a
 message. Every decoded message has its CRC-8 recomputed by the testbench and its gap to the previous message of
-the die checked against the 32 idle cycles. A pulse is aimed at a message of one die's pins by its bit count:
+the die checked: no message may start within 33 idle cycles of the last. A pulse is aimed at a message of one die's pins by its bit count:
 it falls in the second low cycle of the sideband clock before bit ``b`` (``b`` from 1 to 63), or in the first
 high cycle of bit ``b``, one pulse in three. The pulsed die is the sender of that message, or its receiver.
 
@@ -972,7 +974,9 @@ the reference model exactly and no cut or loss may be seen. The transmit side of
 bad and out-of-sequence flits that the pulses added, as in the voted net tests.
 
 The tests ``top_sideband_cause_ms`` and ``top_sideband_cause_s4`` write the retrain bit of each die in turn on an
-active link, and the next message that the die sends must be a RETRAIN request with cause 2 (register).
+active link, and the next message that the die sends must be a RETRAIN request with cause 2 (register). They
+check the gap between messages as the transient tests do. All four tests print the shortest gap, and each saw
+33 idle cycles. A copy of the design that waits 32 idle cycles fails both cause tests.
 
 .. list-table:: Sideband transient results in the simulator of record
    :header-rows: 1

@@ -1,6 +1,10 @@
 localparam int CountSidebandDropped = 11;
 localparam int SidebandLog = 2048;
 localparam int SidebandRetrain = 5;
+// idle cycles before a waiting message, and the samples between two rising edges that span them: the last high
+// cycle of a message, the idle cycles and the two low cycles of the next bit 0
+localparam int SidebandIdle = 33;
+localparam int SidebandShortestGap = SidebandIdle + 3;
 
 // sideband messages decoded from the transmit pins of each die by the reset tree injector
 int sb_messages[2] = '{0, 0};
@@ -16,6 +20,7 @@ bit sb_reference_valid[2][3][32];
 int sb_requester = -1;
 int sb_later_attempts = 0;
 int sb_short_gaps = 0;
+int sb_shortest_gap = 1000;
 
 // requests to the sideband aim of the injector
 int sb_aim_die = -1;
@@ -91,8 +96,9 @@ function automatic void sb_record(input int sender, input logic [63:0] bits, inp
     sb_reference_valid[sender][sb_role(sender)][bits[4:0]] = 1'b1;
     if (bits[31:28] != 4'd1) sb_later_attempts++;
   end
-  // cycles since the last rising edge of the sideband clock, so 32 idle cycles and the last high phase
-  if (gap < 32) begin
+  // samples since the last rising edge of the sideband clock
+  if (gap < sb_shortest_gap) sb_shortest_gap = gap;
+  if (gap < SidebandShortestGap) begin
     sb_short_gaps++;
     $display("die %0d: sideband message %0d started %0d cycles after the last rising edge", sender,
              sb_messages[sender], gap);
@@ -359,8 +365,13 @@ task automatic test_voted_sideband();
   checks++;
   if (sb_retries != 0) fail($sformatf("%0d retrains needed a second training attempt", sb_retries));
   checks++;
+  $display("shortest sideband gap %0d cycles from a rising edge, %0d idle", sb_shortest_gap,
+           sb_shortest_gap - 3);
   if (sb_short_gaps != 0)
-    fail($sformatf("%0d sideband messages started within 32 idle cycles of the last", sb_short_gaps
+    fail($sformatf(
+         "%0d sideband messages started within %0d idle cycles of the last",
+         sb_short_gaps,
+         SidebandIdle
          ));
   tick(0, 2000);
   drain_background(150000);
@@ -404,8 +415,13 @@ task automatic test_sideband_cause();
     wait_both_active(2 * TrainLimit);
   end
   checks++;
+  $display("shortest sideband gap %0d cycles from a rising edge, %0d idle", sb_shortest_gap,
+           sb_shortest_gap - 3);
   if (sb_short_gaps != 0)
-    fail($sformatf("%0d sideband messages started within 32 idle cycles of the last", sb_short_gaps
+    fail($sformatf(
+         "%0d sideband messages started within %0d idle cycles of the last",
+         sb_short_gaps,
+         SidebandIdle
          ));
   start_streams(channel_mask_all(), 8, 64, 4096, 100);
   if (HasAxi) start_axi(20, 80, 1'b0, 8, 8);
