@@ -533,7 +533,7 @@ Sideband
 
 Each direction has a sideband clock and data wire. The clock runs at ``clk``/4 (two cycles low and two high per
 bit) while a message is sent and is low between messages. Data changes while the clock is low, and the receiver
-samples on the rising edge of its synchronized copy of the clock. A die sends a waiting message after exactly 32
+samples on the rising edge of its synchronized copy of the clock. A die sends a waiting message after exactly 33
 idle cycles, sends its answers ahead of its request, and has one request outstanding at a time. A receiver
 restarts its bit count after 16 cycles without a rising edge.
 

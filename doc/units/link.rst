@@ -19,7 +19,7 @@ occupies four cycles: two with ``sb_tx_clk`` low, in which ``sb_tx_data``
 changes, and two with the clock high. Bit 0 is sent first and a message takes
 256 cycles. Both pins come from flops, the clock pin through the voter of its
 three copies. They are low while idle, and a waiting message starts after
-exactly ``SB_GAP_CYCLES`` (32) idle cycles.
+exactly 33 idle cycles (``SB_GAP_CYCLES + 1``).
 
 The receiver passes ``sb_rx_clk`` and ``sb_rx_data`` through one two-stage
 ``ptd_sync`` and samples the synchronised data on the rising edge of the
@@ -585,7 +585,7 @@ when a LINK_UP step ends without a session.
    * - ``link_train``
      - both ACTIVE from reset within 8,000 cycles, one attempt, no cut, no
        sideband error, masks exchanged, one lane repair event per die
-     - ACTIVE after 2,802 cycles
+     - ACTIVE after 2,801 cycles
    * - ``link_reset``
      - die B reset while ACTIVE, die A cuts once, both train to a new session
        without resume
@@ -602,7 +602,7 @@ when a LINK_UP step ends without a session.
        session resumed once they return). The peer must receive RETRAIN with
        cause 1 after each watchdog retrain and LOSS with cause 3 after the
        local loss.
-     - detection after 1,025 and 1,024 cycles
+     - detection after 1,022 and 1,024 cycles
    * - ``link_fail``
      - 15 good lanes, ``MAX_ATTEMPTS`` attempts and FAILED on both dies with one
        cut each, RETRAIN with cause 2 after ``reg_retrain``, LOSS with cause 4
