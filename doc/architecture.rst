@@ -91,11 +91,10 @@ offer is empty for one cycle. The ready, room and read enable of an ingress buff
 for a pop in the cycle and one without, between which the pop selects.
 
 The registered offers add one cycle in the AXI4 subordinate only. A request there is offered from the second
-cycle after its handshake instead of the first, and its header and W beats reach the output stage three cycles
-after their write instead of two, because the RAM is read from the fetch pointer alone. The stream bridges and
-the AXI4 manager keep their latency, because their windows are decoded from the write pointer into the offer
-register in place of the delayed copy of it that the offer used before. The credit round trip is unchanged at
-57 cycles on average and 66 at worst (``make test``, test ``top_credit_rtt_s4``).
+cycle after its handshake, and its header and W beats reach the output stage three cycles after their write,
+because the RAM is read from the fetch pointer alone. The stream bridges and the AXI4 manager decode their
+windows from the write pointer into the offer register and add no cycle. The measured credit round trip is in
+the README's measured results (test ``top_credit_rtt_s4``).
 
 A receive channel port is the first-word-fall-through output of a receive buffer (``rx_entry_t`` with valid and
 ready). An entry leaves the buffer, and its credit is released, when valid and ready are both high.
@@ -386,9 +385,9 @@ Budgets
    * - credit round trip, PHY at 2 cycles plus 3 words of skew
      - at most 119 cycles, so that it plus one 8-beat segment fits the 127 entries a 128-entry stream buffer
        advertises
-     - measured 57 cycles on average and 66 at worst, from the grant of an entry to the report that returns
-       its credit, one stream channel at full rate (``make test``, test ``top_credit_rtt_s4``). Each receive
-       buffer is 128 x 304 bits (stream) or 128 x 346 bits (MS) in 10 or 11 dual-port macros of 256 words
+     - measured from the grant of an entry to the report that returns its credit, one stream channel at full
+       rate (``make test``, test ``top_credit_rtt_s4``), figure in the README's measured results. Each receive
+       buffer is 128 x 304 bits (stream) or 128 x 348 bits (MS) in 10 or 11 dual-port macros of 256 words
        (``RM_IHPSG13_2P_256x32`` and, for a stream buffer, one ``RM_IHPSG13_2P_256x16``), upper half unused.
    * - acknowledge round trip
      - plan about 36 cycles, within 32 flits

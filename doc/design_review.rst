@@ -123,7 +123,7 @@ Minor findings
        in a hundred falls below target.
      - minor
      - Both timeouts are set well below the watchdog period, and one training attempt stays under 8,000 cycles.
-     - ``top_bit_errors_*`` (88% and 89% of error-free goodput, no retrain), ``retry_midreplay`` (a lost NAK costs a replay). One attempt adds up to 7,936 cycles by construction.
+     - ``top_bit_errors_*`` (86.8% and 86.9% of error-free goodput, no retrain), ``retry_midreplay`` (a lost NAK costs a replay). One attempt adds up to 7,936 cycles by construction.
 
 Second reading
 --------------

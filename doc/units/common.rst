@@ -309,7 +309,7 @@ ones, and the BIST inputs at 0. A single-port macro reads with
        ``RM_IHPSG13_1P_256x8_c3_bm_bist``, upper half unused
    * - receive buffer, memory-mapped channel
      - per channel
-     - 128 x 346 (44,288)
+     - 128 x 348 (44,544)
      - 11 x ``RM_IHPSG13_2P_256x32_c2_bm_bist``, upper half unused
    * - receive buffer, stream channel
      - per channel

@@ -448,52 +448,8 @@ sources valid 80%, and on MS reads and writes with IDs 0 to 63 and 32 of each ou
 Results
 -------
 
-Every test passes on both simulators. The measured figures are the same on both. The burst rates count data beats, whatever their width, against one beat per cycle, and have
-no target. A 16-byte W beat carries a flag qword for its partial strobes, which explains the lower write rate
-of the 256-beat bursts. R beats that the far memory interleaves across IDs must travel in segments of one beat,
-because a segment carries one ID. Beside a full-rate stream such reads got about one seventh of the stream's
-rate.
-
-.. list-table::
-   :header-rows: 1
-
-   * - measurement
-     - MS
-     - S4
-   * - goodput, error-free (``top_goodput``)
-     - 90.1%
-     - 90.1%
-   * - goodput of one stream channel alone (``top_goodput_one``)
-     - 90.1%
-     - 90.1% (from die 0), 90.2% (from die 1)
-   * - 128-beat writes of 32 bytes, W beats per cycle alone and beside a stream (``top_axi_rate_ms``)
-     - 89.2%, 44.7% to 45.0% beside 44.5% to 45.0%
-     -
-   * - 128-beat reads of 32 bytes, R beats per cycle, interleaved beat by beat at the far memory
-     - 62.6%, 10.3% beside 75.2% to 75.3%
-     -
-   * - 128-beat reads of 32 bytes, R beats per cycle, returned whole by the far memory
-     - 90.1%, 46.4% beside 43.6% to 43.7%
-     -
-   * - 256-beat writes of 16 bytes (``top_axi_rate_256_ms``)
-     - 72.6%, 40.7% beside 39.6%
-     -
-   * - 256-beat reads of 16 bytes, interleaved beat by beat
-     - 62.7% to 62.8%, 10.3% to 10.4% beside 75.1% to 75.3%
-     -
-   * - 256-beat reads of 16 bytes, returned whole
-     - 90.5%, 46.4% to 46.5% beside 43.8% to 43.9%
-     -
-   * - goodput with one flit in a hundred corrupted (``top_bit_errors``)
-     - 79.1% (88% of 90.1%)
-     - 80.4% (89% of 90.1%)
-   * - cycles from a stuck lane to its detection (``top_idle_stuck``)
-     - 1,140
-     - 1,128
-   * - cycles from a stuck lane to its detection, idle direction and full traffic (``top_stuck_traffic``)
-     - 1,036 and 1,037
-     - 1,032 and 1,033
-   * - cycles from a stuck lane until active again and repaired, idle direction and full traffic
-       (``top_stuck_traffic``)
-     - 4,671 and 4,427
-     - 4,667 and 4,423
+The README's measured results give the measured figures, each with the test that measured it.
+The burst rates count data beats, whatever their width, against one beat per cycle, and have no target. A
+16-byte W beat carries a flag qword for its partial strobes, which explains the lower write rate of the 256-beat
+bursts. R beats that the far memory interleaves across IDs travel in segments of one beat, because a segment
+carries one ID, which explains the lower rate of interleaved reads.

@@ -343,8 +343,8 @@ constant tag code.
        ``abort`` (restored as 0)
      - 128 x 348
 
-Both widths keep the macro count of the buffers that stored decoded fields
-(304 and 346 bits). A stream buffer outputs ``flag`` as the zero code word.
+A stream entry fills ten macros and an MS entry eleven (Receive buffer macros
+below). A stream buffer outputs ``flag`` as the zero code word.
 
 Output stage
 ~~~~~~~~~~~~
@@ -485,18 +485,9 @@ report choice lie in this unit, and none of them can be shortened by the
 therefore 128. The depth must be a power of two for the wrap bit of the
 pointers, and an MS buffer advertises the whole depth in the 8-bit count,
 so it must stay below 256. A stream buffer advertises 127 entries, which
-covers a round trip of up to 119 cycles with one 8-beat segment.
-
-.. list-table:: Credit round trip results
-   :header-rows: 1
-   :widths: 40 30 30
-
-   * - Test
-     - Mean
-     - Worst
-   * - ``top_credit_rtt_s4``, both directions
-     - 57.0 and 56.9 cycles
-     - 66 cycles (test bound 120)
+covers a round trip of up to 119 cycles with one 8-beat segment. The test
+bounds the round trip at 120 cycles, and the measured mean and worst case
+are in the README's measured results.
 
 The buffers map onto the dual-port macros of the kit as below. The kit has
 no 128-word dual-port macro, so ``ptd_ram_2p`` uses 256-word macros with the
