@@ -81,14 +81,14 @@ $(addprefix drc-,$(BUILDS)): drc-%:
 # routed netlists of the layout, % stands for the build
 ROUTED ?= $(BUILD)/pnr/%/results/6_final.v
 
-# every build unit by unit on a fresh netlist with the units kept, and the routed netlist of every build that
-# has one against its synthesized netlist, also after one fails
+# every build unit by unit on a fresh netlist with the units kept, and the routed netlist of every build
+# against its synthesized netlist, also after one fails; a missing routed netlist fails
 eqcheck:
 	@status=0; for b in $(BUILDS); do \
 	  $(MAKE) --no-print-directory synth-hier-$$b eqcheck-units-$$b || status=1; \
 	  routed=$$(echo '$(ROUTED)' | sed "s/%/$$b/g"); \
 	  if [ -f "$$routed" ]; then $(MAKE) --no-print-directory eqcheck-routed-$$b || status=1; \
-	  else echo "eqcheck-routed-$$b not run: no routed netlist at $$routed"; fi; \
+	  else echo "eqcheck-routed-$$b failed: no routed netlist at $$routed"; status=1; fi; \
 	done; exit $$status
 
 $(addprefix eqcheck-units-,$(BUILDS)): eqcheck-units-%:
