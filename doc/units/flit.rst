@@ -486,7 +486,7 @@ therefore 128. The depth must be a power of two for the wrap bit of the
 pointers, and an MS buffer advertises the whole depth in the 8-bit count,
 so it must stay below 256. A stream buffer advertises 127 entries, which
 covers a round trip of up to 119 cycles with one 8-beat segment. The test
-bounds the round trip at 120 cycles, and the measured mean and worst case
+bounds the round trip at 119 cycles, and the measured mean and worst case
 are in the README's measured results.
 
 The buffers map onto the dual-port macros of the kit as below. The kit has

@@ -12,7 +12,7 @@ module tb_credit_probe
 );
 
   localparam int unsigned StreamAdvertised = RX_DEPTH - 1;
-  localparam int unsigned BudgetCycles = RX_DEPTH - MAX_SEG_BEATS;
+  localparam int unsigned BudgetCycles = StreamAdvertised - MAX_SEG_BEATS;
 
   longint unsigned cycle = 0;
   longint unsigned consumed_total = 0;
@@ -58,9 +58,9 @@ module tb_credit_probe
                samples, real'(sum) / real'(samples), worst);
       if (worst > BudgetCycles)
         $error(
-            "credit round trip of %0d cycles leaves less than one segment of the %0d-entry buffer",
+            "credit round trip of %0d cycles leaves less than one segment of the %0d advertised entries",
             worst,
-            RX_DEPTH
+            StreamAdvertised
         );
     end else begin
       $error("credit round trip: no entry returned");
