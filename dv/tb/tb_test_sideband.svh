@@ -369,7 +369,7 @@ task automatic test_voted_sideband();
            sb_shortest_gap - 3);
   if (sb_short_gaps != 0)
     fail($sformatf(
-         "%0d sideband messages started within %0d idle cycles of the last",
+         "%0d sideband messages started after fewer than %0d idle cycles",
          sb_short_gaps,
          SidebandIdle
          ));
@@ -419,7 +419,7 @@ task automatic test_sideband_cause();
            sb_shortest_gap - 3);
   if (sb_short_gaps != 0)
     fail($sformatf(
-         "%0d sideband messages started within %0d idle cycles of the last",
+         "%0d sideband messages started after fewer than %0d idle cycles",
          sb_short_gaps,
          SidebandIdle
          ));
