@@ -143,11 +143,8 @@ the payload pins may carry any value while their valid is low. The data flops un
 have no reset either (see Flops on the voted net). Only the retry transmitter's output beat and running CRC
 stay on ``voted_n``, with a flag that turns a clear into a bad flit CRC (review row W1).
 
-The synthesis summary of ``make synth`` lists the flops on each net. For the S4 build it reported 6 flops on
-``rst_n``, 3,974 on each of ``copy_n[0]`` to ``copy_n[2]``, 1,531 on ``voted_n`` and 35,296 without reset, before
-the lane words, the sideband message registers and the retry receiver's running CRC left ``voted_n``. The
-design has not been synthesized since that change, and the MS build has not been synthesized with the reset
-nets.
+The synthesis summary of ``make synth`` lists the flops on each net, and the README's measured results give
+those of MS.
 
 Memories
 --------
@@ -243,40 +240,8 @@ The following flops stay on ``voted_n`` although they are neither counters, even
 Cost
 ~~~~
 
-The table gives the flops and area of each build from ``make synth`` at three points: before the control state
-of the units was voted (only the link state machine, the retry window and the receive-buffer pointers were voted
-then), after the voting, and with the end-to-end code on payload of this release. The receive buffers grew from
-64 to 128 entries between the first two runs, which changed the SRAM macros and not the flops. With the code,
-the arrays of the AXI4 subordinate bridge moved from flops into 22 small two-port macros, which lowers the flops
-of MS and raises its area.
-
-.. list-table::
-   :header-rows: 1
-
-   * - build
-     - flops before voting
-     - flops after voting
-     - flops with the code
-     - area before voting (mm\ :sup:`2`)
-     - area after voting
-     - area with the code
-     - SRAM macros with the code
-   * - MS
-     - 40,873
-     - 73,089
-     - 66,071
-     - 7.41
-     - 11.07
-     - 11.81
-     - 72
-   * - S4
-     - 20,478
-     - 46,823
-     - 48,755
-     - 6.55
-     - 8.44
-     - 8.73
-     - 48
+Every voted register keeps three copies of its state, which triples the flops of the control state. The arrays of the AXI4 subordinate bridge are held in 22 small two-port macros rather than in flops. The
+README's measured results give the flops, area and SRAM macros of each build (``make synth``).
 
 Plain flops
 ~~~~~~~~~~~

@@ -75,7 +75,7 @@ Serious findings
        IDLE flit still has a good CRC.
      - serious
      - Every logical lane is scrambled from the deskew marker on, so a stuck lane fails every flit.
-     - ``lane_rx_zero``, ``lane_rx_zero_spare``, ``top_idle_stuck_*`` (detection after 1,140 and 1,128 cycles)
+     - ``lane_rx_zero``, ``lane_rx_zero_spare``, ``top_idle_stuck_*`` (detection after 1,140 cycles on both builds)
 
 Minor findings
 --------------

@@ -142,7 +142,7 @@ Features and tests
      - ``top_goodput_one_*``
    * - long INCR bursts with 32 outstanding, alone and beside a full-rate stream, and their throughput, with
        interleaved R beats and W beats taking half of the beats beside the stream, and whole-burst reads
-       taking half (a known failure)
+       taking half
      - ``top_axi_rate_ms``, ``top_axi_rate_256_ms``, ``top_axi_rate_whole_ms``
    * - goodput at one flit in 100 corrupted of at least 70% of error free
      - ``top_bit_errors_*``
@@ -375,7 +375,7 @@ each path. The registers of receive buffer ``v`` and of stream channel ``c`` tak
      -
      - ``u_link_core.u_retry_tx.u_buffer.g_bank[0..3].u_ram.g_model.memory_q[row]``
 
-A die of MS holds 300 ``ptd_tmr_reg`` instances and a die of S4 257, as both simulators elaborate them. Every
+A die of MS holds 312 ``ptd_tmr_reg`` instances and a die of S4 263, as both simulators elaborate them. Every
 upset test, and the short tests ``top_upset_sites_ms`` and ``top_upset_sites_s4``, which only train the link,
 fail when a ``ptd_tmr_reg`` of the design has no path in this table or more than one (see the upset injector
 section of the top-level verification document).
@@ -386,38 +386,38 @@ section of the top-level verification document).
    * - test
      - simulator
      - cycles
-     - register upsets (die 0, die 1)
-     - link state machine copies (die 0, die 1)
-     - words flipped (die 0, die 1)
+     - register upsets outside the link state machine (die 0, die 1)
+     - upsets of link state machine copies 0/1/2 (die 0, die 1)
+     - receive, ingress and replay words flipped (die 0, die 1)
      - result
    * - ``top_upset_ms``
      - simulator of record
-     - 28,362
-     - 1,810 and 1,732
-     - 66 and 57
-     - 15 and 25 buffer words, 10 and 14 replay words
+     - 29,188
+     - 1,862 and 1,851
+     - 43/38/44 and 47/38/41
+     - 18/8/12 and 7/7/12
      - pass
    * - ``top_upset_ms``
      - Verilator
-     - 28,488
-     - 1,819 and 1,740
-     - 67 and 57
-     - 15 and 25 buffer words, 11 and 13 replay words
-     - fails the counter checks (known issue)
+     - 29,840
+     - 1,917 and 1,916
+     - 45/43/43 and 47/36/34
+     - 13/8/16 and 11/8/8
+     - pass
    * - ``top_upset_s4``
      - simulator of record
-     - 14,195
-     - 752 and 813
-     - 30 and 27
-     - 18 and 22 buffer words, 12 and 12 replay words
+     - 14,208
+     - 767 and 831
+     - 30/14/16 and 13/12/31
+     - 15/12/13 and 6/7/11
      - pass
    * - ``top_upset_s4``
      - Verilator
-     - 14,195
-     - 752 and 813
-     - 30 and 27
-     - 18 and 22 buffer words, 12 and 12 replay words
-     - fails the counter checks (known issue)
+     - 14,202
+     - 770 and 831
+     - 29/15/15 and 14/12/31
+     - 14/10/14 and 7/9/10
+     - pass
    * - ``top_upset_sites_ms``, ``top_upset_sites_s4``
      - both
      -
@@ -936,10 +936,11 @@ The tests ``top_voted_sideband_ms`` and ``top_voted_sideband_s4`` aim the same o
 sideband messages. The injector decodes every message from the ``sb_tx_clk`` and ``sb_tx_data`` pins of each
 die, as the message format of the interface specification gives it: a bit is the data at a rising edge of the
 sideband clock, sampled on the falling edge of the die's clock, and 16 cycles without a rising edge end a
-message. Every decoded message has its CRC-8 recomputed by the testbench and its gap to the previous message of
-the die checked: no message may start within 33 idle cycles of the last. A pulse is aimed at a message of one die's pins by its bit count:
-it falls in the second low cycle of the sideband clock before bit ``b`` (``b`` from 1 to 63), or in the first
-high cycle of bit ``b``, one pulse in three. The pulsed die is the sender of that message, or its receiver.
+message. Every decoded message has its CRC-8 recomputed by the testbench, and no message of a die may start
+after fewer than 33 idle cycles. A pulse is aimed at a message of one
+die's pins by its bit count: it falls in the second low cycle of the sideband clock before bit ``b`` (``b`` from
+1 to 63), or in the first high cycle of bit ``b``, one pulse in three. The pulsed die is the sender of that
+message, or its receiver.
 
 The tests run the background traffic of the fault tests. Each round writes the retrain bit of one die, the
 dies in turn, and waits until both are active again, so every round is a retrain under traffic that keeps the
@@ -1128,8 +1129,8 @@ The stream unit testbench ends the run at its tenth error, with ``$fatal``, so a
 stream bridge fails within a few hundred cycles. The messages of the bound checkers are not counted toward
 that limit.
 
-Every row was run on the design as of commit 2d09c3a, one row at a time. Every line still held the text of
-its row, so no row was retired. The unit tests themselves pass on that design.
+Every row was run on the present design, one row at a time, and every line still held the text of its row. The
+unit tests themselves pass on that design.
 
 .. list-table:: Planted faults per unit test (``make mutants``, ``make mutants-equiv``)
    :header-rows: 1
@@ -1140,8 +1141,8 @@ its row, so no row was retired. The unit tests themselves pass on that design.
      - proved equivalent
      - waived
    * - ``axi_bridges``
-     - 18
      - 17
+     - 16
      - 1 (M15)
      - 0
    * - ``axi_sub_payload``
@@ -1190,8 +1191,8 @@ its row, so no row was retired. The unit tests themselves pass on that design.
      - 0
      - 0
    * - all
-     - 81
-     - 77
+     - 80
+     - 76
      - 3
      - 1
 
@@ -1200,7 +1201,7 @@ the segment length is clipped to that length either way. In M21 the changed sign
 checker of ``ptd_sb_engine``. In M88 a remainder equal to the deficit floor is loaded as the floor either way.
 M64 changes the reset value of the credit report's copy of link-up, which is never read, because the link
 state machine holds link-up low through the whole training after a reset (reason in ``mutants/waived.tsv``).
-The three proofs took 4.5 minutes together.
+The three proofs took 2 minutes 16 s together.
 
 Formal proofs
 -------------
@@ -1225,27 +1226,26 @@ change of that port is one line there.
    * - ``ptd_tmr_reg``
      - with any one copy free at every cycle, the voted output equals that of an upset-free register
      - ``abc pdr``
-     - proved unbounded for each copy, under 5 s
+     - proved unbounded for each copy
    * - ``ptd_link_fsm``
      - with any one register copy or any one next-state core free at every cycle, every voted output equals
        that of an upset-free link state machine
      - ``smtbmc`` yices, k-induction
-     - proved unbounded for each copy and each core, depth 3, 40 s
+     - proved unbounded for each copy and each core, depth 3
    * - ``ptd_credit``
      - the arbiter never grants beyond the credit last reported, and the receive buffer never takes a write
        without room, for a stream and a memory-mapped buffer
      - ``smtbmc`` yices, k-induction
-     - proved unbounded, depth 4, 101 s
+     - proved unbounded, depth 4
    * - ``ptd_retry``
      - every flit handed to the retry transmitter is delivered exactly once and in order, and no replay slot is
        written before its flit is acknowledged, over a channel that drops, corrupts and delays flits
      - ``abc pdr``, ``abc bmc3``, ``smtbmc`` yices for the covers
      - free replay slot and no loss proved unbounded, delivery bounded at depth 66 for the sequence check
-       (past the first wrap) and 36 for the payload check, 480 s
+       (past the first wrap) and 36 for the payload check
 
-The whole of ``make formal`` took 10.5 minutes on two processors of a shared machine (``FORMAL_JOBS=2``,
-the number of solver processes that each proof runs at once), most of it the retry proof, whose tasks run two
-at a time.
+``FORMAL_JOBS`` sets the number of solver processes that each proof runs at once. The retry proof, whose tasks
+run two at a time, takes most of the run, and the README's measured results give its running time.
 
 A free copy or core is made by a Yosys ``cutpoint`` on its register or next-state output in one of two
 instances that share every input. This is stronger than one upset, because the copy takes any value at every
@@ -1403,20 +1403,15 @@ simulation the reference model checks every delivered packet end to end in their
 Netlists
 --------
 
-``make eqcheck`` proves the netlists of both builds equal to the RTL, outside CI. The RTL is read flat with the
-SRAM macros selected as synthesis selects them, and every macro is a library cell in both designs, so the macros
-are compared at their pins. The check is sequential and does not pair registers: for every start state of the
-netlist there must be a start state of the RTL that gives the same outputs for every input sequence, with
-``clk`` as the only clock. An unknown value of the RTL is not a don't-care, so the netlist must agree with every
-value it may take. The inner stages that synthesis writes beside the netlist guide the search, but nothing in them
-is taken as proved. The check passes only on a proof. A difference, a refused input, a run that ends without an
-answer, and a run still open after one hour all fail.
-
-``make eqcheck-synth-<build>`` checks the netlist of ``make synth`` in ``build/synth/<build>``, and
-``make eqcheck-routed-<build>`` the routed netlist of the layout, ``build/pnr/<build>/results/6_final.v`` unless
-the variable ``ROUTED`` names another path, with ``%`` standing for the build. A routed netlist is checked against
-the RTL directly, with the stages of synthesis as the only guide, and a missing routed netlist fails. The
-routed netlist of S4 holds hold buffers, tie cells and a clock tree but no fill cells, and was read as it is.
+``make eqcheck`` proves the netlists of both builds equal to the RTL, outside CI. Each build is synthesized
+again with its units kept whole (``make synth-hier-<build>``), and every unit of that netlist is proved equal to
+its RTL with the units that it places as black boxes on both sides. One more job proves the wiring and glue logic
+of the top with every unit as the same box. The check is sequential, with ``clk`` as the only clock, and an
+unknown value of the RTL is not a don't-care, except in the RAM wrappers mapped to SRAM macros (known issue). A
+job that stays undecided runs again from the end of a reset. The routed netlist of each build is then proved
+equal to its flat synthesized netlist, and a build without a routed netlist fails the target. The check passes
+only on a proof. A difference, a refused input and an undecided job fail. No proof links the netlist with the
+units kept to the flat netlist that is laid out (known issue).
 
 ``make gls`` runs the test ``top_reset_first`` of each build (``tests/netlist``) on its synthesized netlist in the
 simulator of record, outside CI. The netlist runs in four states from unknown values, with the kit's cell models,
@@ -1435,36 +1430,7 @@ port, VALID, READY and LAST of every AXI4 channel on MS, PREADY, PSLVERR, the in
 sideband outputs. The check was seen to fail on a copy of the S4 netlist with one input of the PSLVERR gate made
 unknown.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 34 33 33
-
-   * - check
-     - MS
-     - S4
-   * - synthesized netlist against the RTL (``make eqcheck``)
-     - undecided, the hour of the budget spent (917 s of processor time on a shared machine) with
-       215,765 compare points
-     - undecided, the hour of the budget spent (1,179 s of processor time on a shared machine) with
-       160,927 compare points, and again after 4,500 s on four threads
-   * - routed netlist against the RTL (``make eqcheck``)
-     - not run, no routed netlist yet
-     - undecided after a budget of 900 s: the netlist was read, and the register
-       ``u_link_core.g_vc_buffer[0].u_rx_vc_buffer.u_freed.copy0_q[0]`` breaks the rule against control
-       pulses that the RTL lacks, because it has no partner of its own in the RTL
-   * - ``top_reset_first`` on the synthesized netlist (``make gls``)
-     - failed in 477 s, the PHY valid and sideband outputs unknown from about cycle 1,100 after reset, and
-       the link never trains
-     - passed in 67 s, link active after 2,793 cycles, traffic drained at cycle 5,395, control outputs
-       known in every cycle of both dies
-
-On MS the first registers to turn unknown after reset are the alignment states of the lanes of die 0, in the
-cycle in which the aligner first compares its window, whose two input registers have no reset. The history and
-counts of the lane test follow, then the lane test result and the link state machine, whose copies are all
-unknown from about cycle 1,100. An RTL simulation takes the else arm of an ``if`` on an unknown value, and the RTL
-tests start from a random state, so no RTL test shows this. The equivalence check does not show it either,
-because it compares the designs from known start states. On a copy of the MS netlist in which these two registers
-of every lane take the asynchronous reset, the test passes with every control output known.
+The README's measured results give the outcome and running time of both targets.
 
 Cover points
 ------------

@@ -330,7 +330,7 @@ ones, and the BIST inputs at 0. A single-port macro reads with
        upper half unused
 
 The two receive buffers and the stream ingress buffer above have the widths
-that the flit and bridge units now use (four SECDED-coded qwords plus side
+that the flit and bridge units use (four SECDED-coded qwords plus side
 bits). The rows marked largest entry give the mapping at the upper bound of
 each buffer, and any other width follows the same rule. The single-port
 128 x 72 bank has no exact macro, and the pair above (about 0.11 mm\ :sup:`2`)

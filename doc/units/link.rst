@@ -591,7 +591,8 @@ when a LINK_UP step ends without a session.
        without resume
      - passes
    * - ``link_watchdog``
-     - good flits stopped, detection in 1,024 to 2,047 cycles, resumed session
+     - good flits stopped, detection 1,020 to 2,047 cycles after the stop (the
+       period runs from the last good flit), resumed session
        on both dies, then the same with the acknowledge stalled, then a local
        loss cutting both sessions, then the enable bit cleared on one die
        while ACTIVE (both sessions cut, a new one trained), then the peer's
