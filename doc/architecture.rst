@@ -240,8 +240,9 @@ The following flops stay on ``voted_n`` although they are neither counters, even
 Cost
 ~~~~
 
-Every voted register keeps three copies of its state, which triples the flops of the control state. The arrays of the AXI4 subordinate bridge are held in 22 small two-port macros rather than in flops. The
-README's measured results give the flops, area and SRAM macros of each build (``make synth``).
+Every voted register keeps three copies of its state, which triples the flops of the control state. The arrays of
+the AXI4 subordinate bridge are held in 22 small two-port macros rather than in flops. The README's measured
+results give the flops, area and SRAM macros of each build (``make synth``).
 
 Plain flops
 ~~~~~~~~~~~

@@ -117,7 +117,8 @@ Minor findings
      - A HELLO received in the active state is dropped, so a peer reset is found only by the watchdog.
      - minor
      - A HELLO in the active state starts training at once.
-     - ``link_reset`` (die A leaves ACTIVE 270 cycles after the HELLO, before its watchdog), ``top_reset_die_*``
+     - ``link_reset`` (die A leaves ACTIVE one cycle after it receives the HELLO, 269 cycles after die B's reset,
+       before its watchdog), ``top_reset_die_*``
    * - R15
      - With NAK and replay timeouts above the watchdog period, a lost NAK costs a retrain and goodput at one flit
        in a hundred falls below target.

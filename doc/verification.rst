@@ -710,26 +710,26 @@ and buffer, must take at least 20 flips on each die (``+least_flips``).
      - simulator of record
      - 540 and 540
      - 180 and 360, 180 and 360
-     - 30,733
+     - 31,877
      - 1,187
    * - ``top_payload_upset_s4``
      - Verilator
      - 540 and 540
      - 180 and 360, 180 and 360
-     - 30,737
+     - 31,476
      - 1,187
    * - ``top_payload_upset_ms``
      - simulator of record
-     - 524 and 523
-     - 142 and 382, 143 and 380
-     - 75,186
-     - 1,150
+     - 526 and 525
+     - 143 and 383, 143 and 382
+     - 67,636
+     - 1,154
    * - ``top_payload_upset_ms``
      - Verilator
-     - 529 and 528
-     - 145 and 384, 143 and 385
-     - 94,003
-     - 1,160
+     - 522 and 522
+     - 142 and 380, 141 and 381
+     - 60,872
+     - 1,147
 
 Both tests pass on both simulators. The cycles are those until the traffic has drained. Every flip was counted
 once, where the table says. The MS figures differ between the simulators because each starts the design from
@@ -739,8 +739,8 @@ Both sides of an AXI4 bridge
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The test ``top_payload_sides_ms`` runs the background traffic and makes each AXI4 bridge of each die correct a
-word on its request side and one on its response side in the same cycle, four times per bridge (``+sides``),
-with the dies and bridges in turn. The paths below are relative to ``g_die[d]``.
+word on its request side and one on its response side in the same cycle, twice per bridge of each die
+(``+sides=4`` gives eight pairs), with the dies and bridges in turn. The paths below are relative to ``g_die[d]``.
 
 In the subordinate, RREADY of the testbench manager (``u_manager.rready``) is held low until an R beat waits at
 the port, and one bit of ``u_dut.u_axi_sub.u_rsp.r_code_q`` is inverted. The test then waits for a cycle in which
@@ -761,11 +761,9 @@ Every pair must raise ``COUNT[20]`` by exactly two (see the counters of the inte
 traffic has drained, delivery must match the reference model exactly, no loss may be seen and
 ``CNT_UNCORRECTABLE`` must not have changed.
 
-The test passes in the simulator of record (47 checks, traffic drained at cycle 47,995) and on Verilator (47
-checks, drained at cycle 53,013). Every subordinate pair
-aligned at its first attempt, and both manager delays were the same on both dies (the pulse one cycle after the
-response fetch, and in the cycle after the handshake). With the subordinate reporting its two sides as one
-decoder event, as it did before, each of the four subordinate pairs raised ``COUNT[20]`` by one.
+The test passes in the simulator of record (47 checks, traffic drained at cycle 10,075) and on Verilator (47
+checks, drained at cycle 10,124). Every subordinate pair aligned at its first attempt, and both manager delays were
+the same on both dies (the pulse one cycle after the response fetch, and in the cycle after the handshake).
 
 Coverage
 --------
@@ -919,15 +917,11 @@ are not read, because ``voted_n`` clears them. The transmit side of the wire che
 number of a DATA flit that left with a bad CRC, so its bad CRC and sequence counts are accepted up to what the
 pulses added.
 
-Both tests pass in the simulator of record (380 checks on MS, 384 on S4, traffic drained at cycles 27,453 and
-27,748) and on Verilator. Every DATA and IDLE target cost one NAK, and pulses on beat 1 left two bad flits.
+Both tests pass in the simulator of record (380 checks on MS, 384 on S4, traffic drained at cycles 27,260 and
+27,618) and on Verilator. Every DATA and IDLE target cost one NAK, and every pulse left one bad flit.
 The bound checkers hold their state through every pulse, because their reset is the majority of the copy nets
 (see Checker reset). The wire checker prints the out-of-sequence flits of the transmit side as notes, not as
 errors, and the test compares their count with what the pulses added.
-
-With the retry transmitter as it was before the clear of its output beat was made to fail the flit CRC, the MS
-test fails. Delivered beats differ from the reference model, both directions retrain, sessions are cut and the
-run ends at the time limit.
 
 Sideband transients
 ~~~~~~~~~~~~~~~~~~~
@@ -984,39 +978,29 @@ check the gap between messages as the transient tests do. All four tests print t
 
    * - test
      - pulses
-     - bits hit
      - cycles
      - checks
      - result
    * - ``top_voted_sideband_ms``
-     - 96 (24 of each RETRAIN case, 24 of each training case)
-     - 36 of 63
-     - 120,878
+     - 48 (8 of each RETRAIN case, 12 of each training case)
+     - 121,179
      - 426
      - own checks pass
    * - ``top_voted_sideband_s4``
-     - 96
-     - 36 of 63
-     - 113,601
+     - 48
+     - 113,673
      - 428
      - own checks pass
    * - ``top_sideband_cause_ms``, ``top_sideband_cause_s4``
      - none
      -
-     -
      - 26 (MS), 28 (S4)
      - pass, each RETRAIN request carries cause 2 (register)
 
 In both transient tests every pulsed message left the sender unchanged, no receiver dropped a message after a
-pulse, every retrain took one attempt (3,629 to 3,644 cycles from the write) and four RETRAIN answer pulses found a
+pulse, every retrain took one attempt (3,627 to 3,642 cycles from the write) and four RETRAIN answer pulses found a
 bit with a zero CRC. Every bound checker takes the majority of its unit's three copy nets as its reset, so a
 pulse on ``voted_n`` leaves the checkers' own state in place and both tests pass with the checkers on.
-
-With the sideband message registers and pin synchronizers on ``voted_n``, as they were before, both transient
-tests fail. Every RETRAIN answer pulse on a bit with a zero CRC sent the answer as ``0x0000000000fffff5``, which
-the far side accepted with its attempt field cleared (four on MS, four on S4, and one more on S4 from the sweep at
-bit 27), 24 and 23 pulsed messages failed their CRC and were dropped and counted, and 20 and 19 of the 24 retrains
-needed a second attempt.
 
 Start state
 ~~~~~~~~~~~
@@ -1067,35 +1051,35 @@ the abort beat.
      - checks
      - result
    * - ``top_reset_tree_ms``
-     - 19,093
+     - 20,923
      - 185
      - pass
    * - ``top_reset_tree_s4``
-     - 15,946
+     - 15,938
      - 187
      - pass
    * - ``top_start_random_ms``
-     - 14,352
+     - 15,864
      - 109
      - pass
    * - ``top_start_random_s4``
-     - 11,168
+     - 11,200
      - 111
      - pass
    * - ``top_start_x_ms``
-     - 14,318
+     - 16,238
      - 111
      - pass, the planted X counted once on each die
    * - ``top_start_x_s4``
-     - 11,264
+     - 11,256
      - 113
      - pass, the planted X counted once on each die
    * - ``top_stall_losses_ms``
-     - 31,160
+     - 32,177
      - 51
      - pass
    * - ``top_stall_losses_s4``
-     - 22,184
+     - 22,146
      - 53
      - pass
 
@@ -1103,8 +1087,7 @@ The cycles are those until the traffic has drained. In both reset tree tests eac
 pulsed 6 times. Every pulse moved its copy's mismatch counter and ``COUNT[21]`` by 2 and no other mismatch
 counter, so each die ended with 12 in each of ``COUNT[8]`` to ``COUNT[10]`` and 36 in ``COUNT[21]``. Delivery
 was exact, and no cut, bad flit, replay or retrain was seen. In the start state tests no last or error flag
-was unknown even while its valid was low. One earlier run of ``top_start_x_s4`` ended at the time
-limit after the simulator had restarted twice on an internal fault, and the next run of the same seed passed. In both stall tests the seed stalled stream 0 into die 0. The
+was unknown even while its valid was low. In both stall tests the seed stalled stream 0 into die 0. The
 stalled buffer held 42 (MS) and 77 (S4) words when the sender was reset, took in-flight words and the first
 abort marker, filled to 125 words in the second session, and stored exactly one word at the second cut. Two
 packets of the stream ended with the abort beat after the release, and no other packet differed from the

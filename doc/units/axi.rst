@@ -512,14 +512,14 @@ The upset paths, relative to the subordinate bridge, are:
      - Lockstep checks
      - Result
    * - simulator of record
-     - 2,250
-     - 2,250
-     - 28,026
+     - 2,300
+     - 2,300
+     - 28,851
      - pass
    * - Verilator
-     - 2,250
-     - 2,250
-     - 28,026
+     - 2,300
+     - 2,300
+     - 28,851
      - pass
 
 Payload upset test
@@ -1047,8 +1047,8 @@ cycle.
      - passes on both simulators, 26 run packets and 44 stops
    * - ``axi_mgr_ingress``
      - ingress runs, random traffic, runs (seed 21)
-     - passes on both simulators, 21 late run ends, 325 breaks closed while
-       held, 12 segments of eight beats ending at RLAST
+     - passes on both simulators, 188 and 193 late run ends, 319 and 315
+       breaks closed while held, 3 segments of eight beats ending at RLAST
    * - ``axi_mgr_upset``
      - random traffic, upsets (seed 5)
      - passes on both simulators

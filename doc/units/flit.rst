@@ -804,8 +804,8 @@ of the beats within three maximum segments, and the packer must never wait.
 A last phase gives channel 1 one credit every ten cycles, channel 2 data and
 no credits, and channel 3 credits and no data. Channel 1 must send what its
 credits allow, channels 2 and 3 nothing, and channel 0 the rest of the
-beats. The plain round robin by segments, which this arbiter replaced, gave
-the one-beat channel 11 % of the beats in the first phase and fails the test.
+beats. A plain round robin by segments would give the one-beat channel one beat
+in nine (11 %) in the first phase, below the share the test requires.
 
 ``flit_arbiter_pause`` runs the same bench with ``+pause``. Two phases hand
 channel 0 the first 1 to 16 beats of a 20-beat packet, with the other
@@ -893,10 +893,10 @@ RAM words are written directly, as the other RAM fault tests do.
    * - ``u_flit_packer.u_state``
      - packer
    * - ``u_flit_unpacker.u_in_state``, ``u_parse``, ``u_write``, ``u_tag``,
-       ``u_credit_report.u_state``
+       ``u_decode_valid``, ``u_decode_fields``, ``u_credit_report.u_state``
      - unpacker
    * - ``g_buffer[0..3].u_rx_vc_buffer.u_wr_ptr``, ``u_rd_ptr``,
-       ``u_freed``, ``u_control``
+       ``u_freed``, ``u_control``, ``u_bad``
      - receive buffers
 
 .. list-table:: Results
@@ -906,7 +906,7 @@ RAM words are written directly, as the other RAM fault tests do.
    * - Measure
      - Result
    * - payload efficiency, every channel busy, no flag qwords, no IDLE flits
-     - 0.896 to 0.897 beats per cycle, depending on the random traffic of
+     - 0.892 to 0.893 beats per cycle, depending on the random traffic of
        each simulator (bound 0.909 for 8-beat segments)
    * - padding qwords and IDLE flits in that window
      - 0 and 0
@@ -926,14 +926,14 @@ RAM words are written directly, as the other RAM fault tests do.
      - 800 upsets and 800 mismatch pulses, no entry lost or repeated,
        freed counters exact
    * - ``flit_upset``, single-copy upsets
-     - 6,489 and 6,426 upsets in about 32,350 cycles, as many mismatch
-       pulses per block, every copy of all 27 registers hit, no lockstep
+     - 6,491 and 6,471 upsets in about 32,350 cycles, as many mismatch
+       pulses per block, every copy of all 35 registers hit, no lockstep
        difference
    * - ``flit_payload_upset``, packer flips
-     - 394 and 401 flips, as many single errors at the retry model
+     - 349 and 402 flips, as many single errors at the retry model
    * - ``flit_payload_upset``, unpacker and buffer flips
-     - 1,368 and 1,427 flips, each corrected once where expected, every
-       one of the 13 targets hit at least 62 times
+     - 1,440 and 1,443 flips, each corrected once where expected, every
+       one of the 13 targets hit at least 63 times (56 on Verilator)
    * - ``flit_payload_upset``, uncorrectable header
      - loss request in the next cycle and held to the cut, no entry written
        (42 checks)

@@ -564,6 +564,6 @@ because an array word with a variable index cannot be forced.
    * - ``g_ch[c].u_rx.skid_payload_q``
      - the skid register is full
 
-The test passes in both simulators with 17,500 to 19,200 output beats, 93,000 to 102,000 checks and 980 to 1,120
-payload flips, and a link rate of 1.0 beats per cycle in the slow-source case. It also starts the transmit bridges from a random
-state, and it reaches every line of both bridges in the line coverage of Verilator.
+The test passes in both simulators with 17,500 to 19,200 output beats, 96,802 to 102,536 checks and 972 to 1,029
+payload flips, and a link rate of 1.0 beats per cycle in the slow-source case. It also starts the transmit bridges
+from a random state, and it reaches every line of both bridges in the line coverage of Verilator.
