@@ -253,6 +253,18 @@ endtask
 // far has a zero crc and the bit on the wire is zero, and pulse there. A cleared register then always sends a
 // message that the far side accepts and that differs from the one it sends unpulsed, which the check above
 // finds. The other pulses sweep every bit position of each side in turn, in both clock phases.
+task automatic check_sideband_gaps();
+  checks++;
+  $display("shortest sideband gap %0d cycles from a rising edge, %0d idle", sb_shortest_gap,
+           sb_shortest_gap - (SidebandShortestGap - SidebandIdle));
+  if (sb_short_gaps != 0)
+    fail($sformatf(
+         "%0d sideband messages started after fewer than %0d idle cycles",
+         sb_short_gaps,
+         SidebandIdle
+         ));
+endtask
+
 task automatic test_voted_sideband();
   int rounds, answer_rounds, position[2][$], limit;
   rounds = 24;
@@ -364,15 +376,7 @@ task automatic test_voted_sideband();
            sb_retries, sb_later_attempts);
   checks++;
   if (sb_retries != 0) fail($sformatf("%0d retrains needed a second training attempt", sb_retries));
-  checks++;
-  $display("shortest sideband gap %0d cycles from a rising edge, %0d idle", sb_shortest_gap,
-           sb_shortest_gap - 3);
-  if (sb_short_gaps != 0)
-    fail($sformatf(
-         "%0d sideband messages started after fewer than %0d idle cycles",
-         sb_short_gaps,
-         SidebandIdle
-         ));
+  check_sideband_gaps();
   tick(0, 2000);
   drain_background(150000);
   expect_no_loss();
@@ -414,15 +418,7 @@ task automatic test_sideband_cause();
            ));
     wait_both_active(2 * TrainLimit);
   end
-  checks++;
-  $display("shortest sideband gap %0d cycles from a rising edge, %0d idle", sb_shortest_gap,
-           sb_shortest_gap - 3);
-  if (sb_short_gaps != 0)
-    fail($sformatf(
-         "%0d sideband messages started after fewer than %0d idle cycles",
-         sb_short_gaps,
-         SidebandIdle
-         ));
+  check_sideband_gaps();
   start_streams(channel_mask_all(), 8, 64, 4096, 100);
   if (HasAxi) start_axi(20, 80, 1'b0, 8, 8);
   wait_drained(100000);
