@@ -448,8 +448,8 @@ sources valid 80%, and on MS reads and writes with IDs 0 to 63 and 32 of each ou
 Results
 -------
 
-The README's measured results give the measured figures, each with the test that measured it.
-The burst rates count data beats, whatever their width, against one beat per cycle, and have no target. A
-16-byte W beat carries a flag qword for its partial strobes, which explains the lower write rate of the 256-beat
-bursts. R beats that the far memory interleaves across IDs travel in segments of one beat, because a segment
-carries one ID, which explains the lower rate of interleaved reads.
+The README's measured results give the measured figures, each with the test that measured it. The burst rates count
+data beats, whatever their width, against one beat per cycle, and have no target. A 16-byte W beat carries a flag
+qword for its partial strobes, which explains the lower write rate of the 256-beat bursts. R beats that the far
+memory interleaves across IDs travel in segments of one beat, because a segment carries one ID, which explains the
+lower rate of interleaved reads.
