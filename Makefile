@@ -86,9 +86,7 @@ ROUTED ?= $(BUILD)/pnr/%/results/6_final.v
 eqcheck:
 	@status=0; for b in $(BUILDS); do \
 	  $(MAKE) --no-print-directory synth-hier-$$b eqcheck-units-$$b || status=1; \
-	  routed=$$(echo '$(ROUTED)' | sed "s/%/$$b/g"); \
-	  if [ -f "$$routed" ]; then $(MAKE) --no-print-directory eqcheck-routed-$$b || status=1; \
-	  else echo "eqcheck-routed-$$b failed: no routed netlist at $$routed"; status=1; fi; \
+	  $(MAKE) --no-print-directory eqcheck-routed-$$b || status=1; \
 	done; exit $$status
 
 $(addprefix eqcheck-units-,$(BUILDS)): eqcheck-units-%:
