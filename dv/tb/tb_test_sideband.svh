@@ -239,6 +239,18 @@ task automatic sb_pulse_check(input int kind, input int die, input bit receive, 
          ));
 endtask
 
+task automatic check_sideband_gaps();
+  checks++;
+  $display("shortest sideband gap %0d cycles from a rising edge, %0d idle", sb_shortest_gap,
+           sb_shortest_gap - (SidebandShortestGap - SidebandIdle));
+  if (sb_short_gaps != 0)
+    fail($sformatf(
+         "%0d sideband messages started after fewer than %0d idle cycles",
+         sb_short_gaps,
+         SidebandIdle
+         ));
+endtask
+
 // One-cycle pulses on voted_n of one die, aimed from the sideband pins at chosen bits of sideband messages:
 // the RETRAIN request and its answer, which a die in the active state sends or receives, and the messages of
 // the training steps after HELLO, on the sending and on the receiving die. Every round is a retrain under
@@ -253,18 +265,6 @@ endtask
 // far has a zero crc and the bit on the wire is zero, and pulse there. A cleared register then always sends a
 // message that the far side accepts and that differs from the one it sends unpulsed, which the check above
 // finds. The other pulses sweep every bit position of each side in turn, in both clock phases.
-task automatic check_sideband_gaps();
-  checks++;
-  $display("shortest sideband gap %0d cycles from a rising edge, %0d idle", sb_shortest_gap,
-           sb_shortest_gap - (SidebandShortestGap - SidebandIdle));
-  if (sb_short_gaps != 0)
-    fail($sformatf(
-         "%0d sideband messages started after fewer than %0d idle cycles",
-         sb_short_gaps,
-         SidebandIdle
-         ));
-endtask
-
 task automatic test_voted_sideband();
   int rounds, answer_rounds, position[2][$], limit;
   rounds = 24;
