@@ -448,21 +448,26 @@ the maximum, so a slow or paused source never holds up the link.
 
 The link is shared by beats in a deficit round robin among the channels that are ready, where a channel is ready
 when it holds a beat of its packet and a credit. The quantum is the maximum segment ``Q`` (``MAX_SEGMENT``, 8 by
-default). Ready channels take turns in channel order. At the start of its turn a channel's deficit grows by
-``Q``, every segment that it sends subtracts its length, and it keeps the turn while its deficit is positive and
-it stays ready. Segments are never split, so a turn ends with a deficit between ``1 - Q`` and 0, which is carried
-into the channel's next turn, and a turn is at most ``2Q - 1`` beats (15). A channel that is not ready when its
-turn would come is passed over and keeps its deficit. A channel whose turn ends because it is no longer ready
-loses the positive rest of its deficit. Every deficit is zero at the start of a session.
+default). Ready channels take turns in channel order. At the start of its turn a channel's deficit grows by ``Q``,
+every segment that it sends subtracts its length, and it keeps the turn while its deficit is positive and it stays
+ready. Segments are never split, so a turn ends with a deficit between ``1 - Q'`` and 0 (``Q'`` is the largest
+``Q`` of the session), which is carried into the channel's next turn, and a turn is at most ``2Q - 1`` beats (15).
+A channel that is not ready when its turn would come is passed over and keeps its deficit. A channel whose turn
+ends because it is no longer ready loses the positive rest of its deficit. Every deficit is zero at the start of a
+session, and a write of ``MAX_SEGMENT`` keeps every deficit.
 
-While ``MAX_SEGMENT`` is not changed, a channel sends between ``kQ - (Q - 1)`` and ``kQ + (Q - 1)`` beats in
-every ``k`` consecutive turns in which it stays ready. With ``N`` channels that stay ready, each therefore gets
-1/``N`` of the payload beats, and two of them differ by at most ``2(Q - 1)`` beats (14) over the same rounds,
-whatever their segment lengths. Header beats count as payload beats, segment headers and flag qwords do not,
-so a channel of one-beat segments uses more link time for its share than one of full segments. A channel with
-credits but no data, or with data but no credits, gets no beats and builds up no deficit, and the ready
-channels share the link among them. A channel that its credits hold below its share gets what the credits
+While ``MAX_SEGMENT`` is not changed and ``Q`` equals ``Q'``, a channel sends between ``kQ - (Q - 1)`` and
+``kQ + (Q - 1)`` beats in every ``k`` consecutive turns in which it stays ready. With ``N`` channels that stay
+ready, each therefore gets 1/``N`` of the payload beats, and two of them differ by at most ``2(Q - 1)`` beats (14)
+over the same rounds, whatever their segment lengths. Header beats count as payload beats, segment headers and flag
+qwords do not, so a channel of one-beat segments uses more link time for its share than one of full segments. A
+channel with credits but no data, or with data but no credits, gets no beats and builds up no deficit, and the
+ready channels share the link among them. A channel that its credits hold below its share gets what the credits
 allow.
+
+After ``Q`` is lowered below ``Q'``, a turn still sends at least one segment, and a deficit below ``1 - Q`` rises
+only in turns that end on a segment shorter than ``Q``, by the difference. Until every deficit is back at ``1 - Q``
+or above, a channel can get up to ``Q' - Q`` beats fewer than these bounds give.
 
 Retry
 -----
@@ -763,7 +768,7 @@ listed returns PSLVERR and reads as zero.
      - RW
      - 8
      - [3:0] maximum segment length in beats, used clamped to 1 to 8. A write applies to segments granted
-       after it.
+       after it and keeps the deficits of the round robin (see Credits).
    * - 0x020
      - ``STATUS``
      - RO

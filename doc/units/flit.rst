@@ -78,8 +78,12 @@ positive rest of the old channel's deficit. These compares load the turn
 registers and never reach the grant, so back-to-back grants and the path from
 the offer to ``ta_br_grant`` are those of the plain round robin.
 
-A deficit stays between -7 and 8. A remainder below -7 can only follow a
-lower ``MAX_SEGMENT`` written in the middle of a turn, and is raised to -7.
+A deficit stays between -7 and 8. A live turn goes on only with a positive
+deficit, a new turn adds ``Q`` first, and a grant is never longer than the
+``Q`` in force in its cycle. A remainder is therefore never below the lower of
+the deficit before the grant and ``1 - Q``, no remainder falls below the floor
+of -7, and the clamp to it never acts. A write of ``MAX_SEGMENT`` keeps every
+deficit (interface specification, Credits).
 ``fsm_cut`` clears every deficit and ``live``, and the turn order then
 starts after ``last_vc``, which keeps its value.
 

@@ -175,7 +175,7 @@ module ptd_tx_arbiter
 
   assign keep_turn = |(grant_pick & keep);
 
-  // A remainder below the floor is only reached after MAX_SEGMENT was lowered in mid-turn.
+  // A remainder is never below min(deficit, 1 - max_seg), so this clamp to the floor never acts.
   always_comb begin
     deficit_d = deficit_q;
     live_d = live_q;
