@@ -650,8 +650,13 @@ when a LINK_UP step ends without a session.
 Limitations
 -----------
 
-The LANE_REPORT, DESKEW and LINK_UP steps allow 1,536 cycles, so one lost
-request, repeated after ``SB_REPEAT_CYCLES`` and queued behind an answer, still
-completes in the same attempt (about 1,130 cycles were seen in ``link_watchdog``).
-Two requests lost in one step can cost the attempt, and the next attempt
-recovers after ``BACKOFF_CYCLES``.
+The LANE_REPORT, DESKEW and LINK_UP steps allow 1,536 cycles. A lost request
+is sent again ``SB_REPEAT_CYCLES`` (384) after the start of its first send, and
+the request and its answer take about 550 cycles more. That leaves about 600
+cycles in which the first send, the repeat and the answer can wait behind other
+messages, up to 289 cycles for each message ahead (256 to send it and 33 idle),
+so one lost request can cost the attempt when three messages or more are ahead
+of them in all. Two requests lost in one step can cost it too. The next
+attempt recovers after ``BACKOFF_CYCLES``. In ``link_watchdog`` the retrain in
+which a LINK_UP request of die B is lost takes one attempt on each die (the test
+prints ``attempts a 1 b 1`` and does not check it).
