@@ -25,6 +25,7 @@ run_one() {
   row=$(awk -F'\t' -v id="$id" '$1 == id' "$root/$table")
   IFS=$'\t' read -r _ file line _ _ _ test <<<"$row"
   work="$build/$id"
+  start=$SECONDS
   rm -rf "$work"
   mkdir -p "$work"
   (cd "$root" && git ls-files -z | xargs -0 cp --parents -t "$work")
@@ -35,11 +36,12 @@ run_one() {
   out=$("$work/tools/sim_run.sh" "$work/tests/cases/$test.test" primary "$work/build" 2>&1)
   last=$(tail -n 1 <<<"$out")
   case "$last" in
-    PASS*) echo "SURVIVED $id $test" ;;
-    *"(build)"* | *"(dpi compile)"*) echo "NOBUILD $id $test" ;;
-    *"(exit 124)"*) echo "TIMEOUT $id $test" ;;
-    *) echo "KILLED $id $test" ;;
+    PASS*) status=SURVIVED ;;
+    *"(build)"* | *"(dpi compile)"*) status=NOBUILD ;;
+    *"(exit 124)"*) status=TIMEOUT ;;
+    *) status=KILLED ;;
   esac
+  echo "$status $id $test $((SECONDS - start)) s"
 }
 export -f run_one
 export root build table
