@@ -13,7 +13,7 @@ include tools/tools.mk
 check:
 	@bash scripts/check.sh ci
 
-# the checks kept out of make check: mutants, proofs and the whole suite on Verilator with coverage
+# the checks kept out of make check: proofs and the whole suite on Verilator with coverage
 regression:
 	@bash scripts/check.sh regression
 

@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # usage: check.sh [ci|regression]
-# ci: lint, elab and the test suite of make test. regression: the mutant run, the proofs and the test suite on
+# ci: lint, elab, the test suite of make test and the mutant run. regression: the proofs and the test suite on
 # Verilator with coverage. Either ends with "N passed, N failed" over every check and its tests.
 set -u
 cd "$(dirname "$0")/.." || exit 2
@@ -49,9 +49,10 @@ ci)
     step "elab-$b" make --no-print-directory "elab-$b"
   done
   suite "$build/test.log" make --no-print-directory test BUILD="$build"
+  step mutants make --no-print-directory mutants BUILD="$build"
+  grep '^mutants: ' "$build/mutants.log" || echo "mutants: no count line"
   ;;
 regression)
-  step mutants make --no-print-directory mutants BUILD="$build"
   step formal make --no-print-directory formal BUILD="$build"
   suite "$build/coverage-run.log" make --no-print-directory coverage-run BUILD="$build"
   step coverage-report make --no-print-directory coverage-report BUILD="$build"

@@ -1,11 +1,10 @@
 #!/usr/bin/env bash
 # usage: mutants_run.sh BUILD_DIR [ID...]
-# Applies each mutant of mutants/table.tsv to a copy of the repository and runs
-# its test in the simulator. A mutant is killed when its test fails; a build
-# error or a wall-clock time-out is no kill. Rows listed in mutants/waived.tsv
-# are reported but not counted, and so are the rows of mutants/equivalent.tsv,
-# whose equivalence proofs run separately (scripts/mutants_equiv.sh). Without ids, the rows of the units named in
-# mutants/units.txt run (those whose own tests pass).
+# Applies each row of mutants/table.tsv, or the named rows, to a copy of the repository and runs its test in the
+# simulator. A mutant is killed when its test fails. A build error, a wall-clock time-out and a line that no longer
+# holds the row's text are no kill. A survivor listed in mutants/equivalent.tsv counts as proved only when its
+# proof passes in this run, and one listed in mutants/waived.tsv as waived. More than two rows in waived.tsv fail
+# the run. The last line gives the counts.
 set -u
 cd "$(dirname "$0")/.."
 root=$(pwd)
@@ -13,24 +12,29 @@ build=$(mkdir -p "$1" && cd "$1" && pwd)
 shift
 table=mutants/table.tsv
 
+# rows with a proof first, because a proof takes longer than a test
 if [ $# -gt 0 ]; then
   ids=("$@")
 else
-  mapfile -t ids < <(tail -n +2 "$table" | awk -F'\t' 'NR == FNR { unit[$1] = 1; next } ($7 in unit) { print $1 }' \
-    <(grep -v '^#' mutants/units.txt) -)
+  mapfile -t ids < <(tail -n +2 "$table" | cut -f1 | awk 'NR == FNR { proof[$1] = 1; next }
+    { print (($1 in proof) ? 0 : 1) "\t" $1 }' <(tail -n +2 mutants/equivalent.tsv | cut -f1) - | sort -s -k1,1n | cut -f2)
 fi
 
 run_one() {
   id=$1
+  start=$SECONDS
   row=$(awk -F'\t' -v id="$id" '$1 == id' "$root/$table")
+  if [ -z "$row" ]; then
+    echo "UNKNOWN $id - 0 s"
+    return
+  fi
   IFS=$'\t' read -r _ file line _ _ _ test <<<"$row"
   work="$build/$id"
-  start=$SECONDS
   rm -rf "$work"
   mkdir -p "$work"
   (cd "$root" && git ls-files -z | xargs -0 cp --parents -t "$work")
   if ! "$root/scripts/mutants_apply.sh" "$id" "$work/$file"; then
-    echo "GONE $id $file:$line"
+    echo "GONE $id $file:$line $((SECONDS - start)) s"
     return
   fi
   out=$("$work/tools/sim_run.sh" "$work/tests/cases/$test.test" primary "$work/build" 2>&1)
@@ -41,29 +45,45 @@ run_one() {
     *"(exit 124)"*) status=TIMEOUT ;;
     *) status=KILLED ;;
   esac
+  proof=$(awk -F'\t' -v id="$id" '$1 == id { $1 = ""; print }' "$root/mutants/equivalent.tsv")
+  if [ "$status" = SURVIVED ] && [ -n "$proof" ]; then
+    # shellcheck disable=SC2086
+    if (cd "$root" && bash scripts/mutants_equiv.sh "$build/equiv" "$id" $proof) >"$work/equiv.out" 2>&1; then
+      status=PROVED
+    else
+      status=UNPROVED
+    fi
+  fi
   echo "$status $id $test $((SECONDS - start)) s"
 }
 export -f run_one
 export root build table
 
-printf '%s\n' "${ids[@]}" | xargs -P "${MUTANT_JOBS:-6}" -I{} bash -c 'run_one {}' >"$build/results.txt"
-sort "$build/results.txt"
+printf '%s\n' "${ids[@]}" | xargs -P "${MUTANT_JOBS:-$(nproc)}" -I{} bash -c 'run_one {}' >"$build/results.txt"
+sort -k2,2V "$build/results.txt"
 
-killed=$(grep -c '^KILLED' "$build/results.txt")
-bad=0
+waivers=$(tail -n +2 mutants/waived.tsv | grep -c .)
+killed=0
+proved=0
+waived=0
+missed=0
 while read -r status id _; do
   case "$status" in
-    KILLED) ;;
+    KILLED) killed=$((killed + 1)) ;;
+    PROVED) proved=$((proved + 1)) ;;
     *)
-      if grep -q "^$id	" mutants/waived.tsv 2>/dev/null; then
-        echo "waived $id"
-      elif grep -q "^$id	" mutants/equivalent.tsv 2>/dev/null; then
-        echo "proved equivalent $id"
+      if [ "$status" = SURVIVED ] && grep -q "^$id	" mutants/waived.tsv; then
+        waived=$((waived + 1))
       else
-        bad=$((bad + 1))
+        echo "not killed: $id ($status)"
+        missed=$((missed + 1))
       fi
       ;;
   esac
 done <"$build/results.txt"
-echo "$killed killed, $bad not killed"
-[ "$bad" -eq 0 ]
+if [ "$waivers" -gt 2 ]; then
+  echo "waived.tsv holds $waivers rows, more than two"
+  missed=$((missed + 1))
+fi
+echo "mutants: ${#ids[@]} rows, $killed killed, $proved proved equivalent, $waived waived, $missed not killed"
+[ "$missed" -eq 0 ] && [ "$((killed + proved + waived))" -eq "${#ids[@]}" ]
