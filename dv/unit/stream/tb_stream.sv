@@ -243,6 +243,14 @@ module tb_stream;
   out_beat_t                         out_seen         [          NCH];
   bit                                tready_reset_ok;
 
+  // ingress buffer as the testbench counts it, for the TREADY rule
+  int                                ingress_count    [          NCH];
+  bit                                ingress_open     [          NCH];
+  bit                                ingress_drop     [          NCH];
+  bit                                cut_before;
+  int                                tready_checks;
+  int                                full_cycles;
+
   function automatic logic [BEAT_W-1:0] random_beat();
     logic [BEAT_W-1:0] value;
     for (int w = 0; w < BEAT_W / 32; w++) begin
@@ -416,9 +424,45 @@ module tb_stream;
         if (s_tready[c]) begin
           tready_reset_ok = 1'b0;
         end
+        ingress_count[c] = 0;
+        ingress_open[c]  = 1'b0;
+        ingress_drop[c]  = 1'b0;
       end
+      cut_before = 1'b0;
     end else begin
       cycles++;
+
+      // ingress count after the cycle before
+      for (int c = 0; c < NCH; c++) begin
+        if (src_hs[c]) ingress_open[c] = !s_tlast[c];
+        if (cut_before) begin
+          ingress_count[c] = 0;
+          ingress_drop[c]  = ingress_open[c];
+        end else begin
+          if (src_hs[c] && !ingress_drop[c]) ingress_count[c]++;
+          if (src_hs[c] && s_tlast[c]) ingress_drop[c] = 1'b0;
+          if (pop[c]) ingress_count[c]--;
+        end
+      end
+
+      // TREADY rule, from the second cycle after reset and while not failed
+      for (int c = 0; c < NCH; c++) begin
+        if (cycles > 1 && !fsm_failed) begin
+          bit room;
+          room = ingress_count[c] < int'(INGRESS_DEPTH);
+          tready_checks++;
+          if (!room) full_cycles++;
+          if (s_tready[c] !== room) begin
+            fail($sformatf(
+                 "channel %0d: TREADY %b with %0d of %0d beats buffered",
+                 c,
+                 s_tready[c],
+                 ingress_count[c],
+                 INGRESS_DEPTH
+                 ));
+          end
+        end
+      end
 
       // handshakes of the cycle before
       for (int c = 0; c < NCH; c++) begin
@@ -557,6 +601,8 @@ module tb_stream;
           fail($sformatf("channel %0d: TREADY high while failed", c));
         end
       end
+
+      cut_before = fsm_cut;
 
       if (cycles > CYCLE_LIMIT) begin
         $error("watchdog: %0d cycles", cycles);
@@ -1024,6 +1070,9 @@ module tb_stream;
     rr_next = 0;
     link_hold = 1'b0;
     tready_reset_ok = 1'b1;
+    cut_before = 1'b0;
+    tready_checks = 0;
+    full_cycles = 0;
     upset_run = 1'b0;
     upsets = 0;
     mismatch_cycles = 0;
@@ -1511,6 +1560,11 @@ module tb_stream;
 
     checks++;
     if (pop_checks < 1000) fail($sformatf("only %0d popped beats checked", pop_checks));
+    if (full_cycles < 100) begin
+      fail($sformatf("TREADY checked %0d times with a full buffer", full_cycles));
+    end
+    $display("TREADY checked in %0d cycles, %0d of them with a full buffer", tready_checks,
+             full_cycles);
 
     if (checks < 1000) fail($sformatf("only %0d checks", checks));
     $display("%0d checks, %0d beats out, %0d errors", checks, beats_out[0] + beats_out[1], errors);
