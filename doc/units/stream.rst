@@ -516,6 +516,11 @@ and every grant checks ``sop``, ``flag_mask``, ``id`` and ``kind`` against the l
        data code and in ``last_bytes``, is delivered exactly and gives five ``br_reg_corrected`` pulses
    * - reset
      - TREADY low in reset and in the first cycle after it
+   * - TREADY
+     - in every cycle from the second after reset while ``fsm_failed`` is low, TREADY is high when the
+       testbench's count of buffered beats was below ``DEPTH`` after the cycle before and low otherwise. The
+       count is the beats written less the beats popped, a cut sets it to zero, and the beats of a packet
+       dropped after a cut are not written. At least 100 checked cycles must have a full buffer
    * - payload upsets
      - six rounds of random traffic with one flipped payload bit at a time per channel and direction, as listed
        below, every target hit at least 20 times on each channel. Exact data at the pins and at the pop, one
