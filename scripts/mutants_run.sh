@@ -1,10 +1,12 @@
 #!/usr/bin/env bash
 # usage: mutants_run.sh BUILD_DIR [ID...]
 # Applies each row of mutants/table.tsv, or the named rows, to a copy of the repository and runs its test in the
-# simulator. A mutant is killed when its test fails. A build error, a wall-clock time-out and a line that no longer
-# holds the row's text are no kill. A survivor listed in mutants/equivalent.tsv counts as proved only when its
-# proof passes in this run, and one listed in mutants/waived.tsv as waived. More than two rows in waived.tsv fail
-# the run. The last line gives the counts.
+# simulator. A mutant is killed only when the run log shows that the simulation ran and the testbench or a bound
+# checker reported a failure, the cycle watchdog included. A build error (NOBUILD), a wall-clock time-out
+# (TIMEOUT), a crash, a missing tool or test, a failure without such a report (ERROR) and a line that no longer
+# holds the row's text (GONE) are no kill. A survivor listed in mutants/equivalent.tsv counts as proved only when
+# its proof passes in this run, and one listed in mutants/waived.tsv as waived. More than two rows in waived.tsv
+# fail the run. The last line gives the counts.
 set -u
 cd "$(dirname "$0")/.."
 root=$(pwd)
@@ -28,7 +30,9 @@ run_one() {
     echo "UNKNOWN $id - 0 s"
     return
   fi
-  IFS=$'\t' read -r _ file line _ _ _ test <<<"$row"
+  file=$(cut -f2 <<<"$row")
+  line=$(cut -f3 <<<"$row")
+  test=$(cut -f7 <<<"$row")
   work="$build/$id"
   rm -rf "$work"
   mkdir -p "$work"
@@ -37,14 +41,38 @@ run_one() {
     echo "GONE $id $file:$line $((SECONDS - start)) s"
     return
   fi
+  if [ ! -f "$work/tests/cases/$test.test" ]; then
+    echo "ERROR $id ${test:--} $((SECONDS - start)) s no test file tests/cases/$test.test"
+    return
+  fi
+
   out=$("$work/tools/sim_run.sh" "$work/tests/cases/$test.test" primary "$work/build" 2>&1)
   last=$(tail -n 1 <<<"$out")
+  reason=""
   case "$last" in
     PASS*) status=SURVIVED ;;
-    *"(build)"* | *"(dpi compile)"*) status=NOBUILD ;;
-    *"(exit 124)"*) status=TIMEOUT ;;
-    *) status=KILLED ;;
+    *"(build)" | *"(dpi compile)")
+      status=NOBUILD
+      reason=$last
+      ;;
+    *"(exit 124)") status=TIMEOUT ;;
+    "FAIL $test "*"(exit "*")")
+      rc=${last##*(exit }
+      verdict=$("$root/tools/sim_failure.sh" "$work/build" "$test" "${rc%)}")
+      case "$verdict" in
+        "failed "*) status=KILLED ;;
+        "refused "*) status=NOBUILD ;;
+        *) status=ERROR ;;
+      esac
+      echo "$verdict" >"$work/verdict.txt"
+      [ "$status" = KILLED ] || reason=${verdict#* }
+      ;;
+    *)
+      status=ERROR
+      reason=$last
+      ;;
   esac
+
   proof=$(awk -F'\t' -v id="$id" '$1 == id { $1 = ""; print }' "$root/mutants/equivalent.tsv")
   if [ "$status" = SURVIVED ] && [ -n "$proof" ]; then
     # shellcheck disable=SC2086
@@ -54,7 +82,7 @@ run_one() {
       status=UNPROVED
     fi
   fi
-  echo "$status $id $test $((SECONDS - start)) s"
+  echo "$status $id $test $((SECONDS - start)) s${reason:+ $reason}"
 }
 export -f run_one
 export root build table
@@ -67,7 +95,7 @@ killed=0
 proved=0
 waived=0
 missed=0
-while read -r status id _; do
+while read -r status id _ _ _ reason; do
   case "$status" in
     KILLED) killed=$((killed + 1)) ;;
     PROVED) proved=$((proved + 1)) ;;
@@ -75,7 +103,7 @@ while read -r status id _; do
       if [ "$status" = SURVIVED ] && grep -q "^$id	" mutants/waived.tsv; then
         waived=$((waived + 1))
       else
-        echo "not killed: $id ($status)"
+        echo "not killed: $id ($status${reason:+, $reason})"
         missed=$((missed + 1))
       fi
       ;;
