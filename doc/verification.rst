@@ -1102,8 +1102,10 @@ Planted faults
 The planted faults of ``mutants/table.tsv`` measure whether the unit tests see a fault in the lines they are
 meant to cover. Each row names a design line, its text, a changed text and the unit test of the line's unit.
 ``make mutants`` copies the repository once per row, writes the changed text over the line, and runs the test
-in the simulator of record. A row is killed when its test fails, including through its cycle watchdog. A build
-error, a wall-clock time-out or a line that no longer holds the row's text is no kill and fails the target.
+in the simulator of record. A row is killed only when the log of its run shows that the simulation ran and that
+the testbench or a bound checker reported a failure, which includes the cycle watchdog. A build error, a
+wall-clock time-out, a crash or a missing simulator, a failed run without such a report, or a line that no longer
+holds the row's text is no kill and fails the target.
 A surviving row must be killed by a stronger test, proved equal to the design at the ports of its module
 (``make mutants-equiv``) or waived with a written reason. The draws that made the table, and the rows retired
 from it, are recorded in the README of the mutant folder.
