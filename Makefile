@@ -114,6 +114,8 @@ clean:
 mutants:
 	bash scripts/mutants_run.sh $(BUILD)/mutants
 
+# IDS="M64 ..." proves those rows alone
 mutants-equiv:
-	tail -n +2 mutants/equivalent.tsv | while IFS='	' read -r id top sources; do \
-	  bash scripts/mutants_equiv.sh $(BUILD)/equiv $$id $$top $$sources || exit 1; done
+	tail -n +2 mutants/equivalent.tsv | while IFS='	' read -r id top sources context; do \
+	  [ -z "$(IDS)" ] || echo " $(IDS) " | grep -q " $$id " || continue; \
+	  bash scripts/mutants_equiv.sh $${context:+-c $$context} $(BUILD)/equiv $$id $$top $$sources || exit 1; done
