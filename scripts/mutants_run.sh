@@ -73,10 +73,14 @@ run_one() {
       ;;
   esac
 
-  proof=$(awk -F'\t' -v id="$id" '$1 == id { $1 = ""; print }' "$root/mutants/equivalent.tsv")
+  proof=$(awk -F'\t' -v id="$id" '$1 == id' "$root/mutants/equivalent.tsv")
   if [ "$status" = SURVIVED ] && [ -n "$proof" ]; then
+    top=$(cut -f2 <<<"$proof")
+    sources=$(cut -f3 <<<"$proof")
+    context=$(cut -f4 -s <<<"$proof")
     # shellcheck disable=SC2086
-    if (cd "$root" && bash scripts/mutants_equiv.sh "$build/equiv" "$id" $proof) >"$work/equiv.out" 2>&1; then
+    if (cd "$root" && bash scripts/mutants_equiv.sh ${context:+-c "$context"} "$build/equiv" "$id" "$top" $sources) \
+      >"$work/equiv.out" 2>&1; then
       status=PROVED
     else
       status=UNPROVED
