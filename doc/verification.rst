@@ -1102,22 +1102,20 @@ Planted faults
 The planted faults of ``mutants/table.tsv`` measure whether the unit tests see a fault in the lines they are
 meant to cover. Each row names a design line, its text, a changed text and the unit test of the line's unit.
 ``make mutants`` copies the repository once per row, writes the changed text over the line, and runs the test
-in the simulator of record. A row is killed only when the log of its run shows that the simulation ran and that
-the testbench or a bound checker reported a failure, which includes the cycle watchdog. A build error, a
-wall-clock time-out, a crash or a missing simulator, a failed run without such a report, or a line that no longer
-holds the row's text is no kill and fails the target.
-A surviving row must be killed by a stronger test, proved equal to the design at the ports of its module
-(``make mutants-equiv``) or waived with a written reason. The draws that made the table, and the rows retired
-from it, are recorded in the README of the mutant folder.
+in the simulator of record. ``make check`` includes it, so CI runs every row and prints the counts. A row is
+killed only when the log of its run shows that the simulation ran and that the testbench or a bound checker
+reported a failure, which includes the cycle watchdog. A build error, a wall-clock time-out, a crash or a
+missing simulator, a failed run without such a report, or a line that no longer holds the row's text is no
+kill and fails the target. A surviving row must be killed by a stronger test, proved equal to the design by a
+proof that runs in the same target, or waived with a written reason, and at most two rows are waived. The
+draws that made the table, the rows retired from it and the retired rows that came back are recorded in the
+README of the mutant folder.
 
 The stream unit testbench ends the run at its tenth error, with ``$fatal``, so a mutant that breaks the
 stream bridge fails within a few hundred cycles. The messages of the bound checkers are not counted toward
 that limit.
 
-Every row was run on the present design, one row at a time, and every line still held the text of its row. The
-unit tests themselves pass on that design.
-
-.. list-table:: Planted faults per unit test (``make mutants``, ``make mutants-equiv``)
+.. list-table:: Planted faults per unit test (``make mutants``)
    :header-rows: 1
 
    * - unit test
@@ -1126,8 +1124,8 @@ unit tests themselves pass on that design.
      - proved equivalent
      - waived
    * - ``axi_bridges``
-     - 17
-     - 16
+     - 22
+     - 21
      - 1 (M15)
      - 0
    * - ``axi_sub_payload``
@@ -1135,30 +1133,30 @@ unit tests themselves pass on that design.
      - 1
      - 0
      - 0
-   * - ``crc32``, ``secded``, ``fifo``, ``regs``, ``reset_sync``, ``retry_ecc``, ``retry_scrub``
+   * - ``crc32``, ``secded``, ``ram``, ``reset_sync``, ``retry_ecc``
      - 2 each
      - 2 each
      - 0
+     - 0
+   * - ``fifo``, ``flit_buffer``, ``retry_scrub``
+     - 3 each
+     - 3 each
+     - 0
+     - 0
+   * - ``regs``, ``link_sberr``
+     - 4 each
+     - 4 and 3
+     - 0 and 1 (M21)
      - 0
    * - ``flit``
      - 8
      - 6
-     - 1 (M88)
-     - 1 (M64)
-   * - ``flit_buffer``
-     - 3
-     - 3
-     - 0
+     - 2 (M64, M88)
      - 0
    * - ``lane_rx_two_bad``
+     - 16
      - 15
-     - 15
-     - 0
-     - 0
-   * - ``link_sberr``
-     - 4
-     - 3
-     - 1 (M21)
+     - 1 (M102)
      - 0
    * - ``link_watchdog``
      - 10
@@ -1166,27 +1164,34 @@ unit tests themselves pass on that design.
      - 0
      - 0
    * - ``retry_errors``
-     - 4
-     - 4
+     - 8
+     - 8
      - 0
      - 0
    * - ``stream``
-     - 4
-     - 4
+     - 5
+     - 5
      - 0
      - 0
    * - all
-     - 80
-     - 76
-     - 3
-     - 1
+     - 97
+     - 92
+     - 5
+     - 0
 
-The three survivors that are proved equal keep the ports of their modules unchanged. In M15 a count equal to
-the segment length is clipped to that length either way. In M21 the changed signal only feeds the bound
-checker of ``ptd_sb_engine``. In M88 a remainder equal to the deficit floor is loaded as the floor either way.
-M64 changes the reset value of the credit report's copy of link-up, which is never read, because the link
-state machine holds link-up low through the whole training after a reset (reason in ``mutants/waived.tsv``).
-The three proofs took 2 minutes 16 s together.
+Five survivors are proved equal to the design, and no row is waived. In M15 a count equal to the segment
+length is clipped to that length either way. In M21 the changed signal only feeds the bound checker of
+``ptd_sb_engine``. In M88 a remainder equal to the deficit floor is loaded as the floor either way. These three
+are proved at the ports of their modules by Yosys's equivalence passes. M64 and M102 change reset values whose
+effect ends before the link state machine lets link-up rise or the lanes leave OFF: the credit report's copy of
+link-up, read only as the rise of link-up, and the receive pipeline valid flag, which is shifted out while the
+lanes are off. For these two the proof ``ptd_link_fsm_reset`` first shows on the design that the link state
+machine, with every input free and its reset tree from the synchronizer, keeps link-up low and the receive lane
+mode OFF in every reset cycle and in the first cycle after the release. A harness then places the unit and its
+mutant side by side under that behaviour of its input and proves every port equal in every cycle by
+k-induction. The harness also asserts every register of the two copies equal, except the changed one
+inside that window and the receive words while no valid word is held, which makes the induction close. A mutant on a line of the link state
+machine's own proof is refused. The proofs of all five take about a minute together, most of it M102.
 
 Formal proofs
 -------------
@@ -1217,6 +1222,12 @@ change of that port is one line there.
        that of an upset-free link state machine
      - ``smtbmc`` yices, k-induction
      - proved unbounded for each copy and each core, depth 3
+   * - ``ptd_link_fsm_reset``
+     - link-up is low and the receive lane mode is OFF in every reset cycle and in the first cycle after the
+       release, with every input free and the reset tree from the synchronizer (the context of the proofs of
+       M64 and M102)
+     - ``smtbmc`` yices, k-induction
+     - proved unbounded, depth 3
    * - ``ptd_credit``
      - the arbiter never grants beyond the credit last reported, and the receive buffer never takes a write
        without room, for a stream and a memory-mapped buffer
