@@ -1179,8 +1179,8 @@ that limit.
      - 5
      - 0
 
-Five survivors are proved equal to the design, and no row is waived. In M15 a count equal to the segment
-length is clipped to that length either way. In M21 the changed signal only feeds the bound checker of
+Five survivors are proved equal to the design, and no row is waived. In M15 a count equal to the segment length
+is clipped to that length either way. In M21 the changed signal only feeds the bound checker of
 ``ptd_sb_engine``. In M88 a remainder equal to the deficit floor is loaded as the floor either way. These three
 are proved at the ports of their modules by Yosys's equivalence passes. M64 and M102 change reset values whose
 effect ends before the link state machine lets link-up rise or the lanes leave OFF: the credit report's copy of
@@ -1188,10 +1188,10 @@ link-up, read only as the rise of link-up, and the receive pipeline valid flag, 
 lanes are off. For these two the proof ``ptd_link_fsm_reset`` first shows on the design that the link state
 machine, with every input free and its reset tree from the synchronizer, keeps link-up low and the receive lane
 mode OFF in every reset cycle and in the first cycle after the release. A harness then places the unit and its
-mutant side by side under that behaviour of its input and proves every port equal in every cycle by
-k-induction. The harness also asserts every register of the two copies equal, except the changed one
-inside that window and the receive words while no valid word is held, which makes the induction close. A mutant on a line of the link state
-machine's own proof is refused. The proofs of all five take about a minute together, most of it M102.
+mutant side by side under that behaviour of its input and proves every port equal in every cycle by k-induction.
+The harness also asserts every register of the two copies equal, except the changed one inside that window and
+the receive words while no valid word is held, which makes the induction close. A mutant on a line of the link
+state machine's own proof is refused. The proofs of all five take about a minute together, most of it M102.
 
 Formal proofs
 -------------
