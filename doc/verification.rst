@@ -1192,6 +1192,8 @@ mutant side by side under that behaviour of its input and proves every port equa
 The harness also asserts every register of the two copies equal, except the changed one inside that window and
 the receive words while no valid word is held, which makes the induction close. A mutant on a line of the link
 state machine's own proof is refused. The proofs of all five take about a minute together, most of it M102.
+Both context proofs take the reset tree as the synchronizer gives it, with the four nets asserted and released
+together, so a transient on one of the nets in mid-operation is outside them.
 
 Formal proofs
 -------------
