@@ -18,6 +18,7 @@ module tb_lane;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  logic [2:0] rx_copy_pulse = '0;
 
   lane_tx_mode_e fsm_lt_mode;
   logic [PHY_LANES-1:0] fsm_lt_lane_mask;
@@ -87,7 +88,7 @@ module tb_lane;
 
   ptd_lane_rx u_rx (
       .clk               (clk),
-      .rst_n             ({4{rst_n}}),
+      .rst_n             ({rst_n, {3{rst_n}} & ~rx_copy_pulse}),
       .phy_rx_data       (phy_rx_data),
       .phy_rx_valid      (phy_rx_valid),
       .fsm_lr_mode       (fsm_lr_mode),
@@ -703,6 +704,15 @@ module tb_lane;
     wait_cycles(5);
     rst_n <= 1'b1;
     wait_cycles(10);
+
+    // a transient on each copy net while the receiver holds its reset state, which raises no mismatch
+    for (int k = 0; k < 3; k++) begin
+      @(negedge clk);
+      rx_copy_pulse[k] = 1'b1;
+      @(negedge clk);
+      rx_copy_pulse[k] = 1'b0;
+      wait_cycles(4);
+    end
     upset_on = upsets != 0;
 
     for (int round = 0; round < rounds && errors == 0; round++) begin
