@@ -1155,8 +1155,8 @@ that limit.
      - 0
    * - ``lane_rx_two_bad``
      - 16
-     - 15
-     - 1 (M102)
+     - 16
+     - 0
      - 0
    * - ``link_watchdog``
      - 10
@@ -1175,25 +1175,28 @@ that limit.
      - 0
    * - all
      - 97
-     - 92
-     - 5
+     - 93
+     - 4
      - 0
 
-Five survivors are proved equal to the design, and no row is waived. In M15 a count equal to the segment length
+Four survivors are proved equal to the design, and no row is waived. In M15 a count equal to the segment length
 is clipped to that length either way. In M21 the changed signal only feeds the bound checker of
 ``ptd_sb_engine``. In M88 a remainder equal to the deficit floor is loaded as the floor either way. These three
-are proved at the ports of their modules by Yosys's equivalence passes. M64 and M102 change reset values whose
-effect ends before the link state machine lets link-up rise or the lanes leave OFF: the credit report's copy of
-link-up, read only as the rise of link-up, and the receive pipeline valid flag, which is shifted out while the
-lanes are off. For these two the proof ``ptd_link_fsm_reset`` first shows on the design that the link state
+are proved at the ports of their modules by Yosys's equivalence passes. M64 changes the reset value of the credit
+report's copy of link-up, which is read only as the rise of link-up, and its effect ends before the link state
+machine lets link-up rise. The proof ``ptd_link_fsm_reset`` first shows on the design that the link state
 machine, with every input free and its reset tree from the synchronizer, keeps link-up low and the receive lane
-mode OFF in every reset cycle and in the first cycle after the release. A harness then places the unit and its
-mutant side by side under that behaviour of its input and proves every port equal in every cycle by k-induction.
-The harness also asserts every register of the two copies equal, except the changed one inside that window and
-the receive words while no valid word is held, which makes the induction close. A mutant on a line of the link
-state machine's own proof is refused. The proofs of all five take about a minute together, most of it M102.
-Both context proofs take the reset tree as the synchronizer gives it, with the four nets asserted and released
-together, so a transient on one of the nets in mid-operation is outside them.
+mode OFF in every reset cycle and in the first cycle after the release. A harness then places the credit report
+and its mutant side by side under that behaviour of link-up and proves every port equal in every cycle by
+k-induction. The harness also asserts every register of the two copies equal, except the changed one inside that
+window, which makes the induction close. A mutant on a line of the link state machine's own proof is refused. The
+four proofs take about 20 s together. The context proof takes the reset tree as the synchronizer gives it, with
+the four nets asserted and released together, so a transient on one of the nets in mid-operation is outside it.
+
+M102, the receive pipeline valid flag reset to 1, was first proved the same way. A transient on one copy net,
+which the interface specification allows, then showed it at ``lr_reg_mismatch``: a cleared copy of the receiver's
+state differs from the vote only in the mutant. The lane unit test now pulses each copy net of the receiver while
+it holds its reset state and expects no mismatch, which kills M102.
 
 Formal proofs
 -------------
@@ -1227,7 +1230,7 @@ change of that port is one line there.
    * - ``ptd_link_fsm_reset``
      - link-up is low and the receive lane mode is OFF in every reset cycle and in the first cycle after the
        release, with every input free and the reset tree from the synchronizer (the context of the proofs of
-       M64 and M102)
+       M64)
      - ``smtbmc`` yices, k-induction
      - proved unbounded, depth 3
    * - ``ptd_credit``

@@ -528,6 +528,11 @@ Every register and every copy index must have been upset, and the lockstep
 copies must never report a mismatch. Without ``+upsets`` neither side may
 report a mismatch.
 
+Ten cycles after reset, before the first round, each of the three copy nets of
+the receiver's reset tree is pulled low for one cycle in turn. The receiver
+still holds its reset state, so the cleared copies equal the vote and no
+mismatch may follow.
+
 .. list-table:: Tests
    :header-rows: 1
 
